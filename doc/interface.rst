@@ -1,0 +1,498 @@
+.. ============================================================================
+.. interface.rst : ports, registers, memory formats and arithmetic
+.. ============================================================================
+
+==========================================
+Almondsbury-PUSCH interface specification
+==========================================
+
+1. Overview
+===========
+
+The Almondsbury-PUSCH decodes the 5G NR uplink shared channel for one codeword
+on one or two layers. Software posts one 64-byte descriptor per transport
+block (TB) in a ring in memory and advances ``RING_TAIL``. The block fetches
+the descriptor, takes the TB's resource elements (REs) from the AXI4-Stream
+input, decodes every code block (CB), writes the decoded payload and a
+completion record through the AXI4 master, and raises the interrupt.
+
+Every number that a testbench needs to predict the block's outputs is given
+in this document. The reference model in ``dv/model`` implements it.
+
+2. Ports
+========
+
+There is one clock and one synchronous active-low reset. Every port is
+sampled on the rising edge of ``clk``. The ports are listed in the following
+table.
+
+=====================  =====  =====  ============================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ============================================
+clk                    in     1      block clock, 320 MHz in the reference flow
+rst_n                  in     1      synchronous reset, active low
+s_axil_aw*             in     12     AXI4-Lite write address (awaddr, awprot,
+                                     awvalid, awready)
+s_axil_w*              in     32     AXI4-Lite write data (wdata, wstrb, wvalid,
+                                     wready)
+s_axil_b*              out    2      AXI4-Lite write response (bresp, bvalid,
+                                     bready)
+s_axil_ar*             in     12     AXI4-Lite read address (araddr, arprot,
+                                     arvalid, arready)
+s_axil_r*              out    32     AXI4-Lite read data (rdata, rresp, rvalid,
+                                     rready)
+m_axi_aw*              out    40     AXI4 write address (awid, awaddr, awlen,
+                                     awsize, awburst, awcache, awprot, awvalid,
+                                     awready)
+m_axi_w*               out    256    AXI4 write data (wdata, wstrb, wlast,
+                                     wvalid, wready)
+m_axi_b*               in     2      AXI4 write response (bid, bresp, bvalid,
+                                     bready)
+m_axi_ar*              out    40     AXI4 read address (arid, araddr, arlen,
+                                     arsize, arburst, arcache, arprot, arvalid,
+                                     arready)
+m_axi_r*               in     256    AXI4 read data (rid, rdata, rresp, rlast,
+                                     rvalid, rready)
+s_axis_tdata           in     64     one RE of both layers
+s_axis_tuser           in     16     per-layer scale
+s_axis_tlast           in     1      last RE of the TB
+s_axis_tvalid          in     1      stream valid
+s_axis_tready          out    1      stream ready
+irq                    out    1      level interrupt
+=====================  =====  =====  ============================================
+
+The AXI4 master uses 4-bit IDs, INCR bursts of 32-byte beats (``awsize`` and
+``arsize`` = 5), ``cache`` = 0011 and ``prot`` = 000. The IDs are given in the
+next table. Responses of one ID return in order, as AXI4 requires.
+
+====  ==================================================
+ID    Use
+====  ==================================================
+0     descriptor reads
+1     HARQ soft-buffer prefetch reads
+2     HARQ soft-buffer write-back
+3     payload and completion-record writes
+====  ==================================================
+
+At most 16 read bursts are outstanding. No burst crosses a 4 KB boundary and
+no burst is longer than 16 beats. The W channel carries the bursts in AW
+order, and each burst's data is complete in the block before its AW is
+raised, so WVALID follows the AW handshake within a few cycles and stays high
+to WLAST unless WREADY is low.
+
+2.1 Reset
+---------
+
+While ``rst_n`` is low every valid and ready output is low and ``irq`` is low.
+All sequencing state returns to its reset value. RAM contents are not cleared.
+After ``rst_n`` rises, the register port accepts an access in the first cycle.
+
+A reset discards every job in flight without records. The AXI4 memory and
+the stream source must be reset with the block, because a read response, a
+write response or a stream beat left over from before the reset would be
+taken as new. The HARQ context table is cleared, so every context is invalid
+after reset.
+
+3. Registers
+============
+
+The registers sit on the AXI4-Lite port in a 4 KB space. Each register is
+32 bits wide. A write takes effect only when all four ``wstrb`` bits are set;
+a write with other strobes is answered OKAY and ignored. Unmapped addresses
+read as zero and ignore writes. Every access is answered OKAY. A read in the
+same cycle as a write to the same register returns the value before the
+write. The register map is given in the following table.
+
+======  ================  ======  ============  ========================================
+Offset  Name              Access  Reset         Fields
+======  ================  ======  ============  ========================================
+0x000   ID                RO      0x414C4D01    identification
+0x004   CTRL              RW      0             [0] ENABLE, [1] RESUME (write 1),
+                                                [2] SKIP (write 1)
+0x008   STATUS            mixed   0             [0] BUSY RO, [1] HALTED RO,
+                                                [2] DESC_ERR W1C, [3] RECORD_ERR W1C,
+                                                [11:8] JOBS RO
+0x00C   IRQ_STATUS        W1C     0             [0] DONE, [1] DESC_ERR, [2] RECORD_ERR
+0x010   IRQ_ENABLE        RW      0             [2:0] enables for IRQ_STATUS
+0x014   RING_BASE_LO      RW      0             [31:6] ring base address bits 31:6
+0x018   RING_BASE_HI      RW      0             [7:0] ring base address bits 39:32
+0x01C   RING_SIZE         RW      0             [15:0] descriptors in the ring
+0x020   RING_TAIL         RW      0             [15:0] producer index
+0x024   RING_HEAD         RW      0             [15:0] next descriptor to fetch
+0x028   COMPLETED_COUNT   RO      0             [31:0] jobs retired, wraps
+0x02C   ABORT             WO      \-            [15:0] INDEX, [31] ALL
+0x030   LLR_CLIP          RW      127           [6:0] LLR saturation level
+0x034   MS_OFFSET         RW      1             [3:0] min-sum offset
+0x038   CONFIG            RO      build         [9:0] P, [15:12] JOB_SLOTS,
+                                                [23:16] HARQ_CTX
+======  ================  ======  ============  ========================================
+
+The fields behave as follows:
+
+* ``CTRL.ENABLE`` allows descriptor fetch. Clearing it stops further fetches;
+  jobs already fetched complete.
+* The block fetches descriptor ``RING_HEAD`` whenever ``ENABLE`` is set,
+  ``HALTED`` is clear, ``RING_HEAD`` differs from ``RING_TAIL``, ``RING_SIZE``
+  is not zero and a job slot is free. ``RING_HEAD`` then advances by one,
+  modulo ``RING_SIZE``, when the descriptor's read completes without error.
+* ``RING_TAIL`` may be written at any time. Software must keep it below
+  ``RING_SIZE``. ``RING_BASE_*``, ``RING_SIZE`` and ``RING_HEAD`` may be
+  written only while ``ENABLE`` is clear; a write to ``RING_HEAD`` while
+  ``ENABLE`` is set is ignored.
+* ``STATUS.BUSY`` is set while any job holds a slot or a descriptor read is
+  outstanding. ``STATUS.JOBS`` counts the slots in use.
+* ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot when its
+  descriptor has been read, so a write affects only jobs fetched after it.
+  ``LLR_CLIP`` = 0 gives all-zero LLRs.
+* ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+3.1 Descriptor read errors
+--------------------------
+
+A descriptor read that returns SLVERR or DECERR sets ``STATUS.HALTED``,
+``STATUS.DESC_ERR`` and ``IRQ_STATUS.DESC_ERR``. ``RING_HEAD`` stays at the
+failed index, no further descriptor is fetched, and the jobs already in slots
+complete normally. Software then writes one of two commands to ``CTRL``:
+
+* ``RESUME`` clears ``HALTED`` and refetches the failed index.
+* ``SKIP`` clears ``HALTED`` and writes the failed descriptor off. The block
+  enters a job without parameters in the next slot. That job drops its
+  packet from the stream up to TLAST, writes no payload and no record (its
+  record address is unknown), and when it retires ``COMPLETED_COUNT``
+  increments and ``IRQ_STATUS.DONE`` is set as for any job. ``RING_HEAD``
+  advances past the failed index.
+
+Because the stream carries one packet per descriptor in ring order, the
+packet of a skipped descriptor is always consumed, and later jobs keep their
+own packets. RESUME or SKIP while ``HALTED`` is clear has no effect.
+
+3.2 Abort
+---------
+
+A write to ``ABORT`` marks the jobs that hold slots at the time of the write
+and whose descriptor index equals ``INDEX`` (or every job in a slot when
+``ALL`` is set). A descriptor index that is not in a slot at that time, for
+example a job that has already retired or has not been fetched, is not
+affected. An aborted job still consumes its packet up to TLAST. Each unit
+samples the mark at its own CB boundaries and treats the job's later CBs as
+skipped: no HARQ prefetch or write-back burst and no payload burst is issued
+for them, bursts already issued complete, and the job's context is
+invalidated (section 6.3). The record carries ``ABORTED`` and the per-CB
+status of the CBs that were decoded before the mark took effect.
+
+4. Descriptor
+=============
+
+A descriptor is 64 bytes at ``RING_BASE + 64 * index``, read as one burst of
+two beats. The ring base is 64-byte aligned. Words are little-endian 32-bit
+words at byte offset ``4 * n``. The fields are given in the following table.
+
+====  =======  ============  ==================================================
+Word  Bits     Field         Meaning
+====  =======  ============  ==================================================
+0     23:0     TBS           transport block size A in bits
+1     15:0     N_RE          REs per layer in the packet
+1     16       BG            base graph, 0 = graph 1, 1 = graph 2
+1     17       LAYERS        0 = one layer, 1 = two layers
+1     19:18    RV            redundancy version
+1     20       NDI           new data indicator
+1     21       ET_EN         early termination enable
+1     22       NEW_CTX       force new data on this context
+1     26:24    MOD           1 = QPSK, 2 = 16-QAM, 3 = 64-QAM, 4 = 256-QAM
+1     31:27    ITER_MAX      iteration limit, 1 to 31
+2     8:0      ZC            lifting size
+2     21:16    HARQ_CTX      HARQ context, 0 to 63
+3     23:0     TBS_LBRM      limited-buffer TBS, 0 for none
+4     15:0     RNTI          n_RNTI
+4     25:16    N_ID          scrambling identity n_ID
+5-6   39:0     SOFTBUF_ADDR  soft-buffer base, 512-byte aligned
+7-8   39:0     OUT_ADDR      payload address, 32-byte aligned
+9-10  39:0     RECORD_ADDR   record address, 256-byte aligned
+11    31:0     USER_TAG      copied into the record
+====  =======  ============  ==================================================
+
+Addresses are 64-bit little-endian pairs of words; bits 63:40 are ignored.
+Unlisted bits are reserved and ignored. Qm = 2 * MOD, and NL is 1 or 2.
+
+4.1 Derived parameters
+----------------------
+
+The block derives the following values per TS 38.212 sections 5.1, 5.2.2,
+5.3.2 and 5.4.2. Divisions are integer divisions.
+
+======================  =====================================================
+Value                   Rule
+======================  =====================================================
+L_TB                    24 when TBS > 3824, otherwise 16 (CRC24A or CRC16)
+B                       TBS + L_TB
+Kcb                     8448 for graph 1, 3840 for graph 2
+C, L                    C = 1 and L = 0 when B <= Kcb, otherwise
+                        C = ceil(B / (Kcb - 24)) and L = 24
+K'                      (B + C * L) / C
+K                       22 * Zc for graph 1, 10 * Zc for graph 2
+F                       K - K' (filler bits per CB)
+N                       66 * Zc for graph 1, 50 * Zc for graph 2
+Ncb                     N when TBS_LBRM = 0, otherwise
+                        min(N, floor(3 * TBS_LBRM / (2 * C)))
+k0                      0, and for RV 1, 2, 3 floor(n * Ncb / (N)) * Zc with
+                        n = 17, 33, 56 (graph 1) or 13, 25, 43 (graph 2)
+E0, E1                  NL * Qm * floor(N_RE / C), NL * Qm * ceil(N_RE / C)
+first E1 CB             C - (N_RE mod C); CB r uses E1 from there on
+fill_start              K' - 2 * Zc (first filler position in the circular
+                        buffer)
+ncb_free                Ncb - F
+q0                      k0 when k0 <= fill_start, fill_start when k0 lies
+                        among the fillers, otherwise k0 - F
+hw_col                  highest buffer column (2 to 67) that E1 LLRs from q0
+                        reach; the column of Ncb - 1 when they wrap
+rows                    max(4, hw_new - 21) for graph 1, max(4, hw_new - 9)
+                        for graph 2
+======================  =====================================================
+
+The circular-buffer position p (0 to Ncb - 1) holds codeword bit p + 2 Zc, so
+it lies in buffer column 2 + floor(p / Zc), lane p mod Zc.
+
+4.2 Parameter errors
+--------------------
+
+A job is rejected with ``PARAM_ERR`` when any of the following holds:
+MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
+a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; B + C * L is
+not a multiple of C; C > 128; N_RE = 0; N_RE < C (a CB would get no LLRs);
+Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SOFTBUF_ADDR is not 512-byte aligned;
+OUT_ADDR is not 32-byte aligned. The low eight bits of RECORD_ADDR are
+ignored, so a record never crosses 4 KB.
+
+A rejected job has no CBs. Its packet is dropped up to TLAST, nothing is
+written but its record, and its HARQ context is not touched.
+
+5. Input stream
+===============
+
+Each beat carries one RE of both layers. The fields are given in the next
+table. Samples are signed 16-bit two's complement, where 8192 (2^13)
+represents amplitude 1.0 of the normalized constellation of TS 38.211
+section 5.1.
+
+=========  ======================================
+Bits       Field
+=========  ======================================
+15:0       layer 0, I
+31:16      layer 0, Q
+47:32      layer 1, I
+63:48      layer 1, Q
+tuser 7:0  layer 0 scale (unsigned)
+tuser 15:8 layer 1 scale (unsigned)
+=========  ======================================
+
+One TB is one packet ended by TLAST, and packets arrive in descriptor order.
+With one layer, bits 63:32 and tuser 15:8 are ignored. Codeword symbol
+2i + l is layer l of RE i (TS 38.211 section 6.3.1.3), so with two layers
+layer 0's symbol comes first. TREADY is low until the job of the next packet
+has been set up.
+
+A packet shorter than N_RE REs is padded with REs of zero LLRs to N_RE, and
+the job is flagged ``INPUT_SHORT``. REs past N_RE are dropped up to TLAST,
+and the job is flagged ``INPUT_LONG``. Note that the block cannot tell a short
+packet from a late one: TLAST ends the packet.
+
+6. Processing
+=============
+
+6.1 Soft demapping
+------------------
+
+For each I or Q component x of a symbol with modulation order Qm, the
+component carries bits b0, b2, ... (I) or b1, b3, ... (Q) of TS 38.211
+section 5.1, as an amplitude-shift constellation of odd levels o * A. A is
+given in the next table.
+
+=========  ====  =====
+Mod        Qm    A
+=========  ====  =====
+QPSK       2     5793
+16-QAM     4     2591
+64-QAM     6     1264
+256-QAM    8     628
+=========  ====  =====
+
+For bit b with level sets S0 (b = 0) and S1 (b = 1) the distance term is
+
+  D = (min over s in S1 of (x - s)^2  -  min over s in S0 of (x - s)^2) / (4 A)
+
+which is an exact integer because all levels are odd multiples of A. The LLR
+is then
+
+  v = D * scale,  LLR = sign(v) * floor((|v| + 2048) / 4096)
+
+clipped to [-LLR_CLIP, +LLR_CLIP]. A positive LLR favours bit 0. Bit b_k of
+codeword symbol j becomes LLR number j * Qm + k of the codeword. A scale of
+zero gives zero LLRs.
+
+6.2 Descrambling
+----------------
+
+LLR n of the codeword (n from 0 to NL * Qm * N_RE - 1, across all CBs) is
+negated when c(n) = 1, with c the sequence of TS 38.211 section 5.2.1 and
+c_init = RNTI * 2^15 + N_ID (section 6.3.1.1).
+
+6.3 HARQ classification
+-----------------------
+
+A job is classed when its descriptor has been read, in job order, against its
+context's entry. It is new data when NEW_CTX is set, the context is invalid,
+or NDI differs from the stored NDI. When NDI is equal but the RNTI, base
+graph, Zc, C or Ncb differ, it is new data and flagged ``HARQ_LOST``.
+Otherwise it is a retransmission. The entry then takes the job's RNTI, NDI,
+geometry and high-water column. For a retransmission hw_old is the stored
+high-water column and hw_new is the larger of hw_old and the job's own hw_col;
+for new data hw_old is none and hw_new = hw_col.
+
+The class becomes final when the job's first CB is filled. Before that fill
+the block waits until every earlier job on the same context has received all
+its write-back responses, or stopped its write-back. A context is then
+readable only when the last job on it that passed its first fill wrote its
+soft buffer back completely. A retransmission on a context that is not
+readable is combined as new data and flagged ``HARQ_LOST``. A write-back
+error or an abort of a job therefore never invalidates the data of a later
+new-data job, and a queued retransmission never combines a buffer that an
+earlier job failed to write. A job combined as new data has ``NEW_DATA`` set
+in its record.
+
+Software must set NEW_CTX on the first job after it assigns a context to a
+new (RNTI, HARQ process) pair, because NDI alone cannot tell a reused context
+from a retransmission.
+
+6.4 Rate recovery and combining
+-------------------------------
+
+For CB r with E LLRs l_0 ... l_(E-1), after descrambling, bit interleaving is
+reversed as e_(i * E / Qm + j) = l_(j * Qm + i). LLR e_k is added to
+circular-buffer position p of filler-free position q = (q0 + k) mod ncb_free,
+where p = q when q < fill_start and p = q + F otherwise. Accumulation is exact.
+Each position ends as its stored value plus the sum of its new LLRs, and
+positions that receive nothing keep the stored value. The stored value is
+the soft buffer's byte for columns 2 to hw_old of a retransmission, and zero
+elsewhere. The combined value is saturated to [-127, 127].
+
+6.5 Soft buffers
+----------------
+
+A context's soft buffer holds CB r at ``SOFTBUF_ADDR + r * CB_STRIDE``. Line
+(c, g), for buffer column c and lane group g (lanes 32 g to 32 g + 31), is at
+offset ((c - 2) * G + g) * 32 within it, with G = ceil(Zc / 32), one signed
+byte per lane. Lanes at or above Zc and filler positions hold zero. CB_STRIDE
+is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
+multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
+in address order, in bursts of 16 beats and a shorter last burst. A
+retransmission reads columns 2 to hw_old.
+
+6.6 LDPC decoding
+-----------------
+
+The decoder runs layered offset min-sum over the base graph of TS 38.212
+section 5.3.2 with shift V mod Zc from the table of the job's lifting set.
+Check lane i of row block m connects to lane (i + s) mod Zc of column n,
+where s is the edge's shift. The arithmetic is given below.
+
+* Posterior P, APP_W = 10 bits, saturated to [-511, 511]. Initially P is the
+  combined LLR for buffer columns 2 to hw_new, zero for columns 0 and 1 and
+  above hw_new, and 511 for filler bits (codeword bits K' to K - 1).
+* Check messages R start at zero. For each scheduled row m in order 0 to
+  rows - 1, for each edge n of the row: Q_n = P_n - R_mn (exact). With
+  min1 the smallest |Q| of the row, min2 the second smallest (equal to min1
+  on a tie) and S the parity of the signs (Q < 0), the new message of edge n
+  has magnitude min(max(m_n - MS_OFFSET, 0), 127), with m_n = min2 for the
+  edge holding min1 and min1 otherwise, and is negative when S differs from
+  the sign of Q_n. Then P_n = saturate(Q_n + R_mn).
+* One iteration is one pass over the scheduled rows. The hard decision of a
+  bit is 1 when P < 0.
+* Without early termination the decoder runs ITER_MAX iterations. With
+  ET_EN set, after each iteration in which no posterior changed sign and the
+  hard decisions satisfy every scheduled row, the CB CRC is checked; when it
+  passes the CB ends with that iteration count. A CB that reaches ITER_MAX
+  ends there.
+
+The CB CRC is CRC24B over bits 0 to K' - 1 of the CB (the TB CRC when
+C = 1), with remainder zero as the pass condition.
+
+6.7 CRC, payload and record
+---------------------------
+
+The TB CRC (CRC24A or CRC16, zero initial state, no inversion) is checked over
+the concatenated data bits of the CBs (K' - L bits each, in CB order). The
+payload is the first TBS of those bits, written as TBS / 8 bytes from
+OUT_ADDR, the first bit in the most significant bit of the first byte.
+Payload bursts never cross 4 KB, and a burst's first and last beats carry
+byte strobes for the bytes they hold.
+
+After every payload and HARQ write-back response of the job has returned,
+the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats, bytes past
+32 + C being zero. The record is given in the next table.
+
+=======  =======  =============================================
+Bytes    Bits     Field
+=======  =======  =============================================
+0-1      15:0     status flags (table below)
+2-3      15:0     descriptor index
+4        7:0      C
+5        7:0      CBs with CRC pass
+6        7:0      CBs skipped
+8-11     31:0     USER_TAG
+12-15    23:0     TBS
+32 + r   4:0      CB r iterations used
+32 + r   6        CB r skipped
+32 + r   7        CB r CRC pass
+=======  =======  =============================================
+
+The status flags are given in the next table.
+
+===  ============  ==================================================
+Bit  Flag          Set when
+===  ============  ==================================================
+0    TB_CRC_OK     the TB CRC passed (never for a rejected or aborted
+                   job with a skipped CB)
+1    PARAM_ERR     the descriptor was rejected (section 4.2)
+2    INPUT_SHORT   the packet had fewer than N_RE REs
+3    INPUT_LONG    the packet had more than N_RE REs
+4    HARQ_RD_ERR   a prefetch read returned an error; that CB was
+                   combined as new data
+5    HARQ_WR_ERR   a write-back returned an error; the rest of that
+                   CB was not written and the context is unreadable
+6    HARQ_LOST     a retransmission was combined as new data
+7    OUT_WR_ERR    a payload write returned an error; later payload
+                   bursts of the job were not issued
+8    ABORTED       the job was aborted
+9    NEW_DATA      the job was combined as new data
+===  ============  ==================================================
+
+After the record's write response the slot is freed, ``COMPLETED_COUNT``
+increments and ``IRQ_STATUS.DONE`` is set. Records therefore retire in job
+order. A record write error also sets ``STATUS.RECORD_ERR`` and
+``IRQ_STATUS.RECORD_ERR``, and the next job continues.
+
+7. Ordering rules
+=================
+
+The outcome wherever requests meet on one address or resource is listed in
+the next table.
+
+==============================================  ======================================
+Case                                            Outcome
+==============================================  ======================================
+LLR_CLIP or MS_OFFSET written with jobs         jobs fetched before the write use the
+in flight                                       old value, later ones the new
+RING_TAIL written while fetching                descriptors up to the new tail are
+                                                fetched, in index order
+ABORT of a retired or unfetched job             no effect
+ABORT written twice for one job                 same as once
+Two jobs on one HARQ context                    classed and combined in job order;
+                                                the later one's prefetch waits for
+                                                the earlier one's write-backs
+Write-back error or abort on a context with     the later job keeps new data; a
+a later job                                     later retransmission becomes new
+                                                data with HARQ_LOST
+Register read and write in the same cycle       read returns the old value
+Payload and HARQ write-back on AXI              interleaved by burst, never within
+                                                a burst; each ID in its own order
+==============================================  ======================================

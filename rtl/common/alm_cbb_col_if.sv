@@ -1,0 +1,25 @@
+// =============================================================================
+// alm_cbb_col_if.sv : decoder column reads from a draining CB buffer
+// =============================================================================
+
+interface alm_cbb_col_if
+  import alm_pkg::*;
+();
+
+  // one column of all lanes, saturated to LLR_W, fixed latency, never refused
+  logic                        req;
+  logic [BUF_W-1:0]            req_buffer;
+  logic [COL_W-1:0]            req_column;
+  logic                        rsp_valid;
+  logic [P-1:0][LLR_W-1:0]     rsp_llr;
+
+  // decoder has copied every column it needs from this buffer
+  logic                        release_valid;
+  logic [BUF_W-1:0]            release_buffer;
+
+  modport decoder(output req, output req_buffer, output req_column, input rsp_valid,
+                  input rsp_llr, output release_valid, output release_buffer);
+  modport pool(input req, input req_buffer, input req_column, output rsp_valid,
+               output rsp_llr, input release_valid, input release_buffer);
+
+endinterface

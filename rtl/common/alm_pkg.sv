@@ -1,0 +1,269 @@
+// =============================================================================
+// alm_pkg.sv : shared parameters, widths and job-slot types
+// =============================================================================
+
+package alm_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Build parameters
+  // ---------------------------------------------------------------------------
+
+`ifdef ALM_P
+  localparam int P = `ALM_P;
+`else
+  localparam int P = 384;
+`endif
+
+  localparam int LLR_W     = 8;
+  localparam int ACC_W     = 12;
+  localparam int APP_W     = 10;
+  localparam int C2V_W     = 7;
+  localparam int JOB_SLOTS = 8;
+  localparam int HARQ_CTX  = 64;
+  localparam int CB_MAX    = 128;
+  localparam int CB_BUFS   = 3;
+
+  // ---------------------------------------------------------------------------
+  // Derived widths
+  // ---------------------------------------------------------------------------
+
+  localparam int SLOT_W      = $clog2(JOB_SLOTS);
+  localparam int SEQ_W       = SLOT_W + 1;
+  localparam int CTX_W       = $clog2(HARQ_CTX);
+  localparam int CB_W        = $clog2(CB_MAX);
+  localparam int CB_CNT_W    = CB_W + 1;
+  localparam int BUF_W       = 2;
+  localparam int ZC_W        = 9;
+  localparam int COL_W       = 7;
+  localparam int ROW_W       = 6;
+  localparam int ITER_W      = 5;
+  localparam int TBS_W       = 24;
+  localparam int NRE_W       = 16;
+  localparam int K_W         = 14;
+  localparam int NCB_W       = 15;
+  localparam int E_W         = 20;
+  localparam int CLIP_W      = 7;
+  localparam int OFFSET_W    = 4;
+  localparam int GROUP_LANES = 32;
+  localparam int LANE_GROUPS = (P + GROUP_LANES - 1) / GROUP_LANES;
+  localparam int GROUP_W     = (LANE_GROUPS > 1) ? $clog2(LANE_GROUPS) : 1;
+  localparam int CB_WORDS    = 66;
+  localparam int WORD_W      = $clog2(CB_WORDS);
+  localparam int FIRST_COL   = 2;
+  localparam int LAST_COL    = 67;
+  localparam int SYS_COLS_BG1 = 22;
+  localparam int SYS_COLS_BG2 = 10;
+  localparam int ROWS_BG1     = 46;
+  localparam int ROWS_BG2     = 42;
+  localparam int COLS_BG1     = 68;
+  localparam int COLS_BG2     = 52;
+  localparam int MAX_DEGREE   = 19;
+  localparam int CRC_W        = 24;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W   = 4;
+  localparam int AXI_LEN_W  = 8;
+  localparam int AXIL_ADDR_W = 12;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXIS_DATA_W = 64;
+  localparam int AXIS_USER_W = 16;
+  localparam int MAX_READS   = 16;
+  localparam int BURST_BEATS = 16;
+
+  localparam int SAMPLE_W = 16;
+  localparam int SCALE_W  = 8;
+  localparam int FE_LLRS  = 16;
+  localparam int FE_CNT_W = 5;
+
+  // AXI IDs, one per requester
+  localparam logic [AXI_ID_W-1:0] ID_DESC    = 4'd0;
+  localparam logic [AXI_ID_W-1:0] ID_HARQ_RD = 4'd1;
+  localparam logic [AXI_ID_W-1:0] ID_HARQ_WR = 4'd2;
+  localparam logic [AXI_ID_W-1:0] ID_OUT     = 4'd3;
+
+  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // ---------------------------------------------------------------------------
+  // Completion status flags (record word 0)
+  // ---------------------------------------------------------------------------
+
+  localparam int STATUS_W = 16;
+  typedef logic [STATUS_W-1:0] status_t;
+
+  localparam int FLAG_TB_CRC_OK  = 0;
+  localparam int FLAG_PARAM_ERR  = 1;
+  localparam int FLAG_IN_SHORT   = 2;
+  localparam int FLAG_IN_LONG    = 3;
+  localparam int FLAG_HARQ_RD    = 4;
+  localparam int FLAG_HARQ_WR    = 5;
+  localparam int FLAG_HARQ_LOST  = 6;
+  localparam int FLAG_OUT_WR     = 7;
+  localparam int FLAG_ABORTED    = 8;
+  localparam int FLAG_NEW_DATA   = 9;
+
+  // ---------------------------------------------------------------------------
+  // Job slot contents
+  // ---------------------------------------------------------------------------
+
+  // Job sequence tag: slot index in the low bits, lap bit on top
+  typedef logic [SEQ_W-1:0] job_tag_t;
+
+  typedef logic [CRC_W-1:0][CRC_W-1:0] crc_matrix_t;
+
+  typedef struct packed {
+    // descriptor fields
+    logic [15:0]           desc_index;
+    logic [TBS_W-1:0]      tbs;
+    logic [NRE_W-1:0]      n_re;
+    logic                  bg2;
+    logic                  two_layers;
+    logic [1:0]            rv;
+    logic                  ndi;
+    logic                  et_en;
+    logic                  new_ctx;
+    logic [3:0]            qm;
+    logic [ITER_W-1:0]     iter_max;
+    logic [ZC_W-1:0]       zc;
+    logic [CTX_W-1:0]      ctx;
+    logic [TBS_W-1:0]      tbs_lbrm;
+    logic [15:0]           rnti;
+    logic [9:0]            n_id;
+    logic [AXI_ADDR_W-1:0] softbuf_addr;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic [AXI_ADDR_W-1:0] record_addr;
+    logic [31:0]           user_tag;
+    // registers sampled at setup
+    logic [CLIP_W-1:0]     llr_clip;
+    logic [OFFSET_W-1:0]   ms_offset;
+    // derived at setup
+    logic                  param_err;
+    logic                  no_record;
+    logic [2:0]            i_ls;
+    logic [CB_CNT_W-1:0]   c;
+    logic [K_W-1:0]        k_prime;
+    logic [K_W-1:0]        f;
+    logic                  tb_crc24;
+    logic                  cb_crc;
+    logic [E_W-1:0]        e0;
+    logic [E_W-1:0]        e1;
+    logic [CB_CNT_W-1:0]   first_e1;
+    logic [NCB_W-1:0]      ncb;
+    logic [NCB_W-1:0]      k0;
+    logic [NCB_W-1:0]      q0;
+    logic [NCB_W-1:0]      fill_start;
+    logic [NCB_W-1:0]      ncb_free;
+    logic [NCB_W-1:0]      row_off0;
+    logic [NCB_W-1:0]      row_off1;
+    logic [COL_W-1:0]      hw_col;
+    logic                  hw_old_valid;
+    logic [COL_W-1:0]      hw_old;
+    logic [COL_W-1:0]      hw_new;
+    logic [ROW_W-1:0]      rows;
+    logic                  harq_retx;
+    logic                  harq_lost;
+    logic [GROUP_W:0]      groups;
+    logic [19:0]           cb_stride;
+    crc_matrix_t           crc_azc;
+  } job_param_t;
+
+  // ---------------------------------------------------------------------------
+  // Stream beats between units
+  // ---------------------------------------------------------------------------
+
+  // layer demapper to soft demapper: one RE, symbols in codeword order
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [1:0]                         count;
+    logic [1:0][SAMPLE_W-1:0]           sample_i;
+    logic [1:0][SAMPLE_W-1:0]           sample_q;
+    logic [1:0][SCALE_W-1:0]            scale;
+    logic                               last;
+  } sym_beat_t;
+
+  // soft demapper to descrambler to CB splitter: LLRs in codeword order
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [FE_CNT_W-1:0]                count;
+    logic [FE_LLRS-1:0][LLR_W-1:0]      llr;
+    logic                               last;
+  } llr_beat_t;
+
+  // CB splitter to rate recovery: LLR k of symbol s sits in lane s*Qm + k,
+  // and k is its interleaver row
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+    logic [1:0]                         symbols;
+    logic [E_W-1:0]                     symbol_index;
+    logic [FE_LLRS-1:0][LLR_W-1:0]      llr;
+    logic                               first;
+    logic                               last;
+    logic                               skip;
+  } cb_beat_t;
+
+  // CB token between the buffer pool stages
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+    logic [BUF_W-1:0]                   buffer;
+    logic                               skip;
+    logic                               last_cb;
+  } cb_token_t;
+
+  // decoder readout column to CRC and desegmentation
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+    logic [4:0]                         column;
+    logic [P-1:0]                       bits;
+    logic                               last;
+  } dec_column_t;
+
+  // decoder decision on the readout it sent last
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+    logic                               skip;
+    logic                               commit;
+    logic [ITER_W-1:0]                  iterations;
+    logic                               last_cb;
+  } dec_done_t;
+
+  // CRC and desegmentation to output DMA
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [63:0]                        data;
+    logic [3:0]                         bytes;
+    logic                               last;
+  } payload_beat_t;
+
+  typedef struct packed {
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+    logic                               crc_ok;
+    logic                               skipped;
+    logic [ITER_W-1:0]                  iterations;
+    logic                               last_cb;
+    logic                               tb_crc_ok;
+  } cb_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [SLOT_W-1:0] tag_slot(job_tag_t tag);
+    return tag[SLOT_W-1:0];
+  endfunction
+
+  function automatic job_tag_t tag_next(job_tag_t tag);
+    return tag + 1'b1;
+  endfunction
+
+endpackage

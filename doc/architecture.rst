@@ -1,0 +1,159 @@
+.. ============================================================================
+.. architecture.rst : block design, units, buffering and budgets
+.. ============================================================================
+
+===================================
+Almondsbury-PUSCH block architecture
+===================================
+
+1. Design
+=========
+
+The block decodes one PUSCH codeword on one or two layers. Each transport
+block (TB) is described by a descriptor in a ring in memory. Job control
+fetches the descriptor into one of eight job slots and derives the TB and
+code-block (CB) parameters. The TB's resource elements (REs) arrive as one
+packet on the AXI4-Stream input and pass through one in-order pipeline:
+
+.. code-block:: text
+
+     AXI4-Stream                                               AXI4-Lite
+         |                                                         |
+   +-----v------+   +-----------+   +-------------+   +--------+  +v-----------+
+   | layer      |-->| soft      |-->| descrambler |-->| CB     |  | job        |
+   | demapper   |   | demapper  |   |             |   | split  |  | control    |
+   +------------+   +-----------+   +-------------+   +---+----+  +-----+------+
+                                                          |             | slots
+   +------------+   +-----------+   +-------------+   +---v----+        |
+   | output DMA |<--| CRC and   |<--| LDPC        |<--| rate   |<-------+
+   |            |   | deseg.    |   | decoder     |   | recov. |
+   +-----+------+   +-----------+   +-------------+   +---+----+
+         |                                                | HARQ manager
+         +------------------> AXI4 master <---------------+
+
+All units run on one clock and one synchronous reset. Every unit boundary is
+a SystemVerilog interface with modports; the top level has flat ports.
+
+2. Units
+========
+
+The units and their modules are listed in the next table.
+
+==========================  =================================  ===================================
+Unit                        Modules                            Job
+==========================  =================================  ===================================
+Job control                 alm_job_ctrl, alm_regs,            registers, ring fetch, parameter
+                            alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts, slots,
+                            alm_harq_table                     abort, interrupt
+AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux     one AXI4 master for four requesters
+Layer demapper              alm_layer_demap                    packet framing, symbol order
+Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
+Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
+CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
+Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
+                            alm_cb_buffer, alm_harq_mgr        CB buffers, soft-buffer traffic
+LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
+                            alm_ldpc_dp
+CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing
+Output DMA                  alm_out_dma                        payload, records, retirement
+==========================  =================================  ===================================
+
+Common blocks are ``alm_fifo``, ``alm_skid``, ``alm_seq_div`` (the only
+divider, one quotient bit per cycle) and the RAM wrappers ``alm_ram_1rw`` and
+``alm_ram_1r1w``. A wrapper holds a behavioral array up to 4,096 bits and
+tiles ASAP7 fakeram or fakeregfile macros above that. Every unit has a bound
+checker module with its concurrent assertions.
+
+3. Jobs and tokens
+==================
+
+Jobs receive tags 0, 1, 2 and so on in descriptor order. The slot of a job is
+its tag modulo eight, and the next bit of the tag is a lap bit, so a unit that
+has finished a job never mistakes the same slot for its next job. A slot is
+written once at setup and read by every unit through ``alm_slot_if`` until the
+output DMA retires the job. Each unit walks the tags in order by itself.
+
+Every CB of every set-up job is one token that passes every unit exactly once
+and in order. Abort, parameter errors and AXI errors set flags on tokens and
+never add or remove one. The front end passes exactly E LLRs for every CB,
+skipped or not, so each unit can sample an abort at its own CB boundary
+without losing alignment with the stream. A rejected job has no tokens; its
+packet is dropped and only its record is written. Each unit keeps counts of
+tokens in and out, and its checker compares them.
+
+4. Front end
+============
+
+The layer demapper accepts a packet only when the next job has been set up,
+and restores codeword symbol order (layer 0, then layer 1 of each RE). It
+pads a short packet and drops the tail of a long one. The soft demapper
+computes two symbols per cycle as piecewise-linear functions of each
+component, scales them by the layer's 8-bit scale and clips them. The
+descrambler reaches the first sequence bit by a ladder of constant 31 by 31
+matrix powers and then advances by the beat's LLR count each cycle. The CB
+splitter cuts the stream into CBs of E0 and E1 LLRs and tags each beat with
+its symbol index, which together with the lane gives the interleaver row.
+The front end sustains 16 LLRs per cycle.
+
+5. Rate recovery, CB buffers and HARQ
+=====================================
+
+Three CB buffers rotate in CB order through FILL, COMBINE and DRAIN. A
+buffer holds columns 2 to 67 of the circular buffer as 12-bit accumulators in
+P/32 single-port banks, with a valid bit per word so a cleared word reads as
+zero. The HARQ manager fills buffer n+1 (clear, then prefetch of a
+retransmission's stored columns) while the rate recovery combines into
+buffer n and buffer n-1 drains to the decoder and to the write-back.
+
+The rate recovery runs one address generator per interleaver row. Each row
+starts at its own filler-free offset, skips the filler region and wraps at
+Ncb - F, mapping positions to (column, lane) with running counters. LLRs are
+gathered per row in a write-combining register and flushed to their bank as
+read-modify-writes through per-bank queues, with forwarding between flushes
+to the same word. Accumulation is exact, so the result does not depend on
+flush order.
+
+A retransmission's first fill waits until every earlier job on its HARQ
+context has its write-back responses. The context's readable state is then
+final, which is what keeps a queued retransmission from combining a buffer
+that an earlier job failed to write.
+
+6. LDPC decoder
+===============
+
+The decoder processes one Zc-wide circulant per cycle over P lanes. At the
+start of a CB the used columns are copied from the draining CB buffer into
+the posterior memory. For each layer the posterior of each edge's column is
+read, rotated, reduced by the old check message and kept in the Q memory,
+while the check lanes track the two minima, the index and the signs. The
+compressed messages (two minima, index and one sign per edge) are formed with
+the offset and stored, and the write phase adds them to Q, rotates back and
+writes the posterior. The read phase of one layer overlaps the write phase of
+the previous one, and a one-bit-per-column scoreboard stalls a read of a
+column whose write is still in flight, so results equal the sequential
+layered schedule.
+
+7. Memories
+===========
+
+The RAMs at P = 384 are given in the next table.
+
+====================  ====================  =======  ==================================
+RAM                   Words x bits          Ports    Note
+====================  ====================  =======  ==================================
+CB buffers            3 x 12 x 66 x 384     1RW      one bank per lane group
+Posterior             68 x 3840             1R1W     10-bit posterior per lane
+Q memory              40 x 4224             1R1W     two layers of Q in flight
+Check messages        46 x 14592            1RW      compressed, one word per row
+CB bit buffer         2 x 22 x 384          1R1W     readout to desegmentation
+====================  ====================  =======  ==================================
+
+8. Budgets
+==========
+
+At 320 MHz, 2.0 Gb/s is 6.25 payload bits per cycle, so an 8,424-bit CB of
+base graph 1 at Zc = 384 must be decoded in at most 1,348 cycles. At rate 0.9
+(five rows, 79 edges) eight iterations are estimated at 1,010 to 1,150
+cycles with two layers in flight. At rate 1/3 (46 rows, 316 edges) the
+estimate is about 4,700 cycles, against 6,739 cycles for 0.4 Gb/s. Measured
+figures are reported in the README with the make target that produced them.

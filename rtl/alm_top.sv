@@ -1,0 +1,304 @@
+// =============================================================================
+// alm_top.sv : Almondsbury-PUSCH decoder top level
+// =============================================================================
+
+module alm_top
+  import alm_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+
+    // -------------------------------------------------------------------------
+    // AXI4-Lite register slave
+    // -------------------------------------------------------------------------
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [2:0]             s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [3:0]             s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [1:0]             s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [2:0]             s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [1:0]             s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    // -------------------------------------------------------------------------
+    // AXI4 memory master
+    // -------------------------------------------------------------------------
+    output logic [AXI_ID_W-1:0]    m_axi_awid,
+    output logic [AXI_ADDR_W-1:0]  m_axi_awaddr,
+    output logic [AXI_LEN_W-1:0]   m_axi_awlen,
+    output logic [2:0]             m_axi_awsize,
+    output logic [1:0]             m_axi_awburst,
+    output logic [3:0]             m_axi_awcache,
+    output logic [2:0]             m_axi_awprot,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [AXI_DATA_W-1:0]  m_axi_wdata,
+    output logic [AXI_STRB_W-1:0]  m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [AXI_ID_W-1:0]    m_axi_bid,
+    input  logic [1:0]             m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    output logic [AXI_ID_W-1:0]    m_axi_arid,
+    output logic [AXI_ADDR_W-1:0]  m_axi_araddr,
+    output logic [AXI_LEN_W-1:0]   m_axi_arlen,
+    output logic [2:0]             m_axi_arsize,
+    output logic [1:0]             m_axi_arburst,
+    output logic [3:0]             m_axi_arcache,
+    output logic [2:0]             m_axi_arprot,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    input  logic [AXI_ID_W-1:0]    m_axi_rid,
+    input  logic [AXI_DATA_W-1:0]  m_axi_rdata,
+    input  logic [1:0]             m_axi_rresp,
+    input  logic                   m_axi_rlast,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
+
+    // -------------------------------------------------------------------------
+    // AXI4-Stream resource elements
+    // -------------------------------------------------------------------------
+    input  logic [AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic [AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                   s_axis_tlast,
+    input  logic                   s_axis_tvalid,
+    output logic                   s_axis_tready,
+
+    output logic                   irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Unit interconnect
+  // ---------------------------------------------------------------------------
+
+  alm_slot_if slots ();
+  alm_flag_if fe_flag ();
+  alm_flag_if harq_flag ();
+  alm_harq_if harq ();
+  alm_retire_if retire ();
+  alm_axi_rd_if desc_rd ();
+  alm_axi_rd_if harq_rd ();
+  alm_axi_wr_if harq_wr ();
+  alm_axi_wr_if out_wr ();
+  alm_cbb_col_if dec_col ();
+  alm_readout_if readout ();
+
+  alm_stream_if #(.T(sym_beat_t)) sym (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(llr_beat_t)) llr_demapped (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(llr_beat_t)) llr_descrambled (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(cb_beat_t)) cb_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(cb_token_t)) dec_token (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(payload_beat_t)) payload (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(cb_status_t)) cb_status (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Job control and AXI sharing
+  // ---------------------------------------------------------------------------
+
+  alm_job_ctrl u_job_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .desc_rd       (desc_rd),
+      .slots         (slots),
+      .fe_flag       (fe_flag),
+      .harq_flag     (harq_flag),
+      .harq          (harq),
+      .retire        (retire),
+      .irq           (irq)
+  );
+
+  alm_axi_rd_mux u_axi_rd_mux (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .desc         (desc_rd),
+      .harq         (harq_rd),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  alm_axi_wr_mux u_axi_wr_mux (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .harq         (harq_wr),
+      .out          (out_wr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Front end
+  // ---------------------------------------------------------------------------
+
+  alm_layer_demap u_layer_demap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .slots        (slots),
+      .flag         (fe_flag),
+      .sym_out      (sym)
+  );
+
+  alm_soft_demap u_soft_demap (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .sym_in (sym),
+      .llr_out(llr_demapped)
+  );
+
+  alm_descrambler u_descrambler (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .llr_in (llr_demapped),
+      .llr_out(llr_descrambled)
+  );
+
+  alm_cb_split u_cb_split (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .slots (slots),
+      .llr_in(llr_descrambled),
+      .cb_out(cb_llr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rate recovery, CB buffers and HARQ
+  // ---------------------------------------------------------------------------
+
+  alm_rr u_rr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .cb_in    (cb_llr),
+      .harq     (harq),
+      .flag     (harq_flag),
+      .harq_rd  (harq_rd),
+      .harq_wr  (harq_wr),
+      .dec_token(dec_token),
+      .dec_col  (dec_col)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LDPC decoder
+  // ---------------------------------------------------------------------------
+
+  alm_ldpc u_ldpc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .dec_token(dec_token),
+      .dec_col  (dec_col),
+      .readout  (readout)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CRC, desegmentation and output
+  // ---------------------------------------------------------------------------
+
+  alm_crc_deseg u_crc_deseg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .readout  (readout),
+      .payload  (payload),
+      .cb_status(cb_status)
+  );
+
+  alm_out_dma u_out_dma (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .payload  (payload),
+      .cb_status(cb_status),
+      .out_wr   (out_wr),
+      .retire   (retire)
+  );
+
+endmodule

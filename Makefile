@@ -1,0 +1,122 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and synthesis entry points
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD       := $(ROOT)/build
+JOBS        ?= $(shell nproc)
+
+include $(ROOT)/tools/tools.mk
+
+# =============================================================================
+# Builds
+# =============================================================================
+
+TOP_LIST    := rtl/alm_top.f
+COMMON_LIST := rtl/alm_common.f
+SIM_LIST    := rtl/alm_sim.f
+SVA_LIST    := rtl/alm_sva.f
+WAIVERS     := rtl/alm_lint_waivers.vlt
+
+# Until the top exists, every common block is linted and elaborated alone
+COMMON_TOPS := $(basename $(notdir $(shell grep -E '^common/alm_(fifo|skid|seq_div|ram_1rw|ram_1r1w)\.sv' $(COMMON_LIST) 2>/dev/null)))
+HAVE_TOP    := $(wildcard $(TOP_LIST))
+LINT_P      := default 64
+
+SIM_FILES   = $(addprefix rtl/,$(shell grep -vE '^\s*(//|$$)' $(SIM_LIST)))
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+VERILATOR_LINT = verilator --lint-only -Wall --timing $(WAIVERS)
+
+# slang: unused-but-set warnings stay on, and any warning fails the build
+SLANG_LINT = slang --quiet -Werror --timescale 1ns/1ps
+
+.PHONY: lint
+lint:
+	@mkdir -p $(BUILD)/lint
+	@failed=0; \
+	if [ -n "$(HAVE_TOP)" ]; then \
+	  echo "lint: alm_top at P = $(LINT_P)"; \
+	  for p in $(LINT_P); do \
+	    define=""; [ "$$p" = default ] || define="+define+ALM_P=$$p"; \
+	    $(VERILATOR_LINT) --top-module alm_top $$define -F $(TOP_LIST) -v $(SIM_FILES) \
+	      || { echo "FAIL verilator alm_top P=$$p"; failed=1; }; \
+	    $(SLANG_LINT) --top alm_top $$define -F $(TOP_LIST) -v $(SIM_FILES) \
+	      || { echo "FAIL slang alm_top P=$$p"; failed=1; }; \
+	  done; \
+	else \
+	  echo "lint: no rtl/alm_top.f yet, linting the common blocks alone"; \
+	  for top in $(COMMON_TOPS); do \
+	    $(VERILATOR_LINT) --top-module $$top -F $(COMMON_LIST) -v $(SIM_FILES) \
+	      || { echo "FAIL verilator $$top"; failed=1; }; \
+	    $(SLANG_LINT) --top $$top -F $(COMMON_LIST) $(SIM_FILES) \
+	      || { echo "FAIL slang $$top"; failed=1; }; \
+	  done; \
+	fi; \
+	echo "lint: checkers and simulation models (slang)"; \
+	$(SLANG_LINT) --ignore-unknown-modules -F $(COMMON_LIST) -F $(SVA_LIST) $(SIM_FILES) \
+	  || { echo "FAIL slang checkers"; failed=1; }; \
+	if [ $$failed -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
+	echo "lint: passed"
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+.PHONY: elab
+elab:
+	@failed=0; \
+	if [ -n "$(HAVE_TOP)" ]; then \
+	  echo "elab: alm_top"; \
+	  $(call elab_run,alm_top,,$(TOP_LIST),$(SIM_FILES)) || failed=1; \
+	else \
+	  echo "elab: no rtl/alm_top.f yet, elaborating the common blocks alone"; \
+	  for top in $(COMMON_TOPS); do \
+	    echo "elab: $$top"; \
+	    $(call elab_run,$$top,,$(COMMON_LIST),$(SIM_FILES)) || { echo "FAIL elab $$top"; failed=1; }; \
+	  done; \
+	fi; \
+	if [ $$failed -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
+	echo "elab: passed"
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+T ?=
+
+.PHONY: test test-list test-verilator
+test:
+	python3 dv/run_tests.py --sim "$(SIM_CMD)" --build $(BUILD)/tests -j $(JOBS) $(T)
+
+test-list:
+	@python3 dv/run_tests.py --list
+
+# The same tests under Verilator, for coverage
+test-verilator:
+	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator -j $(JOBS) $(T)
+
+# =============================================================================
+# Synthesis and models
+# =============================================================================
+
+.PHONY: synth model
+synth:
+	@if [ -z "$(SYNTH_CMD)" ]; then echo "synth: not yet set up"; exit 1; fi
+	$(SYNTH_CMD)
+
+model:
+	@echo "model: not yet set up"; exit 1
+
+# =============================================================================
+# Housekeeping
+# =============================================================================
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+common/alm_fifo.sv

@@ -1,0 +1,136 @@
+/* ========================================================================== */
+/* alm_pusch_regs.h : register, descriptor and record layout                 */
+/* ========================================================================== */
+
+#ifndef ALM_PUSCH_REGS_H
+#define ALM_PUSCH_REGS_H
+
+#include <stdint.h>
+
+/* -------------------------------------------------------------------------- */
+/* Register offsets                                                           */
+/* -------------------------------------------------------------------------- */
+
+#define ALM_REG_ID               0x000u
+#define ALM_REG_CTRL             0x004u
+#define ALM_REG_STATUS           0x008u
+#define ALM_REG_IRQ_STATUS       0x00Cu
+#define ALM_REG_IRQ_ENABLE       0x010u
+#define ALM_REG_RING_BASE_LO     0x014u
+#define ALM_REG_RING_BASE_HI     0x018u
+#define ALM_REG_RING_SIZE        0x01Cu
+#define ALM_REG_RING_TAIL        0x020u
+#define ALM_REG_RING_HEAD        0x024u
+#define ALM_REG_COMPLETED_COUNT  0x028u
+#define ALM_REG_ABORT            0x02Cu
+#define ALM_REG_LLR_CLIP         0x030u
+#define ALM_REG_MS_OFFSET        0x034u
+#define ALM_REG_CONFIG           0x038u
+
+#define ALM_ID_VALUE             0x414C4D01u
+
+/* -------------------------------------------------------------------------- */
+/* Register fields                                                            */
+/* -------------------------------------------------------------------------- */
+
+#define ALM_CTRL_ENABLE          (1u << 0)
+#define ALM_CTRL_RESUME          (1u << 1)
+#define ALM_CTRL_SKIP            (1u << 2)
+
+#define ALM_STATUS_BUSY          (1u << 0)
+#define ALM_STATUS_HALTED        (1u << 1)
+#define ALM_STATUS_DESC_ERR      (1u << 2)
+#define ALM_STATUS_RECORD_ERR    (1u << 3)
+#define ALM_STATUS_JOBS_SHIFT    8u
+#define ALM_STATUS_JOBS_MASK     (0xFu << ALM_STATUS_JOBS_SHIFT)
+
+#define ALM_IRQ_DONE             (1u << 0)
+#define ALM_IRQ_DESC_ERR         (1u << 1)
+#define ALM_IRQ_RECORD_ERR       (1u << 2)
+
+#define ALM_ABORT_INDEX_MASK     0xFFFFu
+#define ALM_ABORT_ALL            (1u << 31)
+
+#define ALM_LLR_CLIP_MASK        0x7Fu
+#define ALM_MS_OFFSET_MASK       0xFu
+
+#define ALM_CONFIG_P(v)          ((v) & 0x3FFu)
+#define ALM_CONFIG_JOB_SLOTS(v)  (((v) >> 12) & 0xFu)
+#define ALM_CONFIG_HARQ_CTX(v)   (((v) >> 16) & 0xFFu)
+
+/* -------------------------------------------------------------------------- */
+/* Descriptor, 64 bytes, 64-byte aligned ring                                 */
+/* -------------------------------------------------------------------------- */
+
+#define ALM_DESC_BYTES           64u
+
+#define ALM_MOD_QPSK             1u
+#define ALM_MOD_QAM16            2u
+#define ALM_MOD_QAM64            3u
+#define ALM_MOD_QAM256           4u
+
+typedef struct {
+  uint32_t tbs;           /* [23:0] TBS                                      */
+  uint32_t format;        /* see ALM_DESC_* below                            */
+  uint32_t lifting;       /* [8:0] ZC, [21:16] HARQ_CTX                      */
+  uint32_t tbs_lbrm;      /* [23:0] TBS_LBRM, 0 for none                     */
+  uint32_t scrambling;    /* [15:0] RNTI, [25:16] N_ID                       */
+  uint32_t softbuf_lo;    /* 512-byte aligned                                */
+  uint32_t softbuf_hi;
+  uint32_t out_lo;        /* 32-byte aligned                                 */
+  uint32_t out_hi;
+  uint32_t record_lo;     /* bits 7:0 ignored                                */
+  uint32_t record_hi;
+  uint32_t user_tag;
+  uint32_t reserved[4];
+} alm_desc_t;
+
+#define ALM_DESC_N_RE(v)         ((uint32_t)(v) & 0xFFFFu)
+#define ALM_DESC_BG2             (1u << 16)
+#define ALM_DESC_TWO_LAYERS      (1u << 17)
+#define ALM_DESC_RV(v)           (((uint32_t)(v) & 0x3u) << 18)
+#define ALM_DESC_NDI             (1u << 20)
+#define ALM_DESC_ET_EN           (1u << 21)
+#define ALM_DESC_NEW_CTX         (1u << 22)
+#define ALM_DESC_MOD(v)          (((uint32_t)(v) & 0x7u) << 24)
+#define ALM_DESC_ITER_MAX(v)     (((uint32_t)(v) & 0x1Fu) << 27)
+
+#define ALM_DESC_ZC(v)           ((uint32_t)(v) & 0x1FFu)
+#define ALM_DESC_HARQ_CTX(v)     (((uint32_t)(v) & 0x3Fu) << 16)
+
+#define ALM_DESC_RNTI(v)         ((uint32_t)(v) & 0xFFFFu)
+#define ALM_DESC_N_ID(v)         (((uint32_t)(v) & 0x3FFu) << 16)
+
+/* -------------------------------------------------------------------------- */
+/* Completion record                                                          */
+/* -------------------------------------------------------------------------- */
+
+typedef struct {
+  uint16_t status;
+  uint16_t desc_index;
+  uint8_t  cbs;
+  uint8_t  cbs_crc_ok;
+  uint8_t  cbs_skipped;
+  uint8_t  reserved0;
+  uint32_t user_tag;
+  uint32_t tbs;
+  uint32_t reserved1[4];
+  uint8_t  cb[];          /* one byte per CB                                 */
+} alm_record_t;
+
+#define ALM_REC_TB_CRC_OK        (1u << 0)
+#define ALM_REC_PARAM_ERR        (1u << 1)
+#define ALM_REC_INPUT_SHORT      (1u << 2)
+#define ALM_REC_INPUT_LONG       (1u << 3)
+#define ALM_REC_HARQ_RD_ERR      (1u << 4)
+#define ALM_REC_HARQ_WR_ERR      (1u << 5)
+#define ALM_REC_HARQ_LOST        (1u << 6)
+#define ALM_REC_OUT_WR_ERR       (1u << 7)
+#define ALM_REC_ABORTED          (1u << 8)
+#define ALM_REC_NEW_DATA         (1u << 9)
+
+#define ALM_REC_CB_ITERATIONS(b) ((b) & 0x1Fu)
+#define ALM_REC_CB_SKIPPED       (1u << 6)
+#define ALM_REC_CB_CRC_OK        (1u << 7)
+
+#endif

@@ -1,0 +1,83 @@
+.. ============================================================================
+.. test_plan.rst : verification plan, tests and cover points
+.. ============================================================================
+
+==================
+Verification plan
+==================
+
+1. Approach
+===========
+
+One transaction-level NumPy model (``dv/model/alm_model``) is written from
+the interface specification and is bit-exact to the block at the level of
+LLRs, soft buffers, hard decisions, iteration counts, payload bytes and
+records. Test vectors come from py3gpp's encoder, rate matcher, layer mapper
+and modulator, and py3gpp's rate recovery and decoder check the model where
+they apply. py3gpp has no limited-buffer input, so limited-buffer cases are
+checked against the model's own implementation only.
+
+The cocotb testbenches use cocotbext-axi for the AXI4-Lite, AXI4 memory and
+AXI4-Stream interfaces, run on fixed seeds with random backpressure, and end
+on a cycle watchdog. Assertions in the bound checkers are enabled in every
+run. Most tests run at small lifting sizes, several in a reduced build with
+P = 64.
+
+2. Tests
+========
+
+The testbenches are listed in the next table. ``make test`` runs them all and
+``make test T=<name>`` runs one.
+
+==================  =========================================================
+Test                Scope
+==================  =========================================================
+fifo, skid,         common blocks
+seq_div, ram
+job_ctrl            registers, ring fetch, derived parameters, parameter
+                    errors, HARQ classification, retirement, descriptor read
+                    errors with RESUME and SKIP
+descrambler         descrambler alone, jump-ahead across the offset range
+fe                  layer demapper to CB splitter: every modulation, one and
+                    two layers, zero scale, clip levels, short and long
+                    packets, backpressure
+rr                  rate recovery, CB buffers and HARQ manager against the
+                    model's circular buffer and soft-buffer memory
+ldpc                decoder against the bit-exact model, cycles per iteration
+crc_deseg           CB CRC at every lifting size, TB CRC, payload packing
+out_dma             payload bursts, strobes, 4 KB splits, records, errors
+top_regs            register access through the top, first cycle after reset
+==================  =========================================================
+
+3. Directed cases
+=================
+
+The corner cases and review cases are listed in the next table with the test
+that carries each. A case whose test is not yet written is marked so.
+
+=================================================  ==========================
+Case                                               Test
+=================================================  ==========================
+Smallest lifting sizes with fillers on graph 2     rr, ldpc
+Limited buffer with k0 wrapping                    rr
+Retransmission changing the modulation order       not yet written (top)
+NDI toggle on a context holding stale data         not yet written (top)
+One layer at zero SINR (scale 0)                   fe
+N_RE < C rejected, followed by a good job          job_ctrl
+Context reuse with equal NDI and NEW_CTX           job_ctrl
+Descriptor read error, RESUME and SKIP             job_ctrl
+Payload at an address 256 bytes below 4 KB         out_dma
+Write-back error with a queued retransmission      not yet written (top)
+Abort at random cycles, later jobs bit-exact       not yet written (top)
+Reset in mid-traffic, access in the first cycle    top_regs (access only)
+=================================================  ==========================
+
+4. Cover points
+===============
+
+The cover points are: every modulation with one and two layers; both base
+graphs at the smallest and largest lifting size and one in each lifting set;
+every RV with and without limited buffer; repetition (E larger than
+Ncb - F); a CB boundary inside an output beat; each record flag set at least
+once; a scoreboard stall in the decoder; a HARQ fill that waits for an
+earlier job's write-back; every AXI error case of the error table.

@@ -98,6 +98,8 @@ test-list:
 	@python3 dv/run_tests.py --list
 
 # The same tests under Verilator, for coverage
+SIM_CMD_VERILATOR ?= $(ROOT)/dv/cocotb_verilator.sh
+
 test-verilator:
 	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator -j $(JOBS) $(T)
 

@@ -9,10 +9,17 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 CLOCK_PERIOD_PS = 3125
 
 
-def start_clock(clock, period_ps=CLOCK_PERIOD_PS):
-    """Start a free-running clock on the given signal (320 MHz by default)."""
+def start_clock(clock, period_ps=CLOCK_PERIOD_PS, reset_n=None):
+    """Start a free-running clock on the given signal (320 MHz by default).
+
+    The first rising edge comes half a period in. Pass reset_n to have the
+    reset asserted before it, so that no checker samples a random reset.
+    """
+    if reset_n is not None:
+        reset_n.value = 0
     high = period_ps // 2
-    return cocotb.start_soon(Clock(clock, period_ps, unit="ps", period_high=high).start())
+    clock.value = 0
+    return cocotb.start_soon(Clock(clock, period_ps, unit="ps", period_high=high).start(start_high=False))
 
 
 async def reset(clock, reset_n, cycles=4, models=()):

@@ -58,7 +58,7 @@ async def run_traffic(dut, cycles, in_rate, out_rate, salt, queue=None):
 
 
 async def start(dut):
-    start_clock(dut.clk)
+    start_clock(dut.clk, reset_n=dut.rst_n)
     Watchdog(dut.clk, 50_000).start()
     dut.in_valid.value = 0
     dut.in_data.value = 0

@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# =============================================================================
+# cocotb_verilator.sh : run one cocotb test on Verilator
+# =============================================================================
+#
+# Same interface as the project's simulator command (see dv/run_tests.py):
+# settings arrive in ALM_* variables and results.xml is left in the current
+# folder. With ALM_COVERAGE=1 the model counts line and branch coverage into
+# coverage.dat.
+
+set -euo pipefail
+
+: "${ALM_ROOT:?}" "${ALM_TEST_DIR:?}" "${ALM_TOP:?}" "${ALM_MODULE:?}" "${ALM_FILELISTS:?}"
+
+python_bin=$(command -v python3)
+lib_dir=$("$python_bin" -m cocotb_tools.config --lib-dir)
+share_dir=$("$python_bin" -m cocotb_tools.config --share)
+
+args=()
+for list in $ALM_FILELISTS; do
+  args+=(-F "$ALM_ROOT/$list")
+done
+for define in ${ALM_DEFINES:-}; do
+  args+=("+define+$define")
+done
+for param in ${ALM_PARAMS:-}; do
+  args+=("-G$param")
+done
+if [ "${ALM_COVERAGE:-0}" = 1 ]; then
+  args+=(--coverage-line --coverage-user)
+  args+=(--coverage-toggle)
+fi
+
+# Build
+verilator -cc --exe -Mdir obj_dir --top-module "$ALM_TOP" \
+  --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
+  "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \
+  || { cat build.log; exit 1; }
+make -s -C obj_dir -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk >> build.log 2>&1 || { cat build.log; exit 1; }
+
+# Run
+export COCOTB_TEST_MODULES="$ALM_MODULE"
+export COCOTB_TOPLEVEL="$ALM_TOP"
+export COCOTB_RESULTS_FILE="$PWD/results.xml"
+export COCOTB_RANDOM_SEED="${ALM_SEED:-1}"
+export PYGPI_PYTHON_BIN="$python_bin"
+export GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
+export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
+exec ./obj_dir/Vtop +verilator+seed+"${ALM_SEED:-1}" +verilator+rand+reset+2

@@ -6,7 +6,6 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
 # Simulation
 SIM_CMD           ?= $(abspath $(TOOLS_DIR))/cocotb_sim.sh
-SIM_CMD_VERILATOR ?= $(abspath $(TOOLS_DIR))/cocotb_verilator.sh
 
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches

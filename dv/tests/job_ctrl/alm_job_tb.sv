@@ -1,0 +1,253 @@
+// =============================================================================
+// alm_job_tb.sv : flat-port test wrapper for job control
+// =============================================================================
+
+// The wrapper holds alm_job_ctrl and alm_axi_rd_mux, with the HARQ read
+// requester of the mux tied off (it never raises AR and takes any beat of
+// ID 1). Every port is sampled on the rising edge of clk.
+//
+// Ports:
+//
+//   Port               Dir  Width          Meaning
+//   -----------------  ---  -------------  ------------------------------------
+//   clk                in   1              clock
+//   rst_n              in   1              synchronous reset, active low
+//   s_axil_aw*         in   12             AXI4-Lite write address (awaddr,
+//                                          awprot, awvalid, awready out)
+//   s_axil_w*          in   32             AXI4-Lite write data (wdata, wstrb,
+//                                          wvalid, wready out)
+//   s_axil_b*          out  2              AXI4-Lite write response (bresp,
+//                                          bvalid, bready in)
+//   s_axil_ar*         in   12             AXI4-Lite read address (araddr,
+//                                          arprot, arvalid, arready out)
+//   s_axil_r*          out  32             AXI4-Lite read data (rdata, rresp,
+//                                          rvalid, rready in)
+//   m_axi_ar*          out  40             AXI4 read address (arid, araddr,
+//                                          arlen, arsize, arburst, arcache,
+//                                          arprot, arvalid, arready in)
+//   m_axi_r*           in   256            AXI4 read data (rid, rdata, rresp,
+//                                          rlast, rvalid, rready out)
+//   slot_index         in   3              slot shown on slot_param and
+//                                          slot_status, combinationally
+//   slot_param         out  PARAM_BITS     job_param_t of that slot, packed
+//                                          (first field of alm_pkg at the top)
+//   slot_status        out  16             status flags of that slot
+//   slots_ready        out  8              slot s holds a set-up job
+//   slots_lap          out  8              top bit of the job tag in slot s
+//   slots_abort        out  8              abort mark of slot s
+//   slots_wb_done      out  8              write-back of slot s complete
+//   slots_status       out  128            status of slot s at [16s+15:16s]
+//   fe_flag_valid      in   1              front-end flag report
+//   fe_flag_job        in   4              job tag of the report
+//   fe_flag_flags      in   16             flags to OR into the status
+//   harq_flag_valid    in   1              HARQ flag report
+//   harq_flag_job      in   4              job tag of the report
+//   harq_flag_flags    in   16             flags to OR into the status
+//   retire_valid       in   1              output DMA retires the oldest job
+//   retire_job         in   4              its job tag
+//   retire_record_err  in   1              its record write failed
+//   harq_fill_req      in   1              HARQ manager asks for a first fill,
+//                                          held with harq_fill_job until
+//                                          harq_fill_ack
+//   harq_fill_job      in   4              job tag of the fill
+//   harq_fill_ack      out  1              fill answered, one cycle
+//   harq_fill_as_new   out  1              combine as new data (with ack)
+//   harq_fill_lost     out  1              flag HARQ_LOST (with ack)
+//   harq_wb_valid      in   1              all write-backs of a job returned
+//   harq_wb_job        in   4              job tag of the report
+//   harq_wb_failed     in   1              a write-back failed or was skipped
+//   irq                out  1              interrupt
+//
+// PARAM_BITS is $bits(alm_pkg::job_param_t); the field widths depend on P
+// only through groups (GROUP_W + 1 bits).
+module alm_job_tb
+  import alm_pkg::*;
+#(
+    localparam int ParamBits = $bits(job_param_t)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // AXI4-Lite slave
+    input  logic [       AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [                   2:0] s_axil_awprot,
+    input  logic                          s_axil_awvalid,
+    output logic                          s_axil_awready,
+    input  logic [       AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [                   3:0] s_axil_wstrb,
+    input  logic                          s_axil_wvalid,
+    output logic                          s_axil_wready,
+    output logic [                   1:0] s_axil_bresp,
+    output logic                          s_axil_bvalid,
+    input  logic                          s_axil_bready,
+    input  logic [       AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [                   2:0] s_axil_arprot,
+    input  logic                          s_axil_arvalid,
+    output logic                          s_axil_arready,
+    output logic [       AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                   1:0] s_axil_rresp,
+    output logic                          s_axil_rvalid,
+    input  logic                          s_axil_rready,
+    // AXI4 read master
+    output logic [          AXI_ID_W-1:0] m_axi_arid,
+    output logic [        AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [         AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [                   2:0] m_axi_arsize,
+    output logic [                   1:0] m_axi_arburst,
+    output logic [                   3:0] m_axi_arcache,
+    output logic [                   2:0] m_axi_arprot,
+    output logic                          m_axi_arvalid,
+    input  logic                          m_axi_arready,
+    input  logic [          AXI_ID_W-1:0] m_axi_rid,
+    input  logic [        AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [                   1:0] m_axi_rresp,
+    input  logic                          m_axi_rlast,
+    input  logic                          m_axi_rvalid,
+    output logic                          m_axi_rready,
+    // slot view
+    input  logic [            SLOT_W-1:0] slot_index,
+    output logic [         ParamBits-1:0] slot_param,
+    output logic [          STATUS_W-1:0] slot_status,
+    output logic [         JOB_SLOTS-1:0] slots_ready,
+    output logic [         JOB_SLOTS-1:0] slots_lap,
+    output logic [         JOB_SLOTS-1:0] slots_abort,
+    output logic [         JOB_SLOTS-1:0] slots_wb_done,
+    output logic [JOB_SLOTS*STATUS_W-1:0] slots_status,
+    // flag reports
+    input  logic                          fe_flag_valid,
+    input  logic [             SEQ_W-1:0] fe_flag_job,
+    input  logic [          STATUS_W-1:0] fe_flag_flags,
+    input  logic                          harq_flag_valid,
+    input  logic [             SEQ_W-1:0] harq_flag_job,
+    input  logic [          STATUS_W-1:0] harq_flag_flags,
+    // retirement
+    input  logic                          retire_valid,
+    input  logic [             SEQ_W-1:0] retire_job,
+    input  logic                          retire_record_err,
+    // HARQ manager handshakes
+    input  logic                          harq_fill_req,
+    input  logic [             SEQ_W-1:0] harq_fill_job,
+    output logic                          harq_fill_ack,
+    output logic                          harq_fill_as_new,
+    output logic                          harq_fill_lost,
+    input  logic                          harq_wb_valid,
+    input  logic [             SEQ_W-1:0] harq_wb_job,
+    input  logic                          harq_wb_failed,
+    output logic                          irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Interfaces
+  // ---------------------------------------------------------------------------
+
+  alm_axi_rd_if  desc_rd ();
+  alm_axi_rd_if  harq_rd ();
+  alm_slot_if    slots ();
+  alm_flag_if    fe_flag ();
+  alm_flag_if    harq_flag ();
+  alm_harq_if    harq ();
+  alm_retire_if  retire ();
+
+  assign fe_flag.valid     = fe_flag_valid;
+  assign fe_flag.job       = fe_flag_job;
+  assign fe_flag.flags     = fe_flag_flags;
+  assign harq_flag.valid   = harq_flag_valid;
+  assign harq_flag.job     = harq_flag_job;
+  assign harq_flag.flags   = harq_flag_flags;
+  assign retire.valid      = retire_valid;
+  assign retire.job        = retire_job;
+  assign retire.record_err = retire_record_err;
+  assign harq.fill_req     = harq_fill_req;
+  assign harq.fill_job     = harq_fill_job;
+  assign harq.wb_valid     = harq_wb_valid;
+  assign harq.wb_job       = harq_wb_job;
+  assign harq.wb_failed    = harq_wb_failed;
+  assign harq_fill_ack     = harq.fill_ack;
+  assign harq_fill_as_new  = harq.fill_as_new;
+  assign harq_fill_lost    = harq.fill_lost;
+
+  // Idle HARQ read requester
+  assign harq_rd.ar_valid  = 1'b0;
+  assign harq_rd.ar_addr   = '0;
+  assign harq_rd.ar_len    = '0;
+  assign harq_rd.r_ready   = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+
+  alm_job_ctrl u_job_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .desc_rd       (desc_rd),
+      .slots         (slots),
+      .fe_flag       (fe_flag),
+      .harq_flag     (harq_flag),
+      .harq          (harq),
+      .retire        (retire),
+      .irq           (irq)
+  );
+
+  alm_axi_rd_mux u_axi_rd_mux (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .desc         (desc_rd),
+      .harq         (harq_rd),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot view
+  // ---------------------------------------------------------------------------
+
+  assign slot_param    = slots.param[slot_index];
+  assign slot_status   = slots.status[slot_index];
+  assign slots_ready   = slots.ready;
+  assign slots_lap     = slots.lap;
+  assign slots_abort   = slots.abort;
+  assign slots_wb_done = slots.wb_done;
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      slots_status[STATUS_W*s+:STATUS_W] = slots.status[s];
+    end
+  end
+
+  // Idle HARQ requester outputs of the mux
+  logic unused_harq_rd;
+  assign unused_harq_rd = ^{harq_rd.ar_ready, harq_rd.r_valid, harq_rd.r_data, harq_rd.r_resp,
+                            harq_rd.r_last};
+
+endmodule

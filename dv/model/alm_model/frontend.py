@@ -1,0 +1,194 @@
+# =============================================================================
+# frontend.py : layer demapping, soft demapping, descrambling, CB split
+# =============================================================================
+
+from dataclasses import dataclass
+
+import numpy as np
+
+AMPLITUDE = {2: 5793, 4: 2591, 6: 1264, 8: 628}
+SAMPLE_ONE = 8192
+NC = 1600
+
+# =============================================================================
+# Layer demapping
+# =============================================================================
+
+@dataclass
+class Beat:
+    """One input RE: layer 0 and 1 samples as signed ints, unsigned scales."""
+    i0: int = 0
+    q0: int = 0
+    i1: int = 0
+    q1: int = 0
+    scale0: int = 0
+    scale1: int = 0
+
+    def tdata(self):
+        return sum((v & 0xFFFF) << (16 * n) for n, v in enumerate((self.i0, self.q0, self.i1, self.q1)))
+
+    def tuser(self):
+        return (self.scale0 & 0xFF) | (self.scale1 & 0xFF) << 8
+
+    @classmethod
+    def from_bus(cls, tdata, tuser):
+        def signed(v):
+            v &= 0xFFFF
+            return v - 0x10000 if v & 0x8000 else v
+        return cls(signed(tdata), signed(tdata >> 16), signed(tdata >> 32), signed(tdata >> 48),
+                   tuser & 0xFF, tuser >> 8 & 0xFF)
+
+
+def layer_demap(beats, n_re, layers):
+    """Codeword symbols (i, q, scale), None for a padded RE, and the flags."""
+    symbols = []
+    for index in range(n_re):
+        if index < len(beats):
+            beat = beats[index]
+            symbols.append((beat.i0, beat.q0, beat.scale0))
+            if layers == 2:
+                symbols.append((beat.i1, beat.q1, beat.scale1))
+        else:
+            symbols.extend([None] * layers)
+    return symbols, len(beats) < n_re, len(beats) > n_re
+
+
+# =============================================================================
+# Soft demapping
+# =============================================================================
+
+def component_levels(bits):
+    """Odd levels of one component and their labels c_0 .. c_(bits-1) (TS 38.211 5.1)."""
+    levels = []
+    for label in range(1 << bits):
+        c = [(label >> k) & 1 for k in range(bits)]
+        t = 1
+        for k in range(bits - 1, 0, -1):
+            t = (1 << (bits - k)) - (1 - 2 * c[k]) * t
+        levels.append(((1 - 2 * c[0]) * t, c))
+    return levels
+
+
+def distance_terms(x, qm):
+    """D of every component bit by a minimum over all levels, shape (len(x), qm/2)."""
+    bits = qm // 2
+    amplitude = AMPLITUDE[qm]
+    x = np.asarray(x, dtype=np.int64)
+    levels = component_levels(bits)
+    values = np.array([level for level, _ in levels], dtype=np.int64) * amplitude
+    squared = (x[:, None] - values[None, :]) ** 2
+    out = np.empty((len(x), bits), dtype=np.int64)
+    for k in range(bits):
+        labels = np.array([c[k] for _, c in levels])
+        near1 = squared[:, labels == 1].min(axis=1)
+        near0 = squared[:, labels == 0].min(axis=1)
+        numerator = near1 - near0
+        assert not np.any(numerator % (4 * amplitude)), "distance term is not an integer"
+        out[:, k] = numerator // (4 * amplitude)
+    return out
+
+
+def scale_round_clip(d, scale, clip):
+    v = np.asarray(d, dtype=np.int64) * np.asarray(scale, dtype=np.int64)
+    magnitude = (np.abs(v) + 2048) // 4096
+    llr = np.sign(v) * magnitude
+    return np.clip(llr, -clip, clip).astype(np.int64)
+
+
+def soft_demap(symbols, qm, clip):
+    """LLRs of the codeword in order j * Qm + k; a padded symbol gives zeros."""
+    count = len(symbols)
+    i = np.array([s[0] if s else 0 for s in symbols], dtype=np.int64)
+    q = np.array([s[1] if s else 0 for s in symbols], dtype=np.int64)
+    scale = np.array([s[2] if s else 0 for s in symbols], dtype=np.int64)
+    llr = np.zeros((count, qm), dtype=np.int64)
+    if count == 0:
+        return llr.reshape(-1)
+    llr[:, 0::2] = scale_round_clip(distance_terms(i, qm), scale[:, None], clip)
+    llr[:, 1::2] = scale_round_clip(distance_terms(q, qm), scale[:, None], clip)
+    return llr.reshape(-1)
+
+
+# =============================================================================
+# Descrambling
+# =============================================================================
+
+def _m_sequence(state, taps, length):
+    """x(n + 31) = XOR of x(n + t) for t in taps, computed 28 bits at a time."""
+    x = np.zeros(length + 31, dtype=np.uint8)
+    x[:31] = [(state >> n) & 1 for n in range(31)]
+    n = 0
+    while n < length:
+        step = min(28, length - n)
+        acc = np.zeros(step, dtype=np.uint8)
+        for t in taps:
+            acc ^= x[n + t:n + t + step]
+        x[n + 31:n + 31 + step] = acc
+        n += step
+    return x[:length]
+
+
+def gold_sequence(c_init, length, offset=0):
+    """c(offset) .. c(offset + length - 1) of TS 38.211 section 5.2.1."""
+    total = NC + offset + length
+    x1 = _m_sequence(1, (0, 3), total)
+    x2 = _m_sequence(c_init, (0, 1, 2, 3), total)
+    return (x1 ^ x2)[NC + offset:]
+
+
+def c_init_of(rnti, n_id):
+    return rnti * (1 << 15) + n_id
+
+
+def descramble(llrs, rnti, n_id, offset=0):
+    llrs = np.asarray(llrs, dtype=np.int64)
+    if len(llrs) == 0:
+        return llrs
+    c = gold_sequence(c_init_of(rnti, n_id), len(llrs), offset)
+    return np.where(c == 1, -llrs, llrs)
+
+
+# =============================================================================
+# CB split
+# =============================================================================
+
+@dataclass
+class CodeBlockLlrs:
+    cb: int
+    llr: np.ndarray
+    symbol: np.ndarray
+    row: np.ndarray
+
+
+def split_cbs(llrs, params):
+    """E0/E1 pieces of the codeword with each LLR's symbol index and row."""
+    blocks = []
+    start = 0
+    for cb in range(params.c):
+        e = params.e_of(cb)
+        k = np.arange(e)
+        blocks.append(CodeBlockLlrs(cb, np.asarray(llrs[start:start + e], dtype=np.int64),
+                                    k // params.qm, k % params.qm))
+        start += e
+    return blocks
+
+
+# =============================================================================
+# Whole front end
+# =============================================================================
+
+@dataclass
+class FrontEndResult:
+    llrs: np.ndarray
+    blocks: list
+    input_short: bool
+    input_long: bool
+
+
+def front_end(beats, params):
+    """Beats of one packet to descrambled per-CB LLRs."""
+    desc = params.desc
+    symbols, short, long = layer_demap(beats, desc.n_re, desc.layers)
+    llrs = soft_demap(symbols, desc.qm, params.llr_clip)
+    llrs = descramble(llrs, desc.rnti, desc.n_id)
+    return FrontEndResult(llrs, split_cbs(llrs, params), short, long)

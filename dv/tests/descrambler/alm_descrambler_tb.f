@@ -1,0 +1,1 @@
+alm_descrambler_tb.sv

@@ -1,0 +1,125 @@
+// =============================================================================
+// alm_descrambler_tb.sv : descrambler alone with flat ports for cocotb
+// =============================================================================
+
+// The testbench owns the job-slot table as in the front-end wrapper and drives
+// LLR beats straight into the descrambler. The ports are listed in the
+// following table.
+//
+//   Port          Dir  Width        Meaning
+//   ------------  ---  -----------  ------------------------------------------
+//   clk           in   1            clock
+//   rst_n         in   1            synchronous reset, active low
+//   slot_write    in   1            load slot_param into slot slot_index
+//   slot_index    in   3            slot written
+//   slot_param    in   JOB_PARAM_W  packed job_param_t, first field on top
+//   slot_ready    in   8            per slot: job set up
+//   slot_lap      in   8            per slot: lap bit (job tag bit 3)
+//   slot_abort    in   8            per slot: abort mark (unused by this unit)
+//   in_valid      in   1            input beat valid
+//   in_ready      out  1            input beat ready
+//   in_job        in   4            job tag
+//   in_count      in   5            LLRs in the beat, NL*Qm
+//   in_llr        in   128          LLR n of the beat in bits 8n+7 : 8n
+//   in_last       in   1            last beat of the job
+//   out_valid     out  1            output beat valid
+//   out_ready     in   1            output beat ready
+//   out_job       out  4            job tag
+//   out_count     out  5            LLRs in the beat
+//   out_llr       out  128          descrambled LLRs, same lane order
+//   out_last      out  1            last beat of the job
+//
+// A job's beats are the codeword LLRs from bit 0 in order, every beat of the
+// job with the same count. Jobs must arrive in tag order, and a tag whose slot
+// has param_err or no_record set must be left out, as the layer demapper
+// does. JOB_PARAM_W is $bits(alm_pkg::job_param_t).
+module alm_descrambler_tb
+  import alm_pkg::*;
+#(
+    localparam int JOB_PARAM_W = $bits(job_param_t)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     slot_write,
+    input  logic [       SLOT_W-1:0] slot_index,
+    input  logic [  JOB_PARAM_W-1:0] slot_param,
+    input  logic [    JOB_SLOTS-1:0] slot_ready,
+    input  logic [    JOB_SLOTS-1:0] slot_lap,
+    input  logic [    JOB_SLOTS-1:0] slot_abort,
+    input  logic                     in_valid,
+    output logic                     in_ready,
+    input  logic [        SEQ_W-1:0] in_job,
+    input  logic [     FE_CNT_W-1:0] in_count,
+    input  logic [FE_LLRS*LLR_W-1:0] in_llr,
+    input  logic                     in_last,
+    output logic                     out_valid,
+    input  logic                     out_ready,
+    output logic [        SEQ_W-1:0] out_job,
+    output logic [     FE_CNT_W-1:0] out_count,
+    output logic [FE_LLRS*LLR_W-1:0] out_llr,
+    output logic                     out_last
+);
+
+  alm_slot_if slots ();
+  alm_stream_if #(
+      .T(llr_beat_t)
+  ) llr_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(llr_beat_t)
+  ) llr_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  job_param_t param_table[JOB_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (slot_write) begin
+      param_table[slot_index] <= job_param_t'(slot_param);
+    end
+  end
+
+  assign slots.ready   = slot_ready;
+  assign slots.lap     = slot_lap;
+  assign slots.abort   = slot_abort;
+  assign slots.wb_done = '0;
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    assign slots.param[s]  = param_table[s];
+    assign slots.status[s] = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descrambler
+  // ---------------------------------------------------------------------------
+
+  assign llr_in.valid      = in_valid;
+  assign in_ready          = llr_in.ready;
+  assign llr_in.data.job   = in_job;
+  assign llr_in.data.count = in_count;
+  assign llr_in.data.llr   = in_llr;
+  assign llr_in.data.last  = in_last;
+
+  alm_descrambler u_descrambler (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .llr_in (llr_in),
+      .llr_out(llr_out)
+  );
+
+  assign out_valid     = llr_out.valid;
+  assign llr_out.ready = out_ready;
+  assign out_job       = llr_out.data.job;
+  assign out_count     = llr_out.data.count;
+  assign out_llr       = llr_out.data.llr;
+  assign out_last      = llr_out.data.last;
+
+endmodule

@@ -1,0 +1,1 @@
+alm_fe_tb.sv

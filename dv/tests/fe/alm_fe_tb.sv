@@ -1,0 +1,190 @@
+// =============================================================================
+// alm_fe_tb.sv : front-end chain with flat ports for cocotb
+// =============================================================================
+
+// The four front-end units run in series between a flat AXI4-Stream input
+// and a flat CB beat output. The testbench owns the job-slot table: it loads a
+// packed alm_pkg::job_param_t into a slot and drives the ready, lap and abort
+// bits of every slot directly. The ports are listed in the following table.
+//
+//   Port             Dir  Width             Meaning
+//   ---------------  ---  ----------------  -------------------------------------
+//   clk              in   1                 clock
+//   rst_n            in   1                 synchronous reset, active low
+//   s_axis_tdata     in   64                one RE: layer 0 I, Q in 31:0, layer 1
+//                                           I, Q in 63:32
+//   s_axis_tuser     in   16                scale of layer 0 in 7:0, layer 1 in 15:8
+//   s_axis_tlast     in   1                 last RE of the packet
+//   s_axis_tvalid    in   1                 stream valid
+//   s_axis_tready    out  1                 stream ready
+//   slot_write       in   1                 load slot_param into slot slot_index
+//   slot_index       in   3                 slot written
+//   slot_param       in   JOB_PARAM_W       packed job_param_t, first field on top
+//   slot_ready       in   8                 per slot: job set up
+//   slot_lap         in   8                 per slot: lap bit (job tag bit 3)
+//   slot_abort       in   8                 per slot: abort mark
+//   cb_valid         out  1                 CB beat valid
+//   cb_ready         in   1                 CB beat ready
+//   cb_data          out  CB_BEAT_W         packed cb_beat_t
+//   cb_job           out  4                 job tag
+//   cb_cb            out  7                 CB index within the job
+//   cb_symbols       out  2                 symbols in the beat (layers)
+//   cb_symbol_index  out  20                index in the CB of the first symbol
+//   cb_llr           out  128               LLR k of symbol s in bits
+//                                           8(s*Qm+k)+7 : 8(s*Qm+k), unused zero
+//   cb_first         out  1                 first beat of the CB
+//   cb_last          out  1                 last beat of the CB
+//   cb_skip          out  1                 CB skipped (abort seen at its start)
+//   flag_valid       out  1                 one-cycle pulse: flags raised for a job
+//   flag_job         out  4                 job tag of the flags
+//   flag_flags       out  16                status bits (INPUT_SHORT 2, INPUT_LONG 3)
+//
+// JOB_PARAM_W is $bits(alm_pkg::job_param_t) and CB_BEAT_W is
+// $bits(alm_pkg::cb_beat_t). JOB_PARAM_W depends on P through the groups field.
+// Both are also published as the parameters of the same names.
+module alm_fe_tb
+  import alm_pkg::*;
+#(
+    localparam int JOB_PARAM_W = $bits(job_param_t),
+    localparam int CB_BEAT_W   = $bits(cb_beat_t)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic [  AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic [  AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                     s_axis_tlast,
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic                     slot_write,
+    input  logic [       SLOT_W-1:0] slot_index,
+    input  logic [  JOB_PARAM_W-1:0] slot_param,
+    input  logic [    JOB_SLOTS-1:0] slot_ready,
+    input  logic [    JOB_SLOTS-1:0] slot_lap,
+    input  logic [    JOB_SLOTS-1:0] slot_abort,
+    output logic                     cb_valid,
+    input  logic                     cb_ready,
+    output logic [    CB_BEAT_W-1:0] cb_data,
+    output logic [        SEQ_W-1:0] cb_job,
+    output logic [         CB_W-1:0] cb_cb,
+    output logic [              1:0] cb_symbols,
+    output logic [          E_W-1:0] cb_symbol_index,
+    output logic [FE_LLRS*LLR_W-1:0] cb_llr,
+    output logic                     cb_first,
+    output logic                     cb_last,
+    output logic                     cb_skip,
+    output logic                     flag_valid,
+    output logic [        SEQ_W-1:0] flag_job,
+    output logic [     STATUS_W-1:0] flag_flags
+);
+
+  alm_slot_if slots ();
+  alm_flag_if flag ();
+  alm_stream_if #(
+      .T(sym_beat_t)
+  ) sym (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(llr_beat_t)
+  ) soft_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(llr_beat_t)
+  ) plain_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(cb_beat_t)
+  ) cb_stream (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  job_param_t param_table[JOB_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (slot_write) begin
+      param_table[slot_index] <= job_param_t'(slot_param);
+    end
+  end
+
+  assign slots.ready   = slot_ready;
+  assign slots.lap     = slot_lap;
+  assign slots.abort   = slot_abort;
+  assign slots.wb_done = '0;
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    assign slots.param[s]  = param_table[s];
+    assign slots.status[s] = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Front-end chain
+  // ---------------------------------------------------------------------------
+
+  alm_layer_demap u_layer_demap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .slots        (slots),
+      .flag         (flag),
+      .sym_out      (sym)
+  );
+
+  alm_soft_demap u_soft_demap (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .sym_in (sym),
+      .llr_out(soft_llr)
+  );
+
+  alm_descrambler u_descrambler (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .llr_in (soft_llr),
+      .llr_out(plain_llr)
+  );
+
+  alm_cb_split u_cb_split (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .slots (slots),
+      .llr_in(plain_llr),
+      .cb_out(cb_stream)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Flat outputs
+  // ---------------------------------------------------------------------------
+
+  assign cb_valid        = cb_stream.valid;
+  assign cb_stream.ready = cb_ready;
+  assign cb_data         = cb_stream.data;
+  assign cb_job          = cb_stream.data.job;
+  assign cb_cb           = cb_stream.data.cb;
+  assign cb_symbols      = cb_stream.data.symbols;
+  assign cb_symbol_index = cb_stream.data.symbol_index;
+  assign cb_llr          = cb_stream.data.llr;
+  assign cb_first        = cb_stream.data.first;
+  assign cb_last         = cb_stream.data.last;
+  assign cb_skip         = cb_stream.data.skip;
+
+  assign flag_valid      = flag.valid;
+  assign flag_job        = flag.job;
+  assign flag_flags      = flag.flags;
+
+endmodule

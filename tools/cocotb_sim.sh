@@ -19,7 +19,7 @@ export COCOTB_RESULTS_FILE="$PWD/results.xml"
 export COCOTB_RANDOM_SEED="${ALM_SEED:-1}"
 export PYGPI_PYTHON_BIN="$python_bin"
 export GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
-export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
+export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/tests:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
 
 args=()
 for list in $ALM_FILELISTS; do

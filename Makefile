@@ -21,7 +21,8 @@ SVA_LIST    := rtl/alm_sva.f
 WAIVERS     := rtl/alm_lint_waivers.vlt
 
 # Until the top exists, every common block is linted and elaborated alone
-COMMON_TOPS := $(basename $(notdir $(shell grep -E '^common/alm_(fifo|skid|seq_div|ram_1rw|ram_1r1w)\.sv' $(COMMON_LIST) 2>/dev/null)))
+COMMON_SRCS := $(addprefix rtl/,$(shell grep -E '^common/alm_(fifo|skid|seq_div|ram_1rw|ram_1r1w)\.sv' $(COMMON_LIST) 2>/dev/null))
+COMMON_TOPS := $(basename $(notdir $(COMMON_SRCS)))
 HAVE_TOP    := $(wildcard $(TOP_LIST))
 LINT_P      := default 64
 
@@ -52,9 +53,9 @@ lint:
 	else \
 	  echo "lint: no rtl/alm_top.f yet, linting the common blocks alone"; \
 	  for top in $(COMMON_TOPS); do \
-	    $(VERILATOR_LINT) --top-module $$top -F $(COMMON_LIST) -v $(SIM_FILES) \
+	    $(VERILATOR_LINT) --top-module $$top rtl/common/$$top.sv -v $(SIM_FILES) \
 	      || { echo "FAIL verilator $$top"; failed=1; }; \
-	    $(SLANG_LINT) --top $$top -F $(COMMON_LIST) $(SIM_FILES) \
+	    $(SLANG_LINT) --top $$top rtl/common/$$top.sv $(SIM_FILES) \
 	      || { echo "FAIL slang $$top"; failed=1; }; \
 	  done; \
 	fi; \

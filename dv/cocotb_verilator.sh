@@ -48,5 +48,5 @@ export COCOTB_RESULTS_FILE="$PWD/results.xml"
 export COCOTB_RANDOM_SEED="${ALM_SEED:-1}"
 export PYGPI_PYTHON_BIN="$python_bin"
 export GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
-export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
+export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/tests:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
 exec ./obj_dir/Vtop +verilator+seed+"${ALM_SEED:-1}" +verilator+rand+reset+2

@@ -1,0 +1,1 @@
+alm_crc_deseg_tb.sv

@@ -10,9 +10,10 @@ SIM_CMD           ?= $(abspath $(TOOLS_DIR))/cocotb_sim.sh
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches
 
-# $(call elab_run,TOP,DEFINES,FILELISTS,TRUSTED_FILES)
+# Macro models are read as trusted files: they stand for library cells.
+# $(call elab_run,TOP,DEFINES,FILELISTS,TRUSTED_FILES,PARAMS)
 define elab_run
-$(ELAB_CMD) --top $(1) $(foreach d,$(2),+define+$(d)) \
+$(ELAB_CMD) --top $(1) $(foreach d,$(2),-D $(d)) $(foreach p,$(5),-G $(p)) \
   $(foreach f,$(4),--ours $(f)) $(foreach l,$(3),-F $(l))
 endef
 

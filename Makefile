@@ -32,7 +32,7 @@ SIM_FILES   = $(addprefix rtl/,$(shell grep -vE '^\s*(//|$$)' $(SIM_LIST)))
 # Lint
 # =============================================================================
 
-VERILATOR_LINT = verilator --lint-only -Wall --timing $(WAIVERS)
+VERILATOR_LINT = verilator --lint-only -Wall --quiet-stats $(WAIVERS)
 
 # slang: unused-but-set warnings stay on, and any warning fails the build
 SLANG_LINT = slang --quiet -Werror --timescale 1ns/1ps
@@ -58,6 +58,11 @@ lint:
 	    $(SLANG_LINT) --top $$top rtl/common/$$top.sv $(SIM_FILES) \
 	      || { echo "FAIL slang $$top"; failed=1; }; \
 	  done; \
+	  echo "lint: RAM wrappers built from macros"; \
+	  $(VERILATOR_LINT) --top-module alm_ram_1rw -GWORDS=300 -GWIDTH=100 rtl/common/alm_ram_1rw.sv -v $(SIM_FILES) \
+	    || { echo "FAIL verilator alm_ram_1rw macros"; failed=1; }; \
+	  $(VERILATOR_LINT) --top-module alm_ram_1r1w -GWORDS=130 -GWIDTH=100 rtl/common/alm_ram_1r1w.sv -v $(SIM_FILES) \
+	    || { echo "FAIL verilator alm_ram_1r1w macros"; failed=1; }; \
 	fi; \
 	echo "lint: checkers and simulation models (slang)"; \
 	$(SLANG_LINT) --ignore-unknown-modules -F $(COMMON_LIST) -F $(SVA_LIST) $(SIM_FILES) \
@@ -73,14 +78,20 @@ lint:
 elab:
 	@failed=0; \
 	if [ -n "$(HAVE_TOP)" ]; then \
-	  echo "elab: alm_top"; \
-	  $(call elab_run,alm_top,,$(TOP_LIST),$(SIM_FILES)) || failed=1; \
+	  for p in $(LINT_P); do \
+	    define=""; [ "$$p" = default ] || define="ALM_P=$$p"; \
+	    echo "elab: alm_top at P = $$p"; \
+	    $(call elab_run,alm_top,$$define,$(TOP_LIST),$(SIM_FILES)) || { echo "FAIL elab alm_top P=$$p"; failed=1; }; \
+	  done; \
 	else \
 	  echo "elab: no rtl/alm_top.f yet, elaborating the common blocks alone"; \
 	  for top in $(COMMON_TOPS); do \
 	    echo "elab: $$top"; \
 	    $(call elab_run,$$top,,$(COMMON_LIST),$(SIM_FILES)) || { echo "FAIL elab $$top"; failed=1; }; \
 	  done; \
+	  echo "elab: RAM wrappers built from macros"; \
+	  $(call elab_run,alm_ram_1rw,,$(COMMON_LIST),$(SIM_FILES),WORDS=300 WIDTH=100) || { echo "FAIL elab alm_ram_1rw macros"; failed=1; }; \
+	  $(call elab_run,alm_ram_1r1w,,$(COMMON_LIST),$(SIM_FILES),WORDS=130 WIDTH=100) || { echo "FAIL elab alm_ram_1r1w macros"; failed=1; }; \
 	fi; \
 	if [ $$failed -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; \
 	echo "elab: passed"

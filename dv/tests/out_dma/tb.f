@@ -1,0 +1,1 @@
+alm_out_dma_tb.sv

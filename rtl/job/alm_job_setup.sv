@@ -322,7 +322,8 @@ module alm_job_setup
     endcase
 
     // A rejected job stops at the first failed check
-    if (error && (state != SETUP_IDLE) && (state != SETUP_DECODE) && !divide_state) begin
+    if (error && (state != SETUP_IDLE) && (state != SETUP_DECODE) && (state != SETUP_FINISH)
+        && !divide_state) begin
       state_next = SETUP_FINISH;
     end
   end

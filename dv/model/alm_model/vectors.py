@@ -1,0 +1,202 @@
+# =============================================================================
+# vectors.py : test transport blocks from py3gpp's encoder chain
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+import py3gpp
+from py3gpp.nrLDPCEncode import _encode_thangaraj, _load_basegraph
+from py3gpp.nrRateMatchLDPC import _rateMatch
+
+from . import crc
+from .basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS, base_graph
+from .frontend import Beat, SAMPLE_ONE
+from .params import Descriptor, derive
+
+MODULATION = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
+AMPLITUDE = {1: 5793, 2: 2591, 3: 1264, 4: 628}
+
+
+# =============================================================================
+# Encoding
+# =============================================================================
+
+
+def standard_zc(tbs, bg2):
+    """Smallest lifting size that holds K' (TS 38.212 section 5.2.2)."""
+    l_tb = crc.tb_crc_length(tbs)
+    b = tbs + l_tb
+    kcb = 3840 if bg2 else 8448
+    c = 1 if b <= kcb else -(-b // (kcb - 24))
+    k_prime = -(-(b + (24 if c > 1 else 0) * c) // c)
+    if not bg2:
+        kb = 22
+    else:
+        kb = 10 if b > 640 else 9 if b > 560 else 8 if b > 192 else 6
+    return min(z for z in LIFTING_SIZES if kb * z >= k_prime)
+
+
+@dataclass
+class EncodedTb:
+    tbs: int
+    bg2: int
+    zc: int
+    tb_bits: np.ndarray                 # TBS payload bits
+    cbs: np.ndarray                     # (K, C) CB bits, -1 at fillers
+    codewords: np.ndarray               # (N, C) from bit 2 Zc, -1 at fillers
+    full: np.ndarray = field(repr=False, default=None)   # (C, columns, zc), fillers 0
+
+    @property
+    def c(self):
+        return self.cbs.shape[1]
+
+    @property
+    def payload(self):
+        return np.packbits(self.tb_bits.astype(np.uint8)).tobytes()
+
+
+def _segment(tb_crc_bits, bg2, zc):
+    """CB segmentation with CB CRC24B and fillers, for any lifting size."""
+    b = len(tb_crc_bits)
+    kcb = 3840 if bg2 else 8448
+    c = 1 if b <= kcb else -(-b // (kcb - 24))
+    length = b // c
+    k = SYSTEMATIC_COLUMNS[2 if bg2 else 1] * zc
+    cbs = -np.ones((k, c), dtype=np.int64)
+    for r in range(c):
+        part = tb_crc_bits[r * length:(r + 1) * length]
+        block = crc.attach(part, "24B") if c > 1 else part
+        if len(block) > k:
+            raise ValueError(f"K' = {len(block)} does not fit Zc = {zc}")
+        cbs[:len(block), r] = block
+    return cbs
+
+
+def _encode_cb(cb, bg, zc):
+    """One CB through py3gpp's encoder, checked against the base graph."""
+    graph = base_graph(bg, zc)
+    message = np.where(cb < 0, 0, cb)
+    # py3gpp picks the shift set from K alone, which is wrong for graph 2 when
+    # 10 Zc <= 640, so its row-by-row encoder is given the right table there.
+    if bg == 2 and 10 * zc <= 640:
+        full = _encode_thangaraj(_load_basegraph(graph.set_index, 2), zc, message)
+    else:
+        coded = py3gpp.nrLDPCEncode(cb[:, None].copy(), bg)[:, 0]
+        full = np.concatenate([message[:2 * zc], np.where(coded < 0, 0, coded)])
+    full = np.asarray(full, dtype=np.int64) & 1
+    if graph.syndrome(full).any():
+        raise AssertionError(f"encoder output is not a codeword (BG{bg}, Zc {zc})")
+    return full
+
+
+def encode_tb(tbs, bg2=0, zc=None, seed=0, tb_bits=None):
+    """Random (or given) TB bits through CRC, segmentation and LDPC encoding."""
+    bg = 2 if bg2 else 1
+    zc = standard_zc(tbs, bg2) if zc is None else zc
+    rng = np.random.default_rng(seed)
+    tb_bits = rng.integers(0, 2, tbs) if tb_bits is None else np.asarray(tb_bits)
+    tb_crc_bits = py3gpp.nrCRCEncode(tb_bits.astype(np.int64), crc.tb_crc_kind(tbs))[:, 0]
+    if zc == standard_zc(tbs, bg2):
+        cbs = np.asarray(py3gpp.nrCodeBlockSegmentLDPC(tb_crc_bits, bg), dtype=np.int64)
+    else:
+        cbs = _segment(tb_crc_bits, bg2, zc)
+    full = np.stack([_encode_cb(cbs[:, r], bg, zc) for r in range(cbs.shape[1])])
+    k = cbs.shape[0]
+    codewords = full[:, 2 * zc:].T.copy()
+    codewords[:k - 2 * zc][cbs[2 * zc:] < 0] = -1
+    columns = full.shape[1] // zc
+    return EncodedTb(tbs, int(bg2), zc, tb_bits.astype(np.uint8), cbs, codewords,
+                     full.reshape(-1, columns, zc))
+
+
+# =============================================================================
+# Transmission
+# =============================================================================
+
+
+@dataclass
+class Transmission:
+    desc: Descriptor
+    e_bits: list                # rate-matched bits per CB
+    bits: np.ndarray            # scrambled codeword bits
+    symbols: np.ndarray         # complex, codeword order, amplitude 1.0
+    samples: np.ndarray         # (N_RE, layers, 2) int16 I and Q
+    beats: list
+
+
+def rate_match(tb, params, cb):
+    """Bit selection and interleaving of one CB; py3gpp's when Ncb = N."""
+    e = params.e_of(cb)
+    d = tb.codewords[:, cb]
+    if params.ncb == params.n:
+        return np.asarray(_rateMatch(d, e, params.k0, params.ncb, params.qm), dtype=np.int64)
+    from .ratematch import rate_match_reference
+    return rate_match_reference(d[:params.ncb], params, e)
+
+
+def default_scale(mod, snr_db, resolution=2.0):
+    """Scale giving about resolution LLR steps per nat at the given SNR."""
+    noise = 10 ** (-snr_db / 10)
+    return int(np.clip(round(resolution * AMPLITUDE[mod] / (4096 * noise)), 1, 255))
+
+
+def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
+             scale=None, seed=1, tbs_lbrm=0, noise_layers=None, **desc_fields):
+    """Rate matching, scrambling, modulation and layer mapping to input beats.
+
+    scale is one value or one per layer; noise_layers gives a per-layer SNR in
+    dB and overrides snr_db.
+    """
+    desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, two_layers=int(layers == 2), rv=rv,
+                      mod=mod, zc=tb.zc, rnti=rnti, n_id=n_id, tbs_lbrm=tbs_lbrm, **desc_fields)
+    params = derive(desc)
+    if params.param_err:
+        raise ValueError(f"descriptor rejected: {params.errors}")
+    qm = 2 * mod
+    e_bits = [rate_match(tb, params, r) for r in range(params.c)]
+    bits = np.concatenate(e_bits)
+    c = py3gpp.nrPRBS(rnti * (1 << 15) + n_id, len(bits)).astype(np.int64)
+    bits = bits ^ c
+    symbols = np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
+
+    # Layer mapping (TS 38.211 section 6.3.1.3)
+    per_layer = symbols.reshape(n_re, layers)
+    rng = np.random.default_rng(seed)
+    levels = [snr_db] * layers if noise_layers is None else list(noise_layers)
+    received = per_layer.copy()
+    for layer, level in enumerate(levels):
+        if level is not None:
+            sigma = np.sqrt(10 ** (-level / 10) / 2)
+            received[:, layer] += sigma * (rng.standard_normal(n_re) + 1j * rng.standard_normal(n_re))
+    samples = np.stack([received.real, received.imag], axis=-1) * SAMPLE_ONE
+    samples = np.clip(np.round(samples), -32768, 32767).astype(np.int64)
+
+    if scale is None:
+        scale = [default_scale(mod, 20.0 if lv is None else lv) for lv in levels]
+    scales = list(scale) if np.ndim(scale) else [int(scale)] * layers
+    beats = []
+    for i in range(n_re):
+        beat = Beat(int(samples[i, 0, 0]), int(samples[i, 0, 1]), 0, 0, scales[0], 0)
+        if layers == 2:
+            beat.i1, beat.q1, beat.scale1 = int(samples[i, 1, 0]), int(samples[i, 1, 1]), scales[1]
+        beats.append(beat)
+    return Transmission(desc, e_bits, bits, symbols, samples, beats)
+
+
+def n_re_for_rate(tb, rate, mod=1, layers=1):
+    """REs per layer for a code rate near the given one, at least C."""
+    b = tb.tbs + crc.tb_crc_length(tb.tbs)
+    return max(tb.c, int(np.ceil(b / rate / (2 * mod * layers))))
+
+
+def segmentable_tbs(tbs, bg2=0):
+    """The nearest TBS at or above tbs, in bytes, whose B divides into C CBs."""
+    tbs = max(8, -(-tbs // 8) * 8)
+    while True:
+        b = tbs + crc.tb_crc_length(tbs)
+        kcb = 3840 if bg2 else 8448
+        c = 1 if b <= kcb else -(-b // (kcb - 24))
+        if b % c == 0:
+            return tbs
+        tbs += 8

@@ -1,0 +1,1 @@
+alm_rr_tb.sv

@@ -23,7 +23,7 @@ CHECK_WRITE_LATENCY = 5
 
 
 def read_table(path):
-    pattern = r"entry <= \{1'b(\d), \d+'d(\d+), \d+'d(\d+), \d+'h[0-9a-f]+\};"
+    pattern = r"entry <= \{1'b(\d), \d+'d\d+, \d+'d(\d+), \d+'d(\d+), \d+'h[0-9a-f]+\};"
     edges = []
     for match in re.finditer(pattern, path.read_text()):
         edges.append((int(match.group(3)), int(match.group(2)), int(match.group(1))))

@@ -1,0 +1,9 @@
+ldpc/alm_ldpc_table_pkg.sv
+ldpc/alm_ldpc_pkg.sv
+ldpc/alm_ldpc_tables.sv
+ldpc/alm_ldpc_fetch.sv
+ldpc/alm_ldpc_shift.sv
+ldpc/alm_ldpc_check_lane.sv
+ldpc/alm_ldpc_dp.sv
+ldpc/alm_ldpc_seq.sv
+ldpc/alm_ldpc.sv

@@ -1,0 +1,390 @@
+// =============================================================================
+// alm_ldpc_dp.sv : LDPC datapath, memories, shifter and check lanes
+// =============================================================================
+
+// Stages after a read issue (cycle 0): the posterior word leaves the RAM in
+// cycle 1, the shifter delivers it in check order in cycle 3, where Q is
+// formed and the minima are tracked, and the Q word is written in cycle 4.
+// The last edge of a layer forms the new message in cycle 4 and starts the
+// write phase, which reads Q, adds the new message and writes the posterior
+// two cycles later, one edge per cycle.
+module alm_ldpc_dp
+  import alm_pkg::*;
+  import alm_ldpc_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic [    ZC_W-1:0] zc,
+    input logic [OFFSET_W-1:0] ms_offset,
+
+    // posterior reads from the sequencer
+    input logic     read_valid,
+    input read_op_t read_op,
+
+    // copy-in writes
+    input logic                        copy_valid,
+    input copy_op_t                    copy_op,
+    input logic     [P-1:0][LLR_W-1:0] copy_llr,
+
+    // posterior writes of the write phase
+    output logic             write_valid,
+    output logic [COL_W-1:0] write_column,
+
+    // per-layer results, one cycle after the layer's last write
+    output logic layer_done,
+    output logic layer_parity_ok,
+    output logic layer_sign_changed,
+
+    // readout hard decisions
+    output logic         readout_valid,
+    output logic [P-1:0] readout_bits
+);
+
+  // ---------------------------------------------------------------------------
+  // Memories
+  // ---------------------------------------------------------------------------
+
+  logic                                        post_re;
+  logic       [ POST_ADDR_W-1:0]               post_raddr;
+  logic       [           P-1:0][   APP_W-1:0] post_rdata;
+  logic                                        post_we;
+  logic       [ POST_ADDR_W-1:0]               post_waddr;
+  logic       [           P-1:0][   APP_W-1:0] post_wdata;
+
+  logic                                        q_re;
+  logic       [    Q_ADDR_W-1:0]               q_raddr;
+  logic       [           P-1:0][Q_LANE_W-1:0] q_rdata;
+  logic                                        q_we;
+  logic       [    Q_ADDR_W-1:0]               q_waddr;
+  logic       [           P-1:0][Q_LANE_W-1:0] q_wdata;
+
+  logic                                        check_ce;
+  logic                                        check_we;
+  logic       [CHECK_ADDR_W-1:0]               check_addr;
+  check_msg_t [           P-1:0]               check_rdata;
+  check_msg_t [           P-1:0]               check_wdata;
+
+  alm_ram_1r1w #(
+      .WIDTH(P * APP_W),
+      .WORDS(POST_WORDS)
+  ) u_posterior (
+      .clk  (clk),
+      .re   (post_re),
+      .raddr(post_raddr),
+      .rdata(post_rdata),
+      .we   (post_we),
+      .waddr(post_waddr),
+      .wdata(post_wdata)
+  );
+
+  alm_ram_1r1w #(
+      .WIDTH(P * Q_LANE_W),
+      .WORDS(Q_WORDS)
+  ) u_q (
+      .clk  (clk),
+      .re   (q_re),
+      .raddr(q_raddr),
+      .rdata(q_rdata),
+      .we   (q_we),
+      .waddr(q_waddr),
+      .wdata(q_wdata)
+  );
+
+  alm_ram_1rw #(
+      .WIDTH(P * MSG_W),
+      .WORDS(CHECK_WORDS)
+  ) u_check (
+      .clk  (clk),
+      .ce   (check_ce),
+      .we   (check_we),
+      .addr (check_addr),
+      .wdata(check_wdata),
+      .rdata(check_rdata)
+  );
+
+  function automatic logic [Q_ADDR_W-1:0] q_address(logic bank, logic [POS_W-1:0] position);
+    return bank ? Q_ADDR_W'(Q_BANK_WORDS) + Q_ADDR_W'(position) : Q_ADDR_W'(position);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline control
+  // ---------------------------------------------------------------------------
+
+  logic     [4:1] stage_valid;
+  read_op_t       stage_op    [4:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[3:1], read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_op[1] <= read_op;
+    stage_op[2] <= stage_op[1];
+    stage_op[3] <= stage_op[2];
+    stage_op[4] <= stage_op[3];
+  end
+
+  assign post_re    = read_valid;
+  assign post_raddr = read_op.column;
+
+  // ---------------------------------------------------------------------------
+  // Shifter, cycles 1 to 3
+  // ---------------------------------------------------------------------------
+
+  logic [P-1:0][APP_W-1:0] aligned;
+
+  alm_ldpc_shift #(
+      .WIDTH(APP_W)
+  ) u_shift (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (1'b1),
+      .zc      (zc),
+      .amount  (stage_op[1].rotate),
+      .in_data (post_rdata),
+      .out_data(aligned)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write phase sequencing
+  // ---------------------------------------------------------------------------
+
+  logic             form;
+  logic             phase_active;
+  logic [POS_W-1:0] phase_position;
+  logic [POS_W-1:0] phase_last;
+  logic             phase_bank;
+  logic [ROW_W-1:0] phase_row;
+  logic [COL_W-1:0] layer_columns   [Q_WORDS];
+
+  logic             fetch_valid;
+  logic [POS_W-1:0] fetch_position;
+  logic             fetch_bank;
+
+  logic             update_valid;
+  logic             update_first;
+  logic             update_last;
+  logic [POS_W-1:0] update_position;
+  logic [COL_W-1:0] update_column;
+  logic [ROW_W-1:0] update_row;
+
+  logic             store_valid;
+  logic             store_last;
+  logic [COL_W-1:0] store_column;
+
+  assign form = stage_valid[4] && !stage_op[4].readout && stage_op[4].last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_active <= 1'b0;
+    end else if (form) begin
+      phase_active <= (stage_op[4].position != '0);
+    end else if (phase_active && phase_position == phase_last) begin
+      phase_active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form) begin
+      phase_position <= POS_W'(1);
+      phase_last     <= stage_op[4].position;
+      phase_bank     <= stage_op[4].bank;
+      phase_row      <= stage_op[4].row;
+    end else if (phase_active) begin
+      phase_position <= phase_position + 1'b1;
+    end
+  end
+
+  // Columns of the layers in flight, by Q address
+  always_ff @(posedge clk) begin
+    if (stage_valid[4] && !stage_op[4].readout) begin
+      layer_columns[q_address(stage_op[4].bank, stage_op[4].position)] <= stage_op[4].column;
+    end
+  end
+
+  assign fetch_valid    = form || phase_active;
+  assign fetch_position = form ? '0 : phase_position;
+  assign fetch_bank     = form ? stage_op[4].bank : phase_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+      store_valid  <= 1'b0;
+    end else begin
+      update_valid <= fetch_valid;
+      store_valid  <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_first    <= (fetch_position == '0);
+    update_last     <= form ? (stage_op[4].position == '0) : (phase_position == phase_last);
+    update_position <= fetch_position;
+    update_column   <= layer_columns[q_address(fetch_bank, fetch_position)];
+    update_row      <= form ? stage_op[4].row : phase_row;
+    store_last      <= update_last;
+    store_column    <= update_column;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Q memory
+  // ---------------------------------------------------------------------------
+
+  assign q_we    = stage_valid[4] && !stage_op[4].readout;
+  assign q_waddr = q_address(stage_op[4].bank, stage_op[4].position);
+  assign q_re    = fetch_valid;
+  assign q_raddr = q_address(fetch_bank, fetch_position);
+
+  // ---------------------------------------------------------------------------
+  // Check memory
+  // ---------------------------------------------------------------------------
+
+  // The sequencer keeps a layer's first read off the cycle of a message write
+  logic check_read;
+  logic check_write;
+
+  assign check_read  = read_valid && read_op.first && !read_op.readout;
+  assign check_write = update_valid && update_first;
+  assign check_ce    = check_read || check_write;
+  assign check_we    = check_write;
+  assign check_addr  = check_write ? update_row : read_op.row;
+
+  // ---------------------------------------------------------------------------
+  // Check lanes
+  // ---------------------------------------------------------------------------
+
+  logic [P-1:0][APP_W-1:0] lane_posterior_new;
+  logic [P-1:0]            lane_sign_changed;
+  logic [P-1:0]            lane_parity;
+  logic [P-1:0]            lane_active;
+
+  for (genvar i = 0; i < P; i++) begin : g_lane
+    assign lane_active[i] = (ZC_CMP_W'(i) < ZC_CMP_W'(zc));
+
+    alm_ldpc_check_lane u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ms_offset      (ms_offset),
+        .old_load       (stage_valid[1] && stage_op[1].first && !stage_op[1].readout),
+        .old_word       (check_rdata[i]),
+        .old_position   (stage_op[2].position),
+        .old_zero       (stage_op[2].first_iteration),
+        .track_valid    (stage_valid[3] && !stage_op[3].readout),
+        .track_first    (stage_op[3].first),
+        .track_position (stage_op[3].position),
+        .posterior      (aligned[i]),
+        .q_word         (q_wdata[i]),
+        .form           (form),
+        .new_word       (check_wdata[i]),
+        .update_valid   (update_valid),
+        .update_first   (update_first),
+        .update_position(update_position),
+        .q_read         (q_rdata[i]),
+        .posterior_new  (lane_posterior_new[i]),
+        .sign_changed   (lane_sign_changed[i]),
+        .parity         (lane_parity[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy-in
+  // ---------------------------------------------------------------------------
+
+  logic                        copy_stage_valid;
+  copy_op_t                    copy_stage_op;
+  logic     [P-1:0][LLR_W-1:0] copy_stage_llr;
+  logic     [P-1:0][APP_W-1:0] copy_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_stage_valid <= 1'b0;
+    end else begin
+      copy_stage_valid <= copy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_valid) begin
+      copy_stage_op  <= copy_op;
+      copy_stage_llr <= copy_llr;
+    end
+  end
+
+  // Filler lanes start at +511 and lanes at or above zc hold zero
+  for (genvar i = 0; i < P; i++) begin : g_copy
+    always_comb begin
+      if (!lane_active[i]) begin
+        copy_word[i] = '0;
+      end else if (ZC_CMP_W'(i) >= copy_stage_op.fill_from) begin
+        copy_word[i] = APP_MAX;
+      end else if (copy_stage_op.zero) begin
+        copy_word[i] = '0;
+      end else begin
+        copy_word[i] = APP_W'($signed(copy_stage_llr[i]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Posterior writes
+  // ---------------------------------------------------------------------------
+
+  assign post_we    = copy_stage_valid || store_valid;
+  assign post_waddr = copy_stage_valid ? copy_stage_op.column : store_column;
+  assign post_wdata = copy_stage_valid ? copy_word : lane_posterior_new;
+
+  assign write_valid  = store_valid;
+  assign write_column = store_column;
+
+  // ---------------------------------------------------------------------------
+  // Layer results
+  // ---------------------------------------------------------------------------
+
+  logic store_first;
+  logic any_changed;
+  logic changed_before;
+  logic changed_so_far;
+
+  always_ff @(posedge clk) begin
+    store_first <= update_first;
+  end
+
+  assign any_changed    = |(lane_sign_changed & lane_active);
+  assign changed_so_far = (store_first ? 1'b0 : changed_before) | any_changed;
+
+  always_ff @(posedge clk) begin
+    if (store_valid) begin
+      changed_before <= changed_so_far;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      layer_done <= 1'b0;
+    end else begin
+      layer_done <= store_valid && store_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_valid && store_last) begin
+      layer_parity_ok    <= !(|(lane_parity & lane_active));
+      layer_sign_changed <= changed_so_far;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readout
+  // ---------------------------------------------------------------------------
+
+  assign readout_valid = stage_valid[3] && stage_op[3].readout;
+
+  for (genvar i = 0; i < P; i++) begin : g_readout
+    assign readout_bits[i] = aligned[i][APP_W-1];
+  end
+
+endmodule

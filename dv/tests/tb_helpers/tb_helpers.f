@@ -1,0 +1,1 @@
+alm_tb_wires.sv

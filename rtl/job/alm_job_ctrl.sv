@@ -213,6 +213,7 @@ module alm_job_ctrl
   logic [    CTX_W-1:0] slot_ctx      [JOB_SLOTS];
   logic [JOB_SLOTS-1:0] slot_retx;
   logic [JOB_SLOTS-1:0] slot_lost;
+  logic [JOB_SLOTS-1:0] slot_has_cbs;
   logic                 wb_set;
   logic [   SLOT_W-1:0] wb_set_slot;
 
@@ -377,6 +378,7 @@ module alm_job_ctrl
       slot_ctx[s]     = param[s].ctx;
       slot_retx[s]    = param[s].harq_retx;
       slot_lost[s]    = param[s].harq_lost;
+      slot_has_cbs[s] = (param[s].c != '0);
       slot_pending[s] = occupied[s] && ready[s] && !wb_done[s];
     end
   end

@@ -209,7 +209,7 @@ def main():
             result = future.result()
             known = result.test.config.get("KNOWN_ISSUE")
             if result.passed and known:
-                status = "PASS (known issue passes)"
+                status = "KNOWN PASS"
                 known_passed += 1
                 passed += 1
             elif result.passed:
@@ -221,13 +221,18 @@ def main():
             else:
                 status = "FAIL"
                 failed += 1
-            print(f"{status:10s} {result.test.run_name:32s} {result.seconds:7.1f} s  {result.detail}"
-                  + (f"  [{known}]" if known else ""), flush=True)
+            note = ""
+            if status == "KNOWN PASS":
+                note = f"  [known issue now passes: {known}]"
+            elif known:
+                note = f"  [known issue: {known}]"
+            print(f"{status:11s} {result.test.run_name:32s} {result.seconds:7.1f} s  {result.detail}{note}",
+                  flush=True)
             if status == "FAIL":
-                print(f"           log: {build_root / result.test.run_name / 'sim.log'}")
+                print(f"{'':11s} log: {build_root / result.test.run_name / 'sim.log'}")
 
     if known_failed or known_passed:
-        print(f"{known_failed} known issue, {known_passed} known issue passed")
+        print(f"known issues: {known_failed} failing as listed, {known_passed} now passing")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

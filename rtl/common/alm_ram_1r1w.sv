@@ -27,14 +27,17 @@ module alm_ram_1r1w #(
   // Macro choice
   // ===========================================================================
 
+  // verilog_format: off
   localparam int BehavioralBits = 4096;
-  localparam int MacroCount = 3;
-  localparam int TileOverhead = 200;
+  localparam int MacroCount     = 3;
+  localparam int TileOverhead   = 200;
 
-  //                                        32x46 64x64 128x64
-  localparam int MacroDepth[MacroCount] = '{32, 64, 128};
-  localparam int MacroWidth[MacroCount] = '{46, 64, 64};
-  localparam int MacroArea[MacroCount] = '{210, 396, 465};
+  // Footprint with halo in um2, from the macros' LEF sizes
+  //                                        32x46  64x64  128x64
+  localparam int MacroDepth[MacroCount] = '{   32,    64,    128};
+  localparam int MacroWidth[MacroCount] = '{   46,    64,     64};
+  localparam int MacroArea [MacroCount] = '{  210,   396,    465};
+  // verilog_format: on
 
   function automatic int tile_cost(int depth, int width, int area);
     int rows;

@@ -27,14 +27,17 @@ module alm_ram_1rw #(
   // Macro choice
   // ===========================================================================
 
+  // verilog_format: off
   localparam int BehavioralBits = 4096;
-  localparam int MacroCount = 9;
-  localparam int TileOverhead = 200;
+  localparam int MacroCount     = 9;
+  localparam int TileOverhead   = 200;
 
-  //                                        64x21 64x25 64x28 64x256 128x64 256x32 256x34 256x256 2048x39
-  localparam int MacroDepth[MacroCount] = '{64, 64, 64, 64, 128, 256, 256, 256, 2048};
-  localparam int MacroWidth[MacroCount] = '{21, 25, 28, 256, 64, 32, 34, 256, 39};
-  localparam int MacroArea[MacroCount] = '{145, 171, 186, 1892, 530, 569, 595, 3278, 4151};
+  // Footprint with halo in um2, from the macros' LEF sizes
+  //                                        64x21  64x25  64x28  64x256  128x64  256x32  256x34  256x256  2048x39
+  localparam int MacroDepth[MacroCount] = '{   64,    64,    64,     64,    128,    256,    256,     256,    2048};
+  localparam int MacroWidth[MacroCount] = '{   21,    25,    28,    256,     64,     32,     34,     256,      39};
+  localparam int MacroArea [MacroCount] = '{  145,   171,   186,   1892,    530,    569,    595,    3278,    4151};
+  // verilog_format: on
 
   function automatic int tile_cost(int depth, int width, int area);
     int rows;

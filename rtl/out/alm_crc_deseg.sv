@@ -41,9 +41,10 @@ module alm_crc_deseg
   logic                 crc_valid;
   logic                 crc_pass;
 
-  assign readout.col_ready  = ((ro_state == RO_IDLE) || (ro_state == RO_COLUMNS))
+  // Both readies stay low in reset, whatever the state registers hold
+  assign readout.col_ready  = rst_n && ((ro_state == RO_IDLE) || (ro_state == RO_COLUMNS))
                               && (halves_busy != 2'd2);
-  assign readout.done_ready = cbq_in_ready
+  assign readout.done_ready = rst_n && cbq_in_ready
                               && ((ro_state == RO_IDLE) || (ro_state == RO_WAIT_DONE)
                                   || ((ro_state == RO_WAIT_CRC) && crc_valid));
 

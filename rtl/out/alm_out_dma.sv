@@ -104,7 +104,7 @@ module alm_out_dma
   logic                     line_in_ready;
 
   assign front_slot = tag_slot(front_tag);
-  assign front_live = slots.live(front_tag);
+  assign front_live = rst_n && slots.live(front_tag);
   assign front_data = !slots.param[front_slot].param_err && !slots.param[front_slot].no_record
                       && (slots.param[front_slot].c != '0);
 

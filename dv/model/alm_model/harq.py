@@ -78,8 +78,11 @@ class HarqTable:
 
     # Write-back of a job ended, complete or stopped
     def writeback_done(self, params, job, complete):
+        """A failed write-back leaves the setup-time entry valid.
+
+        A later retransmission is then set up as one and becomes new data with
+        HARQ_LOST at its fill, because the context is not readable.
+        """
         entry = self.entries[params.desc.ctx]
         if entry.last_filler == job:
             entry.readable = complete
-        if not complete and entry.owner == job:
-            entry.valid = False

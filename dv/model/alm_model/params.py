@@ -428,14 +428,19 @@ def struct_layout(name="job_param_t", p=DEFAULT_P, path=PKG_PATH):
 
 
 def job_param_fields(params):
-    """job_param_t field values of a JobParams."""
+    """job_param_t field values of a JobParams.
+
+    The low eight bits of RECORD_ADDR are ignored by the block, so they are
+    cleared here.
+    """
     d = params.desc
     values = {
         "desc_index": params.desc_index, "tbs": d.tbs, "n_re": d.n_re, "bg2": d.bg2,
         "two_layers": d.two_layers, "rv": d.rv, "ndi": d.ndi, "et_en": d.et_en,
         "new_ctx": d.new_ctx, "qm": d.qm, "iter_max": d.iter_max, "zc": d.zc, "ctx": d.ctx,
         "tbs_lbrm": d.tbs_lbrm, "rnti": d.rnti, "n_id": d.n_id,
-        "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr, "record_addr": d.record_addr,
+        "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr,
+        "record_addr": d.record_addr & ~0xFF,
         "user_tag": d.user_tag, "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
     }
     for f in fields(JobParams):

@@ -95,13 +95,14 @@ def test_failure_does_not_touch_later_new_data():
     assert table.setup(job(ndi=1, rv=1), "c").harq_retx == 1
 
 
-def test_owner_failure_invalidates_for_setup():
+def test_retransmission_after_owner_failure_is_lost_at_fill():
     table = H.HarqTable()
     first = table.setup(job(), "a")
     table.fill(first, "a")
     table.writeback_done(first, "a", complete=False)
     later = table.setup(job(rv=1), "b")
-    assert later.harq_retx == 0 and later.harq_lost == 0
+    assert later.harq_retx == 1 and later.harq_lost == 0
+    assert table.fill(later, "b") == (True, True)
 
 
 def test_reset_clears_contexts():

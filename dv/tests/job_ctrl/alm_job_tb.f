@@ -1,0 +1,1 @@
+alm_job_tb.sv

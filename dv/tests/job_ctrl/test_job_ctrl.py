@@ -1,0 +1,731 @@
+# =============================================================================
+# test_job_ctrl.py : registers, ring fetch, setup and HARQ classes
+# =============================================================================
+
+import logging
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiReadBus, AxiSlaveRead
+
+from alm_model import params as P
+from alm_model.harq import HarqTable
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.watchdog import Watchdog
+
+# =============================================================================
+# Register map
+# =============================================================================
+
+ID, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE = 0x000, 0x004, 0x008, 0x00C, 0x010
+RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_TAIL, RING_HEAD = 0x014, 0x018, 0x01C, 0x020, 0x024
+COMPLETED_COUNT, ABORT, LLR_CLIP, MS_OFFSET, CONFIG = 0x028, 0x02C, 0x030, 0x034, 0x038
+
+ENABLE, RESUME, SKIP = 1, 2, 4
+BUSY, HALTED, DESC_ERR, RECORD_ERR = 1, 2, 4, 8
+IRQ_DONE, IRQ_DESC_ERR, IRQ_RECORD_ERR = 1, 2, 4
+
+ID_VALUE = 0x414C4D01
+P_BUILD = 384
+SLOTS = 8
+RING_BASE = 0x12_3456_7000
+DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "two_layers", "rv", "ndi", "et_en",
+                     "new_ctx", "qm", "iter_max", "zc", "ctx", "tbs_lbrm", "rnti", "n_id",
+                     "softbuf_addr", "out_addr", "record_addr", "user_tag", "llr_clip",
+                     "ms_offset", "param_err", "no_record")
+
+
+# =============================================================================
+# Descriptor memory with error injection
+# =============================================================================
+
+class DescriptorMemory:
+    """Byte store behind the AXI read slave; reads of marked lines fail."""
+
+    def __init__(self, clock, draw):
+        self.clock = clock
+        self.draw = draw
+        self.bytes = {}
+        self.errors = {}
+        self.reads = []
+
+    def write(self, address, data):
+        for offset, value in enumerate(data):
+            self.bytes[address + offset] = value
+
+    def fail(self, address, times=None):
+        self.errors[address & ~63] = times
+
+    async def read(self, address, length):
+        await ClockCycles(self.clock, self.draw.randint(0, 6))
+        self.reads.append(address)
+        line = address & ~63
+        if line in self.errors:
+            times = self.errors[line]
+            if times is not None:
+                if times <= 1:
+                    del self.errors[line]
+                else:
+                    self.errors[line] = times - 1
+            raise IOError("injected read error")
+        return bytes(self.bytes.get(address + n, 0) for n in range(length))
+
+
+def pause_generator(draw, rate):
+    while True:
+        yield draw.random() < rate
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+
+class Bench:
+    def __init__(self, dut, salt=0):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.ring_size = 16
+        self.tail = 0
+        self.jobs = []
+        self.harq = HarqTable()
+        self.llr_clip = 127
+        self.ms_offset = 1
+        self.completed = 0
+
+    async def start(self, watchdog_cycles=400_000):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        for bus in ("s_axil", "m_axi"):
+            logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
+        for name in ("slot_index", "fe_flag_valid", "fe_flag_job", "fe_flag_flags",
+                     "harq_flag_valid", "harq_flag_job", "harq_flag_flags", "retire_valid",
+                     "retire_job", "retire_record_err", "harq_fill_req", "harq_fill_job",
+                     "harq_wb_valid", "harq_wb_job", "harq_wb_failed", "m_axi_rid",
+                     "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "m_axi_arready",
+                     "s_axil_awprot", "s_axil_arprot"):
+            getattr(dut, name).value = 0
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        self.memory = DescriptorMemory(dut.clk, self.draw)
+        self.axi = AxiSlaveRead(AxiReadBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                                reset_active_level=False, target=self.memory)
+        # The models start their data lines at X, and m_axi_rready follows m_axi_rid
+        # even while m_axi_rvalid is low, so the lines are driven to zero here.
+        for name in ("m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "s_axil_awaddr",
+                     "s_axil_wdata", "s_axil_wstrb", "s_axil_araddr"):
+            getattr(dut, name).value = 0
+        self.axi.ar_channel.set_pause_generator(pause_generator(self.draw, 0.3))
+        self.axi.r_channel.set_pause_generator(pause_generator(self.draw, 0.3))
+        await reset(dut.clk, dut.rst_n)
+        Watchdog(dut.clk, watchdog_cycles).start()
+
+    async def write(self, address, value):
+        await self.axil.write_dword(address, value)
+
+    async def read(self, address):
+        return await self.axil.read_dword(address)
+
+    async def open_ring(self, size=16):
+        self.ring_size = size
+        await self.write(RING_BASE_LO, RING_BASE & 0xFFFFFFC0)
+        await self.write(RING_BASE_HI, RING_BASE >> 32)
+        await self.write(RING_SIZE, size)
+        await self.write(CTRL, ENABLE)
+
+    def place(self, desc):
+        """Write a descriptor at the tail and predict its slot contents."""
+        index = self.tail
+        self.memory.write(RING_BASE + 64 * index, desc.pack())
+        self.tail = (self.tail + 1) % self.ring_size
+        params = P.derive(desc, desc_index=index, llr_clip=self.llr_clip,
+                          ms_offset=self.ms_offset, p=P_BUILD)
+        self.jobs.append(params)
+        return params
+
+    async def post(self, descs):
+        placed = [self.place(d) for d in descs]
+        await self.write(RING_TAIL, self.tail)
+        return placed
+
+    async def sample(self):
+        await FallingEdge(self.dut.clk)
+        await ReadOnly()
+
+    async def wait_slots(self, count, limit=40_000):
+        for _ in range(limit):
+            await self.sample()
+            if bin(int(self.dut.slots_ready.value)).count("1") == count:
+                return
+        raise AssertionError(f"{count} ready slots expected, have {int(self.dut.slots_ready.value):08b}")
+
+    async def slot(self, index):
+        await FallingEdge(self.dut.clk)
+        self.dut.slot_index.value = index
+        await ReadOnly()
+        word = int(self.dut.slot_param.value)
+        status = int(self.dut.slot_status.value)
+        return P.unpack_job_param(word, P_BUILD), status
+
+    async def ready_slots(self):
+        """{desc_index: (slot, tag, fields, status)} of every ready slot."""
+        await self.sample()
+        ready = int(self.dut.slots_ready.value)
+        lap = int(self.dut.slots_lap.value)
+        out = {}
+        for s in range(SLOTS):
+            if ready >> s & 1:
+                fields, status = await self.slot(s)
+                out[fields["desc_index"]] = (s, s | ((lap >> s) & 1) << 3, fields, status)
+        return out
+
+    async def pulse(self, signals):
+        await FallingEdge(self.dut.clk)
+        for name, value in signals.items():
+            getattr(self.dut, name).value = value
+        await FallingEdge(self.dut.clk)
+        for name in signals:
+            getattr(self.dut, name).value = 0
+
+    async def retire(self, tag, record_err=0):
+        await self.pulse({"retire_valid": 1, "retire_job": tag, "retire_record_err": record_err})
+        self.completed += 1
+
+    async def finish(self, tag, fields, record_err=0):
+        """Report the write-back of a job with CBs, then retire it."""
+        if not fields["param_err"] and not fields["no_record"]:
+            await self.write_back(tag, False)
+        await self.retire(tag, record_err)
+
+    async def fill(self, tag, limit=2000):
+        """Ask for a first fill and return (as_new, lost), or None when unanswered."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.harq_fill_req.value = 1
+        dut.harq_fill_job.value = tag
+        answer = None
+        for _ in range(limit):
+            await ReadOnly()
+            if int(dut.harq_fill_ack.value):
+                answer = (int(dut.harq_fill_as_new.value), int(dut.harq_fill_lost.value))
+                break
+            await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.harq_fill_req.value = 0
+        return answer
+
+    async def write_back(self, tag, failed):
+        await self.pulse({"harq_wb_valid": 1, "harq_wb_job": tag, "harq_wb_failed": int(failed)})
+
+
+def expected_fields(params):
+    values = P.job_param_fields(params)
+    if params.param_err:
+        return {name: values[name] for name in DESCRIPTOR_FIELDS}
+    return values
+
+
+def compare_slot(params, fields):
+    expected = expected_fields(params)
+    layout, _ = P.struct_layout("job_param_t", P_BUILD)
+    widths = {name: width for name, _, width in layout}
+    wrong = []
+    for name, value in expected.items():
+        mask = (1 << widths[name]) - 1
+        if fields[name] != (int(value) & mask):
+            wrong.append(f"{name}: expected {int(value) & mask}, seen {fields[name]}")
+    return wrong
+
+
+# =============================================================================
+# Random descriptors
+# =============================================================================
+
+def random_descriptor(draw, bg2, zc, rv=None, limited=None):
+    """A valid descriptor for (bg2, zc), or None when the pair allows no TB."""
+    k = (10 if bg2 else 22) * zc
+    for _ in range(300):
+        tbs = 8 * draw.randint(1, max(1, k * draw.choice((1, 1, 2, 4)) // 8))
+        desc = P.Descriptor(
+            tbs=tbs, bg2=bg2, zc=zc, mod=draw.randint(1, 4), two_layers=draw.getrandbits(1),
+            rv=draw.randint(0, 3) if rv is None else rv, ndi=draw.getrandbits(1),
+            et_en=draw.getrandbits(1), new_ctx=int(draw.random() < 0.1),
+            iter_max=draw.randint(1, 31), ctx=draw.randint(0, 63), rnti=draw.getrandbits(16),
+            n_id=draw.getrandbits(10), softbuf_addr=draw.getrandbits(31) << 9,
+            out_addr=draw.getrandbits(35) << 5, record_addr=draw.getrandbits(40),
+            user_tag=draw.getrandbits(32), n_re=1)
+        job = P.derive(desc, p=P_BUILD)
+        if job.f < 0 or job.c > 128 or "B_DIV_C" in job.errors or job.fill_start < 0:
+            continue
+        use_lbrm = draw.random() < 0.5 if limited is None else limited
+        if use_lbrm:
+            low = -(-(2 * job.c * (job.k - 2 * zc)) // 3)
+            desc.tbs_lbrm = draw.randint(low, max(low, desc.tbs * 3))
+        for _ in range(20):
+            desc.n_re = draw.randint(job.c, min(65535, job.c * draw.choice((8, 100, 3000))))
+            job = P.derive(desc, p=P_BUILD)
+            if not job.param_err:
+                return desc
+    return None
+
+
+def error_descriptors(draw):
+    """One descriptor per rejection rule of the parameter checks."""
+    base = dict(tbs=1000, n_re=600, bg2=1, mod=2, iter_max=8, zc=104, ctx=1, rnti=5,
+                softbuf_addr=0x2000, out_addr=0x4000, record_addr=0x8000)
+    changes = [dict(mod=0), dict(mod=5), dict(mod=7), dict(iter_max=0), dict(tbs=0),
+               dict(tbs=1004), dict(zc=17), dict(zc=400), dict(zc=20), dict(n_re=0),
+               dict(tbs=24000, zc=384, n_re=6), dict(tbs_lbrm=100), dict(n_re=40000, mod=4),
+               dict(softbuf_addr=0x2100), dict(out_addr=0x4010),
+               dict(tbs=1_000_000, zc=384, n_re=60000)]
+    bad_c = next(t for t in range(8456, 200000, 8)
+                 if (t + 24 + 24 * -(-(t + 24) // 8424)) % -(-(t + 24) // 8424))
+    changes.append(dict(tbs=bad_c, bg2=0, zc=384, n_re=60000))
+    out = []
+    for change in changes:
+        values = dict(base)
+        values.update(change)
+        desc = P.Descriptor(**values)
+        assert P.derive(desc, p=P_BUILD).param_err, change
+        out.append(desc)
+    return out
+
+
+async def run_batches(bench, descs, batch_limit=SLOTS, check_status=True):
+    """Post descriptors in batches, compare every slot, retire in order."""
+    failures = []
+    position = 0
+    while position < len(descs):
+        count = min(batch_limit, len(descs) - position, bench.draw.randint(1, batch_limit))
+        placed = await bench.post(descs[position:position + count])
+        position += count
+        for params in placed:
+            bench.harq.setup(params, params.desc_index)
+        await bench.wait_slots(count)
+        slots = await bench.ready_slots()
+        for params in placed:
+            assert params.desc_index in slots, f"descriptor {params.desc_index} not in a slot"
+            _, tag, fields, status = slots[params.desc_index]
+            wrong = compare_slot(params, fields)
+            if wrong:
+                failures.append((params, wrong))
+            if check_status:
+                assert bool(status >> 1 & 1) == bool(params.param_err), \
+                    f"PARAM_ERR status of {params.desc} is {status:#x}"
+        for params in placed:
+            _, tag, fields, _ = slots[params.desc_index]
+            await bench.finish(tag, fields)
+        await bench.wait_slots(0)
+    return failures
+
+
+def report(failures):
+    lines = []
+    for params, wrong in failures[:6]:
+        lines.append(f"{params.desc}: " + "; ".join(wrong[:6]))
+    return "\n".join(lines)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    """A read and a write are accepted in the first cycle after reset."""
+    start_clock(dut.clk, reset_n=dut.rst_n)
+    for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
+                 "s_axil_rready", "slot_index", "retire_valid", "harq_fill_req",
+                 "harq_wb_valid", "fe_flag_valid", "harq_flag_valid", "m_axi_arready",
+                 "m_axi_rvalid"):
+        getattr(dut, name).value = 0
+    dut.s_axil_awprot.value = 0
+    dut.s_axil_arprot.value = 0
+    Watchdog(dut.clk, 2000).start()
+
+    # read of ID
+    await reset(dut.clk, dut.rst_n)
+    dut.s_axil_araddr.value = ID
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_arready.value) == 1, "AR not accepted in the first cycle"
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            break
+        await FallingEdge(dut.clk)
+    assert int(dut.s_axil_rvalid.value) == 1
+    assert int(dut.s_axil_rdata.value) == ID_VALUE and int(dut.s_axil_rresp.value) == 0
+    await FallingEdge(dut.clk)
+    dut.s_axil_rready.value = 0
+
+    # write of IRQ_ENABLE, then read back
+    await reset(dut.clk, dut.rst_n)
+    dut.s_axil_awaddr.value = IRQ_ENABLE
+    dut.s_axil_wdata.value = 5
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    dut.s_axil_bready.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_awready.value) == 1 and int(dut.s_axil_wready.value) == 1, \
+        "write not accepted in the first cycle"
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_bvalid.value):
+            break
+        await FallingEdge(dut.clk)
+    assert int(dut.s_axil_bvalid.value) == 1 and int(dut.s_axil_bresp.value) == 0
+    await FallingEdge(dut.clk)
+    dut.s_axil_bready.value = 0
+    dut.s_axil_araddr.value = IRQ_ENABLE
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    for _ in range(20):
+        await ReadOnly()
+        accepted = int(dut.s_axil_arready.value)
+        await FallingEdge(dut.clk)
+        if accepted:
+            break
+    dut.s_axil_arvalid.value = 0
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            break
+        await FallingEdge(dut.clk)
+    assert int(dut.s_axil_rdata.value) == 5
+
+
+@cocotb.test()
+async def register_map(dut):
+    """Reset values, strobes, read-only and unmapped addresses."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    expected = {ID: ID_VALUE, CTRL: 0, STATUS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0, RING_BASE_LO: 0,
+                RING_BASE_HI: 0, RING_SIZE: 0, RING_TAIL: 0, RING_HEAD: 0, COMPLETED_COUNT: 0,
+                LLR_CLIP: 127, MS_OFFSET: 1,
+                CONFIG: P_BUILD | SLOTS << 12 | 64 << 16}
+    for address, value in expected.items():
+        assert await bench.read(address) == value, f"register {address:#05x}"
+
+    # partial strobes are ignored
+    await bench.axil.write(IRQ_ENABLE, b"\x07")
+    assert await bench.read(IRQ_ENABLE) == 0
+    await bench.write(IRQ_ENABLE, 0xFFFFFFFF)
+    assert await bench.read(IRQ_ENABLE) == 7
+    await bench.write(LLR_CLIP, 0xFFFFFF80 | 45)
+    assert await bench.read(LLR_CLIP) == 45
+    await bench.write(MS_OFFSET, 0x1F)
+    assert await bench.read(MS_OFFSET) == 0xF
+
+    # read-only and unmapped
+    await bench.write(ID, 0)
+    await bench.write(CONFIG, 0)
+    await bench.write(COMPLETED_COUNT, 99)
+    assert await bench.read(ID) == ID_VALUE
+    assert await bench.read(COMPLETED_COUNT) == 0
+    for address in (0x03C, 0x100, 0xFFC):
+        await bench.write(address, 0xDEADBEEF)
+        assert await bench.read(address) == 0
+
+    # ring registers only while disabled
+    await bench.write(RING_HEAD, 3)
+    assert await bench.read(RING_HEAD) == 3
+    await bench.write(RING_HEAD, 0)
+    await bench.write(CTRL, ENABLE)
+    await bench.write(RING_HEAD, 5)
+    assert await bench.read(RING_HEAD) == 0
+    assert await bench.read(CTRL) & ENABLE
+    # RESUME and SKIP while not halted change nothing
+    await bench.write(CTRL, ENABLE | RESUME | SKIP)
+    await ClockCycles(dut.clk, 20)
+    assert await bench.read(RING_HEAD) == 0
+    assert await bench.read(STATUS) == 0
+
+
+@cocotb.test()
+async def slot_contents_every_lifting_size(dut):
+    """Slot contents against the model for both graphs and every lifting size."""
+    bench = Bench(dut, 2)
+    await bench.start(watchdog_cycles=2_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    descs = []
+    for bg2 in (0, 1):
+        for zc in P.LIFTING_SIZES:
+            desc = random_descriptor(draw, bg2, zc)
+            if desc is None:
+                continue
+            descs.append(desc)
+    for rv in range(4):
+        for limited in (False, True):
+            for _ in range(3):
+                desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                         rv=rv, limited=limited)
+                if desc is not None:
+                    descs.append(desc)
+    draw.shuffle(descs)
+    dut._log.info("%d descriptors", len(descs))
+    assert len(descs) > 110
+    failures = await run_batches(bench, descs)
+    assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
+    assert await bench.read(COMPLETED_COUNT) == len(descs)
+
+
+@cocotb.test()
+async def registers_sampled_at_setup(dut):
+    """LLR_CLIP and MS_OFFSET are copied into each job at setup."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    await bench.open_ring(16)
+    descs = []
+    for clip, offset in ((127, 1), (0, 0), (63, 15), (1, 7)):
+        bench.llr_clip, bench.ms_offset = clip, offset
+        await bench.write(LLR_CLIP, clip)
+        await bench.write(MS_OFFSET, offset)
+        desc = random_descriptor(bench.draw, 1, 52)
+        failures = await run_batches(bench, [desc], batch_limit=1)
+        assert not failures, report(failures)
+
+
+@cocotb.test()
+async def parameter_errors(dut):
+    """Every rejection rule gives PARAM_ERR and leaves the HARQ context alone."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    await bench.open_ring(16)
+    descs = error_descriptors(bench.draw)
+    # a valid job on context 1 before and after: the rejected ones in between do not touch it
+    good = P.Descriptor(tbs=1000, n_re=600, bg2=1, mod=2, iter_max=8, zc=104, ctx=1, rnti=5,
+                        softbuf_addr=0x2000, out_addr=0x4000, record_addr=0x8000)
+    descs = [good] + descs + [good]
+    failures = await run_batches(bench, descs)
+    assert not failures, report(failures)
+    assert bench.jobs[-1].harq_retx == 1
+
+
+@cocotb.test()
+async def harq_classes(dut):
+    """Setup and fill classes: NEW_CTX, two RNTIs, failed write-backs, the fill wait."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    await bench.open_ring(16)
+
+    def job(**change):
+        values = dict(tbs=1000, n_re=300, bg2=1, mod=1, iter_max=8, zc=104, ctx=5, rnti=0x100,
+                      ndi=0, softbuf_addr=0x10000, out_addr=0x20000, record_addr=0x30000)
+        values.update(change)
+        return P.Descriptor(**values)
+
+    plan = [
+        # descriptor, write-back fails
+        (job(), False),                        # new data
+        (job(rv=2), False),                    # retransmission
+        (job(rv=3, rnti=0x200), False),        # other RNTI, same NDI: lost
+        (job(rv=1, rnti=0x200), False),        # retransmission of the second RNTI
+        (job(rnti=0x200, new_ctx=1), False),   # forced new data
+        (job(ctx=7), True),                    # new data, write-back fails
+        (job(ctx=7, rv=2), False),             # set up as retransmission, filled as new
+        (job(ctx=7, rv=3), False),             # readable again
+        (job(ctx=9, ndi=1), False),
+        (job(ctx=9, ndi=0), False),            # NDI toggle
+        (job(ctx=9, ndi=0, zc=112), False),    # geometry change: lost
+        (job(ctx=9, ndi=0, mod=3, rv=1), False),  # modulation change keeps the class
+        (job(ctx=13), True),                   # the owner's write-back fails
+        (job(ctx=13, rv=1), False),            # set up after that: lost at fill
+    ]
+    batches = [4, 4, 4, 1, 1]
+    failures = []
+    fills = []
+    position = 0
+    for size in batches:
+        batch = plan[position:position + size]
+        placed = await bench.post([d for d, _ in batch])
+        for params in placed:
+            bench.harq.setup(params, params.desc_index)
+        await bench.wait_slots(len(placed))
+        slots = await bench.ready_slots()
+        for params in placed:
+            wrong = compare_slot(params, slots[params.desc_index][2])
+            if wrong:
+                failures.append((params, wrong))
+        for params, (_, failed) in zip(placed, batch):
+            tag = slots[params.desc_index][1]
+            expected = tuple(int(v) for v in bench.harq.fill(params, params.desc_index))
+            seen = await bench.fill(tag)
+            fills.append((params.desc_index, expected, seen))
+            await bench.write_back(tag, failed)
+            bench.harq.writeback_done(params, params.desc_index, complete=not failed)
+            await bench.retire(tag)
+        await bench.wait_slots(0)
+        position += len(batch)
+    wrong_fills = [f for f in fills if f[1] != f[2]]
+    assert not failures, report(failures)
+    assert not wrong_fills, f"fill answers (index, expected, seen): {wrong_fills}"
+
+
+@cocotb.test()
+async def fill_waits_for_earlier_write_back(dut):
+    """A retransmission's first fill is answered only after the earlier job's write-back."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    await bench.open_ring(16)
+    first = P.Descriptor(tbs=1000, n_re=300, bg2=1, mod=1, iter_max=8, zc=104, ctx=11, rnti=7,
+                         softbuf_addr=0x10000, out_addr=0x20000, record_addr=0x30000)
+    second = P.Descriptor(**{**first.__dict__, "rv": 2})
+    placed = await bench.post([first, second])
+    for params in placed:
+        bench.harq.setup(params, params.desc_index)
+    await bench.wait_slots(2)
+    slots = await bench.ready_slots()
+    tag_a = slots[placed[0].desc_index][1]
+    tag_b = slots[placed[1].desc_index][1]
+    assert await bench.fill(tag_a) == (1, 0)
+    # the second fill must stay unanswered while the first job's write-back is open
+    pending = cocotb.start_soon(bench.fill(tag_b, limit=5000))
+    await ClockCycles(dut.clk, 300)
+    assert not pending.done(), "fill answered before the write-back"
+    await bench.write_back(tag_a, False)
+    assert await pending == (0, 0)
+    await bench.write_back(tag_b, False)
+    await bench.retire(tag_a)
+    await bench.retire(tag_b)
+    await bench.wait_slots(0)
+
+
+@cocotb.test()
+async def retirement_flags_and_interrupt(dut):
+    """Flag reports, retirement in order, COMPLETED_COUNT, record errors and irq."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    await bench.open_ring(8)
+    await bench.write(IRQ_ENABLE, IRQ_DONE | IRQ_RECORD_ERR)
+    descs = [random_descriptor(bench.draw, 1, 26) for _ in range(8)]
+    placed = await bench.post(descs[:7])
+    await bench.wait_slots(7)
+    assert (await bench.read(STATUS)) >> 8 & 0xF == 7
+    assert await bench.read(STATUS) & BUSY
+    slots = await bench.ready_slots()
+    tags = [slots[p.desc_index][1] for p in placed]
+
+    # flags OR into the status of the named job only
+    await bench.pulse({"fe_flag_valid": 1, "fe_flag_job": tags[2], "fe_flag_flags": 1 << 2})
+    await bench.pulse({"harq_flag_valid": 1, "harq_flag_job": tags[2], "harq_flag_flags": 1 << 4})
+    await bench.pulse({"harq_flag_valid": 1, "harq_flag_job": tags[3], "harq_flag_flags": 1 << 6})
+    await bench.sample()
+    statuses = int(dut.slots_status.value)
+    slot2, slot3 = slots[placed[2].desc_index][0], slots[placed[3].desc_index][0]
+    assert statuses >> (16 * slot2) & 0xFFFF == 0x14
+    assert statuses >> (16 * slot3) & 0xFFFF == 0x40
+    for p in placed[:2] + placed[4:]:
+        assert statuses >> (16 * slots[p.desc_index][0]) & 0xFFFF == 0
+
+    # abort marks by index, then all
+    await bench.write(ABORT, placed[4].desc_index)
+    await bench.write(ABORT, 0x7)   # index 7 is not fetched yet
+    await bench.sample()
+    assert int(dut.slots_abort.value) == 1 << slots[placed[4].desc_index][0]
+
+    assert not int(dut.irq.value)
+    for tag in tags:
+        await bench.write_back(tag, False)
+    await bench.retire(tags[0])
+    await bench.sample()
+    assert int(dut.irq.value) == 1
+    assert await bench.read(IRQ_STATUS) == IRQ_DONE
+    await bench.write(IRQ_STATUS, IRQ_DONE)
+    assert await bench.read(IRQ_STATUS) == 0
+    await bench.sample()
+    assert int(dut.irq.value) == 0
+    await bench.retire(tags[1], record_err=1)
+    assert await bench.read(STATUS) & RECORD_ERR
+    assert await bench.read(IRQ_STATUS) == IRQ_DONE | IRQ_RECORD_ERR
+    await bench.write(STATUS, RECORD_ERR)
+    await bench.write(IRQ_STATUS, 0x7)
+    assert not await bench.read(STATUS) & RECORD_ERR
+    assert await bench.read(COMPLETED_COUNT) == 2
+
+    # the last descriptor is fetched, then everything is aborted
+    placed += await bench.post(descs[7:])
+    await bench.wait_slots(6)
+    await bench.write(ABORT, 1 << 31)
+    await bench.sample()
+    assert int(dut.slots_abort.value) == int(dut.slots_ready.value)
+    slots = await bench.ready_slots()
+    await bench.write_back(slots[placed[7].desc_index][1], False)
+    for p in placed[2:]:
+        await bench.retire(slots[p.desc_index][1])
+    await bench.wait_slots(0)
+    assert await bench.read(COMPLETED_COUNT) == 8
+    assert await bench.read(STATUS) & 0xF0F == 0
+    assert await bench.read(RING_HEAD) == 0
+
+
+@cocotb.test()
+async def descriptor_read_error_resume_and_skip(dut):
+    """A failed descriptor read halts the ring; RESUME refetches, SKIP writes it off."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    await bench.write(IRQ_ENABLE, IRQ_DESC_ERR)
+    await bench.open_ring(16)
+    descs = [random_descriptor(bench.draw, 0, 64) for _ in range(6)]
+    bench.memory.fail(RING_BASE + 64 * 2, times=1)
+    placed = await bench.post(descs[:4])
+    for params in placed:
+        bench.harq.setup(params, params.desc_index)
+    await bench.wait_slots(2)
+    for _ in range(200):
+        if await bench.read(STATUS) & HALTED:
+            break
+    status = await bench.read(STATUS)
+    assert status & HALTED and status & DESC_ERR, f"STATUS {status:#x}"
+    assert await bench.read(IRQ_STATUS) & IRQ_DESC_ERR
+    assert int(dut.irq.value) == 1
+    assert await bench.read(RING_HEAD) == 2
+    await ClockCycles(dut.clk, 500)
+    assert bin(int(dut.slots_ready.value)).count("1") == 2, "fetch went on after the error"
+
+    # RESUME refetches index 2 and the ring goes on
+    await bench.write(STATUS, DESC_ERR)
+    await bench.write(IRQ_STATUS, IRQ_DESC_ERR)
+    await bench.write(CTRL, ENABLE | RESUME)
+    await bench.wait_slots(4)
+    assert not await bench.read(STATUS) & HALTED
+    slots = await bench.ready_slots()
+    for params in placed:
+        wrong = compare_slot(params, slots[params.desc_index][2])
+        assert not wrong, wrong
+
+    # SKIP writes index 4 off and a job without parameters takes its place
+    bench.memory.fail(RING_BASE + 64 * 4)
+    skipped_index = bench.tail
+    placed += await bench.post(descs[4:])
+    for _ in range(200):
+        if await bench.read(STATUS) & HALTED:
+            break
+    assert await bench.read(RING_HEAD) == 4
+    bench.memory.errors.clear()
+    await bench.write(CTRL, ENABLE | SKIP)
+    await bench.wait_slots(6)
+    assert await bench.read(RING_HEAD) == 6
+    slots = await bench.ready_slots()
+    assert skipped_index not in slots or slots[skipped_index][2]["no_record"] == 1
+    no_record = [s for s in slots.values() if s[2]["no_record"]]
+    assert len(no_record) == 1, "no job without parameters entered"
+    params = placed[5]
+    bench.harq.setup(params, params.desc_index)
+    assert not compare_slot(params, slots[params.desc_index][2])
+
+    # retire the oldest first, in fetch order from descriptor 0's slot
+    first_slot = slots[0][0]
+    order = sorted(slots.values(), key=lambda entry: (entry[0] - first_slot) % SLOTS)
+    for entry in order:
+        await bench.finish(entry[1], entry[2])
+    await bench.wait_slots(0)
+    assert await bench.read(COMPLETED_COUNT) == 6

@@ -1,0 +1,522 @@
+# =============================================================================
+# test_out_dma.py : payload bursts, records and retirement of the output DMA
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
+
+from alm_model import record
+from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
+from tb.clock_reset import start_clock
+from tb.seeds import rng
+from tb.watchdog import Watchdog
+
+SLOTS = 8
+TAGS = 16
+OUT_ID = 3
+BEAT = 32
+FILL = 0xA5
+MEMORY_LATENCY = 200
+
+
+# =============================================================================
+# Memory with write-response latency and error injection
+# =============================================================================
+
+
+class DelayedResponses:
+    """Stands in for the B channel source: every response leaves after a fixed delay."""
+
+    def __init__(self, channel, bench, latency):
+        self.channel = channel
+        self.bench = bench
+        self.latency = latency
+        self.queue = deque()
+        self._transaction_obj = channel._transaction_obj
+        cocotb.start_soon(self._drain())
+
+    async def send(self, response):
+        self.queue.append((self.bench.cycle + self.latency, response))
+
+    def clear(self):
+        self.queue.clear()
+        self.channel.clear()
+
+    async def _drain(self):
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            while self.queue and self.queue[0][0] <= self.bench.cycle:
+                await self.channel.send(self.queue.popleft()[1])
+
+
+class LatencyRam(AxiRamWrite):
+    def __init__(self, bench, latency):
+        dut = bench.dut
+        super().__init__(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                         reset_active_level=False, size=2 ** 40)
+        self.b_channel = DelayedResponses(self.b_channel, bench, latency)
+        self.error_ranges = []
+
+    async def _write(self, address, data):
+        for low, high in self.error_ranges:
+            if low <= address < high:
+                raise IOError("injected write error")
+        self.write(address, data)
+
+
+def pause_generator(draw, busy):
+    while True:
+        yield draw.random() < busy
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+
+@dataclass
+class Job:
+    tag: int
+    params: object
+    payload: bytes
+    statuses: list
+    slot_status: int = 0
+    out_error: bool = False
+    record_error: bool = False
+    wb_delay: int = 0
+    expected_record: bytes = b""
+    seen: dict = field(default_factory=dict)
+
+    @property
+    def record_address(self):
+        return self.params.desc.record_addr & ~0xFF
+
+
+def make_job(tag, draw, index, tbs=None, c=None, out_addr=None, zc=None):
+    """A job with random payload and CB results; sizes are consistent with derive()."""
+    if tbs is None:
+        tbs = int(draw.choice([8, 24, 256, 1000, 3824, 8000, 20496, 25104]))
+    zc = 384 if zc is None else zc
+    desc = Descriptor(tbs=tbs, n_re=4000, bg2=0, mod=2, zc=zc, iter_max=10,
+                      out_addr=out_addr if out_addr is not None else
+                      0x1_0000_0000 + index * 0x10000 + int(draw.integers(0, 128)) * 32,
+                      record_addr=0x2_0000_0000 + index * 0x400 + int(draw.integers(0, 256)),
+                      softbuf_addr=0, user_tag=int(draw.integers(0, 2 ** 32)))
+    params = derive(desc, desc_index=int(draw.integers(0, 2 ** 16)))
+    assert not params.param_err, params.errors
+    payload = bytes(draw.integers(0, 256, tbs // 8, dtype=np.uint8))
+    statuses = []
+    for r in range(params.c):
+        skipped = bool(draw.random() < 0.1)
+        statuses.append(record.CbStatus(0 if skipped else int(draw.integers(1, 32)), skipped,
+                                        (not skipped) and bool(draw.random() < 0.8)))
+    tb_ok = all(s.crc_ok for s in statuses) and bool(draw.random() < 0.9)
+    job = Job(tag, params, payload, statuses)
+    job.tb_crc_ok = tb_ok
+    job.slot_status = int(draw.choice([0, record.NEW_DATA, record.INPUT_SHORT | record.NEW_DATA,
+                                       record.HARQ_LOST | record.NEW_DATA, record.INPUT_LONG]))
+    return job
+
+
+def make_rejected_job(tag, draw, index, no_record=False):
+    """A job rejected at setup, or one entered by SKIP that writes no record."""
+    job = make_job(tag, draw, index, tbs=1000)
+    job.params.desc.tbs = 1004
+    job.params = derive(job.params.desc, desc_index=job.params.desc_index)
+    assert job.params.param_err
+    job.params.no_record = int(no_record)
+    job.payload = b""
+    job.statuses = []
+    job.tb_crc_ok = False
+    job.slot_status = 0 if no_record else record.PARAM_ERR
+    return job
+
+
+def expected_record(job):
+    status = job.slot_status | (record.TB_CRC_OK if job.tb_crc_ok else 0)
+    status |= record.OUT_WR_ERR if job.out_error else 0
+    rec = record.Record(status, job.params.desc_index, job.params.desc.tbs,
+                        job.params.desc.user_tag, job.statuses)
+    return rec.to_bytes()
+
+
+# =============================================================================
+# Testbench
+# =============================================================================
+
+
+class Bench:
+    def __init__(self, dut, salt, aw_busy=0.3, w_busy=0.3, latency=MEMORY_LATENCY):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.np_draw = np.random.default_rng(self.draw.getrandbits(32))
+        self.cycle = 0
+        self.errors = []
+        self.retired = []
+        self.aw_log = []            # (cycle, address, beats)
+        self.b_log = []             # (cycle, resp)
+        self.latency = latency
+        self.aw_busy, self.w_busy = aw_busy, w_busy
+        self.slot_free = [True] * SLOTS
+        self.jobs_by_slot = {}
+
+    async def start(self):
+        dut = self.dut
+        start_clock(dut.clk)
+        self.watchdog = Watchdog(dut.clk, 600_000).start()
+        for name in ("param_we", "param_slot", "param_data", "status_we", "status_slot",
+                     "status_data", "slot_ready", "slot_lap", "slot_abort", "slot_wb_done",
+                     "payload_valid", "payload_job", "payload_data", "payload_bytes",
+                     "payload_last", "status_valid", "status_job", "status_cb", "status_crc_ok",
+                     "status_skipped", "status_iterations", "status_last_cb", "status_tb_crc_ok"):
+            getattr(dut, name).value = 0
+        dut.rst_n.value = 0
+        cocotb.start_soon(self.clock_counter())
+        self.ram = LatencyRam(self, self.latency)
+        self.ram.aw_channel.set_pause_generator(pause_generator(self.draw, self.aw_busy))
+        self.ram.w_channel.set_pause_generator(pause_generator(self.draw, self.w_busy))
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.axi_monitor())
+        cocotb.start_soon(self.retire_monitor())
+
+    async def clock_counter(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    # AXI protocol rules of the interface specification
+    async def axi_monitor(self):
+        dut = self.dut
+        bursts = deque()
+        in_burst = False
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            edge = self.cycle + 1
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                address = int(dut.m_axi_awaddr.value)
+                beats = int(dut.m_axi_awlen.value) + 1
+                fields = (int(dut.m_axi_awid.value), int(dut.m_axi_awsize.value),
+                          int(dut.m_axi_awburst.value), int(dut.m_axi_awcache.value),
+                          int(dut.m_axi_awprot.value))
+                if fields != (OUT_ID, 5, 1, 3, 0):
+                    self.errors.append(f"AW fields id/size/burst/cache/prot {fields}")
+                if beats > 16:
+                    self.errors.append(f"burst of {beats} beats at {address:#x}")
+                if address % BEAT:
+                    self.errors.append(f"burst address {address:#x} not beat aligned")
+                if (address % 4096) + beats * BEAT > 4096:
+                    self.errors.append(f"burst at {address:#x} of {beats} beats crosses 4 KB")
+                bursts.append((edge, beats))
+                self.aw_log.append((edge, address, beats))
+            wvalid = int(dut.m_axi_wvalid.value)
+            if in_burst and not wvalid:
+                self.errors.append(f"WVALID dropped inside a burst at cycle {edge}")
+            if wvalid and int(dut.m_axi_wready.value):
+                in_burst = not int(dut.m_axi_wlast.value)
+            elif wvalid:
+                in_burst = True
+            if bursts and not wvalid and not in_burst and edge - bursts[0][0] > 8:
+                self.errors.append(f"no W data 8 cycles after AW of cycle {bursts[0][0]}")
+                bursts.popleft()
+            if wvalid and int(dut.m_axi_wready.value) and int(dut.m_axi_wlast.value) and bursts:
+                bursts.popleft()
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.b_log.append((edge, int(dut.m_axi_bresp.value)))
+
+    async def retire_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.retire_valid.value):
+                self.retired.append((self.cycle + 1, int(dut.retire_job.value),
+                                     int(dut.retire_record_err.value)))
+
+    # slot table
+    async def load(self, job):
+        dut = self.dut
+        slot = job.tag % SLOTS
+        await FallingEdge(dut.clk)
+        dut.param_we.value = 1
+        dut.param_slot.value = slot
+        dut.param_data.value = pack_job_param(job_param_fields(job.params))
+        dut.status_we.value = 1
+        dut.status_slot.value = slot
+        dut.status_data.value = job.slot_status
+        await FallingEdge(dut.clk)
+        dut.param_we.value = 0
+        dut.status_we.value = 0
+        lap = (job.tag // SLOTS) & 1
+        dut.slot_lap.value = (int(dut.slot_lap.value) & ~(1 << slot)) | (lap << slot)
+        dut.slot_ready.value = int(dut.slot_ready.value) | (1 << slot)
+        if job.wb_delay == 0:
+            dut.slot_wb_done.value = int(dut.slot_wb_done.value) | (1 << slot)
+        self.slot_free[slot] = False
+        self.jobs_by_slot[slot] = job
+
+    async def free(self, job):
+        slot = job.tag % SLOTS
+        await FallingEdge(self.dut.clk)
+        self.dut.slot_ready.value = int(self.dut.slot_ready.value) & ~(1 << slot)
+        self.dut.slot_wb_done.value = int(self.dut.slot_wb_done.value) & ~(1 << slot)
+        self.slot_free[slot] = True
+
+    async def set_wb_done(self, job):
+        slot = job.tag % SLOTS
+        await FallingEdge(self.dut.clk)
+        self.dut.slot_wb_done.value = int(self.dut.slot_wb_done.value) | (1 << slot)
+        job.seen["wb_done"] = self.cycle + 1
+
+    # input streams
+    async def hold(self, valid, ready):
+        while True:
+            await ReadOnly()
+            if int(ready.value):
+                await FallingEdge(self.dut.clk)
+                valid.value = 0
+                return
+            await FallingEdge(self.dut.clk)
+
+    async def gap(self, chance):
+        while self.draw.random() < chance:
+            await FallingEdge(self.dut.clk)
+
+    async def send_job(self, job, busy=0.3):
+        dut = self.dut
+        c = len(job.statuses)
+        total = len(job.payload)
+        per_cb = [min(total, (r + 1) * total // c) for r in range(c)]
+        sent = 0
+        for r in range(c):
+            while sent < per_cb[r] and (per_cb[r] - sent >= 8 or r == c - 1):
+                count = min(8, total - sent)
+                await self.gap(busy)
+                await FallingEdge(dut.clk)
+                dut.payload_valid.value = 1
+                dut.payload_job.value = job.tag % TAGS
+                dut.payload_data.value = int.from_bytes(job.payload[sent:sent + count], "little")
+                dut.payload_bytes.value = count
+                dut.payload_last.value = int(sent + count == total)
+                await self.hold(dut.payload_valid, dut.payload_ready)
+                sent += count
+            status = job.statuses[r]
+            await self.gap(busy)
+            await FallingEdge(dut.clk)
+            dut.status_valid.value = 1
+            dut.status_job.value = job.tag % TAGS
+            dut.status_cb.value = r
+            dut.status_crc_ok.value = int(status.crc_ok)
+            dut.status_skipped.value = int(status.skipped)
+            dut.status_iterations.value = status.iterations
+            dut.status_last_cb.value = int(r == c - 1)
+            dut.status_tb_crc_ok.value = int(job.tb_crc_ok and r == c - 1)
+            await self.hold(dut.status_valid, dut.status_ready)
+        job.seen["input_done"] = self.cycle
+
+    # sequence
+    async def run(self, jobs, ahead=6, busy=0.3):
+        for job in jobs:
+            self.prefill(job)
+        active = deque()
+        next_retire = 0
+        for job in jobs:
+            while not self.slot_free[job.tag % SLOTS] or len(active) >= ahead:
+                await self.wait_retire(active.popleft())
+            await self.load(job)
+            active.append(job)
+            if job.wb_delay:
+                cocotb.start_soon(self.delayed_wb(job))
+            await self.send_job(job, busy)
+        while active:
+            await self.wait_retire(active.popleft())
+
+    async def delayed_wb(self, job):
+        while "input_done" not in job.seen:
+            await FallingEdge(self.dut.clk)
+        for _ in range(job.wb_delay):
+            await FallingEdge(self.dut.clk)
+        await self.set_wb_done(job)
+
+    async def wait_retire(self, job, cycles=100_000):
+        for _ in range(cycles):
+            if any(t == job.tag % TAGS for _, t, _ in self.retired):
+                break
+            await FallingEdge(self.dut.clk)
+        else:
+            self.errors.append(f"job {job.tag} never retired")
+        entry = next((x for x in self.retired if x[1] == job.tag % TAGS), None)
+        if entry:
+            self.retired.remove(entry)
+            job.seen["retire"] = entry[0]
+            if entry[2] != int(job.record_error):
+                self.errors.append(f"job {job.tag}: retire_record_err {entry[2]}")
+        await self.free(job)
+
+    def prefill(self, job):
+        out = job.params.desc.out_addr
+        self.ram.write(out - 64, bytes([FILL]) * (len(job.payload) + 128))
+        self.ram.write(job.record_address, bytes([FILL]) * 256)
+
+    # checks
+    def check(self, jobs):
+        retire_order = [j.seen.get("retire", -1) for j in jobs]
+        if retire_order != sorted(retire_order):
+            self.errors.append(f"retirement out of job order: {retire_order}")
+        for job in jobs:
+            name = f"job {job.tag} (TBS {job.params.desc.tbs}, C {job.params.c})"
+            out = job.params.desc.out_addr
+            size = len(job.payload)
+            seen = self.ram.read(out, size)
+            if not job.out_error and seen != job.payload:
+                first = next(i for i in range(size) if seen[i] != job.payload[i])
+                self.errors.append(f"{name}: payload differs from byte {first}")
+            if self.ram.read(out - 64, 64) != bytes([FILL]) * 64 or \
+                    self.ram.read(out + size, 64) != bytes([FILL]) * 64:
+                self.errors.append(f"{name}: bytes written outside the payload")
+            expected = expected_record(job)
+            if not job.record_error and not job.params.no_record:
+                got = self.ram.read(job.record_address, len(expected))
+                if got != expected:
+                    self.errors.append(f"{name}: record {record.describe_difference(expected, got)}")
+                after = self.ram.read(job.record_address + len(expected), 256 - len(expected))
+                if after != bytes([FILL]) * len(after):
+                    self.errors.append(f"{name}: bytes written past the record")
+            # record after its payload responses and the write-back done level
+            record_aw = [e for e, a, _ in self.aw_log if a == job.record_address]
+            if job.params.no_record:
+                if record_aw or self.ram.read(job.record_address, 256) != bytes([FILL]) * 256:
+                    self.errors.append(f"{name}: a job without a record wrote one")
+                continue
+            if len(record_aw) != 1:
+                self.errors.append(f"{name}: {len(record_aw)} record bursts")
+                continue
+            payload_aw = [e for e, a, _ in self.aw_log if out <= a < out + size]
+            if payload_aw and max(payload_aw) > record_aw[0]:
+                self.errors.append(f"{name}: payload burst after the record burst")
+            if "wb_done" in job.seen and record_aw[0] <= job.seen["wb_done"]:
+                self.errors.append(f"{name}: record written before write-back done")
+
+    async def settle(self, cycles=50):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+    def verdict(self, jobs):
+        self.watchdog.stop()
+        self.check(jobs)
+        assert not self.errors, "\n".join(self.errors[:20])
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+@cocotb.test()
+async def payload_and_records(dut):
+    """Random TB sizes and output offsets, 200-cycle responses, random AW and W backpressure."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    jobs = [make_job(n % TAGS, bench.np_draw, n) for n in range(24)]
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+    assert sum(b for _, _, b in bench.aw_log) > 200
+
+
+@cocotb.test()
+async def four_kb_boundaries(dut):
+    """Payloads that start just below a 4 KB boundary and span several."""
+    bench = Bench(dut, 2, aw_busy=0.1, w_busy=0.5)
+    await bench.start()
+    jobs = []
+    for n, offset in enumerate((4096 - 32, 4096 - 512, 4096 - 480, 0, 4096 - 64)):
+        out = 0x3_0000_0000 + n * 0x10000 + offset
+        jobs.append(make_job(n, bench.np_draw, n, tbs=25104, out_addr=out))
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def record_waits_for_writeback(dut):
+    """The record is not written until the slot's write-back done level rises."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    jobs = [make_job(n, bench.np_draw, n, tbs=1000) for n in range(6)]
+    for n, job in enumerate(jobs):
+        job.wb_delay = 300 + 150 * n
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def payload_write_error(dut):
+    """A payload error stops the job's payload, sets OUT_WR_ERR, and the next job is clean."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    jobs = [make_job(n, bench.np_draw, n, tbs=25104) for n in range(4)]
+    victim = jobs[1]
+    out = victim.params.desc.out_addr
+    bench.ram.error_ranges.append((out + 1024, out + 1056))
+    victim.out_error = True
+    await bench.run(jobs, ahead=2)
+    await bench.settle()
+    bench.verdict(jobs)
+
+    # no payload burst of the job leaves after its error response has returned
+    size = len(victim.payload)
+    bursts = [(e, a) for e, a, _ in bench.aw_log if out <= a < out + size]
+    failing = next(e for e, a in bursts if a <= out + 1024 < a + 16 * BEAT)
+    error_edges = [e for e, resp in bench.b_log if resp != AxiResp.OKAY]
+    assert error_edges, "no error response was seen"
+    late = [a for e, a in bursts if e > error_edges[0] + 2]
+    assert not late, f"payload bursts after the error response: {[hex(a) for a in late]}"
+    assert failing <= error_edges[0]
+
+
+@cocotb.test()
+async def record_write_error(dut):
+    """A record error is flagged at retirement and the next job continues."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    jobs = [make_job(n, bench.np_draw, n, tbs=3824) for n in range(4)]
+    jobs[2].record_error = True
+    low = jobs[2].record_address
+    bench.ram.error_ranges.append((low, low + 256))
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def streaming_no_backpressure(dut):
+    """Back-to-back input with a ready memory, to check nothing waits on itself."""
+    bench = Bench(dut, 6, aw_busy=0.0, w_busy=0.0, latency=200)
+    await bench.start()
+    jobs = [make_job(n % TAGS, bench.np_draw, n, tbs=8000) for n in range(18)]
+    await bench.run(jobs, ahead=8, busy=0.0)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def rejected_and_recordless_jobs(dut):
+    """A rejected job writes only its record; a skipped descriptor writes nothing but retires."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    draw = bench.np_draw
+    jobs = [make_job(0, draw, 0, tbs=1000), make_rejected_job(1, draw, 1),
+            make_job(2, draw, 2, tbs=8000), make_rejected_job(3, draw, 3, no_record=True),
+            make_rejected_job(4, draw, 4), make_job(5, draw, 5, tbs=256)]
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)

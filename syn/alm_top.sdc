@@ -1,0 +1,26 @@
+# =============================================================================
+# alm_top.sdc : clock and port timing for the block
+# =============================================================================
+
+# ASAP7 libraries are in picoseconds
+set clock_period 3125.0
+set input_max    [expr {0.30 * $clock_period}]
+set input_min    [expr {0.05 * $clock_period}]
+set output_max   [expr {0.30 * $clock_period}]
+set output_min   [expr {0.05 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50.0 [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+
+set_input_delay  -clock clk -max $input_max  $data_inputs
+set_input_delay  -clock clk -min $input_min  $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+set_load 2.0 [all_outputs]

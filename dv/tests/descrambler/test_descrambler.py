@@ -1,0 +1,212 @@
+# =============================================================================
+# test_descrambler.py : Gold-sequence sign flips against the model
+# =============================================================================
+
+import cocotb
+import numpy as np
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from alm_model import params as P
+from alm_model.frontend import descramble
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.slots import FlatSink, FlatSource, SlotTable, job_tag
+from tb.watchdog import Watchdog
+
+P_BUILD = 384
+LANES = 16
+
+
+def pack_llrs(values):
+    word = 0
+    for lane, value in enumerate(values):
+        word |= (int(value) & 0xFF) << (8 * lane)
+    return word
+
+
+def unpack_llrs(word, count):
+    out = []
+    for lane in range(count):
+        value = (word >> (8 * lane)) & 0xFF
+        out.append(value - 256 if value & 0x80 else value)
+    return out
+
+
+class Job:
+    def __init__(self, number, desc, draw, rejected=False):
+        self.number = number
+        self.tag = job_tag(number)
+        self.params = P.derive(desc, p=P_BUILD)
+        assert rejected or not self.params.param_err, self.params.errors
+        self.rejected = rejected
+        self.count = desc.layers * desc.qm
+        self.llrs = np.array([draw.randint(-127, 127) for _ in range(self.count * desc.n_re)])
+        self.expected = descramble(self.llrs, desc.rnti, desc.n_id)
+
+    def word(self):
+        return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
+
+    def beats(self):
+        out = []
+        for index in range(self.params.desc.n_re):
+            chunk = self.llrs[index * self.count:(index + 1) * self.count]
+            out.append({"job": self.tag, "count": self.count, "llr": pack_llrs(chunk),
+                         "last": int(index == self.params.desc.n_re - 1)})
+        return out
+
+
+class Bench:
+    def __init__(self, dut, salt, gap=0.3, stall=0.3):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.slots = SlotTable(dut)
+        fields = {"job": "in_job", "count": "in_count", "llr": "in_llr", "last": "in_last"}
+        self.source = FlatSource(dut, "in_valid", "in_ready", fields, self.draw, gap)
+        out_fields = {"job": "out_job", "count": "out_count", "llr": "out_llr", "last": "out_last"}
+        self.sink = FlatSink(dut, "out_valid", "out_ready", out_fields, self.draw, stall)
+        self.number = 0
+
+    async def start(self, cycles=3_000_000):
+        start_clock(self.dut.clk, reset_n=self.dut.rst_n)
+        self.slots.idle()
+        self.source.idle()
+        self.dut.out_ready.value = 0
+        await reset(self.dut.clk, self.dut.rst_n)
+        Watchdog(self.dut.clk, cycles).start()
+        self.sink.start()
+
+    def descriptor(self, **change):
+        draw = self.draw
+        values = dict(tbs=1000, n_re=draw.randint(1, 400), bg2=1, zc=104, iter_max=4,
+                      mod=draw.randint(1, 4), two_layers=draw.getrandbits(1),
+                      rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
+        values.update(change)
+        return P.Descriptor(**values)
+
+    async def run(self, descs, rejected=()):
+        """Send the jobs in tag order and check every output beat."""
+        jobs = []
+        for position, desc in enumerate(descs):
+            jobs.append(Job(self.number, desc, self.draw, position in rejected))
+            self.number += 1
+        self.sink.beats.clear()
+        feeder = cocotb.start_soon(self._feed(jobs))
+        await self._check(jobs)
+        await feeder
+
+    async def _feed(self, jobs):
+        for job in jobs:
+            while self.slots.busy(job.number):
+                await FallingEdge(self.dut.clk)
+            word = job.word()
+            if job.rejected and not job.params.param_err:
+                word |= 1 << self._bit("no_record")
+            await self.slots.load(job.number, word)
+            if job.rejected:
+                continue
+            await self.source.send(job.beats())
+
+    def _bit(self, name):
+        layout, _ = P.struct_layout("job_param_t", P_BUILD)
+        return next(lsb for field, lsb, _ in layout if field == name)
+
+    async def _check(self, jobs):
+        for job in jobs:
+            if job.rejected:
+                self.slots.free(job.number)
+                continue
+            beats = job.params.desc.n_re
+            seen = []
+            while len(seen) < beats:
+                if self.sink.beats:
+                    seen.append(self.sink.beats.pop(0))
+                else:
+                    await FallingEdge(self.dut.clk)
+            values = []
+            for index, beat in enumerate(seen):
+                assert beat["job"] == job.tag, f"job tag {beat['job']} for {job.tag}"
+                assert beat["count"] == job.count
+                assert beat["last"] == int(index == beats - 1), f"last flag at beat {index}"
+                values.extend(unpack_llrs(beat["llr"], job.count))
+            values = np.array(values)
+            wrong = np.flatnonzero(values != job.expected)
+            assert not len(wrong), (
+                f"job {job.number} ({job.params.desc.rnti:#x}, {job.params.desc.n_id}), "
+                f"{len(wrong)} LLRs differ, first at {wrong[0]}: expected "
+                f"{job.expected[wrong[0]]}, seen {values[wrong[0]]}")
+            self.slots.free(job.number)
+
+
+@cocotb.test()
+async def random_jobs_with_backpressure(dut):
+    """Every count and random scrambling identities, with gaps and backpressure."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    descs = [bench.descriptor(mod=mod, two_layers=layers)
+             for mod in (1, 2, 3, 4) for layers in (0, 1)]
+    descs += [bench.descriptor() for _ in range(16)]
+    descs += [bench.descriptor(rnti=0, n_id=0), bench.descriptor(rnti=0xFFFF, n_id=1023),
+              bench.descriptor(rnti=0x8000, n_id=1), bench.descriptor(n_re=1)]
+    await bench.run(descs)
+
+
+@cocotb.test()
+async def rejected_tags_are_left_out(dut):
+    """Tags of rejected or skipped jobs are passed over in the input."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    descs = [bench.descriptor() for _ in range(6)]
+    descs[1] = bench.descriptor(mod=0)
+    assert P.derive(descs[1]).param_err
+    await bench.run(descs, rejected={1, 4})
+
+
+@cocotb.test()
+async def long_job_far_offsets(dut):
+    """A job of 65,535 REs at 256-QAM on two layers runs the sequence past 2^20 bits."""
+    bench = Bench(dut, 3, gap=0.05, stall=0.05)
+    await bench.start()
+    long = bench.descriptor(n_re=65535, mod=4, two_layers=1, rnti=0x5A5A, n_id=0x2A5,
+                            tbs=100_008, bg2=0, zc=384)
+    await bench.run([long, bench.descriptor(n_re=20)])
+    assert bench.source.sent == 65535 + 20
+
+
+@cocotb.test()
+async def full_rate_without_stalls(dut):
+    """With no gaps or backpressure one beat moves per cycle."""
+    bench = Bench(dut, 4, gap=0.0, stall=0.0)
+    await bench.start()
+    begin = get_sim_time("ps")
+    await bench.run([bench.descriptor(n_re=2000, mod=4, two_layers=1)])
+    cycles = (get_sim_time("ps") - begin) // 3125
+    assert bench.source.sent == 2000
+    assert cycles < 2000 + 40, f"2000 beats took {cycles} cycles"
+
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-job drops it; the next job after the reset is exact."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    job = Job(0, bench.descriptor(n_re=300), bench.draw)
+    await bench.slots.load(0, job.word())
+    feeder = cocotb.start_soon(bench.source.send(job.beats()))
+    await ClockCycles(dut.clk, 137)
+    feeder.cancel()
+    bench.sink.stop()
+    bench.source.idle()
+    bench.slots.reset()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.in_ready.value) == 0 and int(dut.out_valid.value) == 0, "ports active in reset"
+    await reset(dut.clk, dut.rst_n, cycles=2)
+    bench.number = 0
+    bench.sink.beats.clear()
+    bench.sink.start()
+    await bench.run([bench.descriptor(n_re=50), bench.descriptor(n_re=70)])

@@ -1,0 +1,212 @@
+// =============================================================================
+// alm_layer_demap.sv : input framing, layer order and packet length
+// =============================================================================
+
+module alm_layer_demap
+  import alm_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                [AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic                [AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                                  s_axis_tlast,
+    input  logic                                  s_axis_tvalid,
+    output logic                                  s_axis_tready,
+           alm_slot_if.reader                     slots,
+           alm_flag_if.source                     flag,
+           alm_stream_if.source                   sym_out
+);
+
+  typedef enum logic [2:0] {
+    S_WAIT,
+    S_PASS,
+    S_PAD,
+    S_DROP
+  } state_t;
+
+  localparam int OutDepth = 2;
+  localparam int OutCountW = $clog2(OutDepth + 1);
+
+  state_t                    state;
+  job_tag_t                  job;
+  logic      [    NRE_W-1:0] last_re;
+  logic      [    NRE_W-1:0] re_count;
+  logic                      two_layers;
+  logic      [   SLOT_W-1:0] job_slot;
+  logic                      job_rejected;
+  logic      [    NRE_W-1:0] job_n_re;
+  logic                      job_two_layers;
+  logic                      in_take;
+  logic                      out_ready;
+  logic                      out_push;
+  logic                      at_last_re;
+  sym_beat_t                 beat;
+  logic                      flag_short;
+  logic                      flag_long;
+  logic                      long_seen;
+  logic                      rejected;
+  job_tag_t                  flag_job;
+  logic      [OutCountW-1:0] out_count;
+
+  // ---------------------------------------------------------------------------
+  // Job parameters
+  // ---------------------------------------------------------------------------
+
+  assign job_slot       = tag_slot(job);
+  assign job_rejected   = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
+  assign job_n_re       = slots.param[job_slot].n_re;
+  assign job_two_layers = slots.param[job_slot].two_layers;
+  assign at_last_re     = (re_count == last_re);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    s_axis_tready = 1'b0;
+    unique case (state)
+      S_PASS:  s_axis_tready = out_ready;
+      S_DROP:  s_axis_tready = 1'b1;
+      default: s_axis_tready = 1'b0;
+    endcase
+    s_axis_tready = s_axis_tready && rst_n;
+  end
+
+  assign in_take  = s_axis_tvalid && s_axis_tready;
+  assign out_push = ((state == S_PASS) && in_take) || ((state == S_PAD) && out_ready);
+
+  // ---------------------------------------------------------------------------
+  // Framing
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state      <= S_WAIT;
+      job        <= '0;
+      re_count   <= '0;
+      long_seen  <= 1'b0;
+      flag_short <= 1'b0;
+      flag_long  <= 1'b0;
+    end else begin
+      flag_short <= 1'b0;
+      flag_long  <= 1'b0;
+      unique case (state)
+        S_WAIT: begin
+          re_count  <= '0;
+          long_seen <= 1'b0;
+          if (slots.live(job)) begin
+            state <= job_rejected ? S_DROP : S_PASS;
+          end
+        end
+        S_PASS: begin
+          if (in_take) begin
+            re_count <= re_count + 1'b1;
+            if (at_last_re && s_axis_tlast) begin
+              job   <= tag_next(job);
+              state <= S_WAIT;
+            end else if (at_last_re) begin
+              state <= S_DROP;
+            end else if (s_axis_tlast) begin
+              state      <= S_PAD;
+              flag_short <= 1'b1;
+            end
+          end
+        end
+        S_PAD: begin
+          if (out_ready) begin
+            re_count <= re_count + 1'b1;
+            if (at_last_re) begin
+              job   <= tag_next(job);
+              state <= S_WAIT;
+            end
+          end
+        end
+        S_DROP: begin
+          if (in_take) begin
+            // Only a job that was passed through can be long; a rejected job
+            // drops its whole packet without flags.
+            if (!long_seen && !rejected) begin
+              flag_long <= 1'b1;
+              long_seen <= 1'b1;
+            end
+            if (s_axis_tlast) begin
+              job   <= tag_next(job);
+              state <= S_WAIT;
+            end
+          end
+        end
+        default: state <= S_WAIT;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flag_job <= job;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == S_WAIT) begin
+      last_re    <= job_n_re - 1'b1;
+      two_layers <= job_two_layers;
+      rejected   <= job_rejected;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Symbol beat
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    beat.job   = job;
+    beat.count = two_layers ? 2'd2 : 2'd1;
+    beat.last  = at_last_re;
+    if (state == S_PAD) begin
+      beat.sample_i = '0;
+      beat.sample_q = '0;
+      beat.scale    = '0;
+    end else begin
+      beat.sample_i[0] = s_axis_tdata[15:0];
+      beat.sample_q[0] = s_axis_tdata[31:16];
+      beat.scale[0]    = s_axis_tuser[7:0];
+      beat.sample_i[1] = two_layers ? s_axis_tdata[47:32] : '0;
+      beat.sample_q[1] = two_layers ? s_axis_tdata[63:48] : '0;
+      beat.scale[1]    = two_layers ? s_axis_tuser[15:8] : '0;
+    end
+  end
+
+  alm_fifo #(
+      .WIDTH       ($bits(sym_beat_t)),
+      .DEPTH       (OutDepth),
+      .FALL_THROUGH(1'b0)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_ready),
+      .in_data  (beat),
+      .out_valid(sym_out.valid),
+      .out_ready(sym_out.ready),
+      .out_data (sym_out.data),
+      .count    (out_count)
+  );
+
+  // Occupancy is not needed, the handshake carries everything
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_out_count;
+  assign unused_out_count = ^out_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    flag.flags                = '0;
+    flag.flags[FLAG_IN_SHORT] = flag_short;
+    flag.flags[FLAG_IN_LONG]  = flag_long;
+  end
+
+  assign flag.valid = flag_short || flag_long;
+  assign flag.job   = flag_job;
+
+endmodule

@@ -1,0 +1,137 @@
+// =============================================================================
+// alm_layer_demap_sva.sv : framing and handshake checks for the layer demapper
+// =============================================================================
+
+module alm_layer_demap_sva
+  import alm_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic              [AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic              [AXIS_USER_W-1:0] s_axis_tuser,
+    input logic                                s_axis_tlast,
+    input logic                                s_axis_tvalid,
+    input logic                                s_axis_tready,
+          alm_slot_if.reader                   slots,
+    input logic                                out_valid,
+    input logic                                out_ready,
+    input sym_beat_t                           out_data,
+    input logic                                flag_valid,
+    input job_tag_t                            flag_job,
+    input status_t                             flag_flags
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Output bookkeeping
+  // ---------------------------------------------------------------------------
+
+  logic     [  SLOT_W-1:0] out_slot;
+  logic                    out_take;
+  logic     [   NRE_W-1:0] out_res;
+  job_tag_t                next_job;
+  job_tag_t                open_job;
+  logic     [2**SEQ_W-1:0] order_ok;
+  status_t                 job_flags;
+  job_tag_t                job_flags_tag;
+
+  assign out_slot = tag_slot(out_data.job);
+  assign out_take = out_valid && out_ready;
+
+  // REs sent for the open job and the tag the next job must carry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_res  <= '0;
+      next_job <= '0;
+    end else if (out_take) begin
+      out_res  <= out_data.last ? '0 : out_res + 1'b1;
+      open_job <= out_data.job;
+      if (out_data.last) begin
+        next_job <= tag_next(out_data.job);
+      end
+    end
+  end
+
+  // A new job may skip only tags whose live slot holds a rejected job
+  always_comb begin
+    logic     blocked;
+    job_tag_t tag;
+    blocked  = 1'b0;
+    tag      = next_job;
+    order_ok = '0;
+    for (int k = 0; k < 2 ** SEQ_W; k++) begin
+      order_ok[tag] = !blocked;
+      if (slots.live(
+              tag
+          ) && !slots.param[tag_slot(
+              tag
+          )].param_err && !slots.param[tag_slot(
+              tag
+          )].no_record) begin
+        blocked = 1'b1;
+      end
+      tag = tag_next(tag);
+    end
+  end
+
+  // Flags raised so far for the job of the last flag pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_flags     <= '0;
+      job_flags_tag <= '0;
+    end else if (flag_valid) begin
+      job_flags_tag <= flag_job;
+      job_flags     <= ((flag_job == job_flags_tag) ? job_flags : '0) | flag_flags;
+    end
+  end
+
+  // verilog_format: off
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  a_in_stable      : assert property (s_axis_tvalid && !s_axis_tready
+                                      |=> s_axis_tvalid
+                                          && $stable({s_axis_tdata, s_axis_tuser, s_axis_tlast}));
+  a_out_stable     : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_reset_quiet    : assert property (disable iff (1'b0) !rst_n |-> !s_axis_tready);
+
+  // ---------------------------------------------------------------------------
+  // REs per job
+  // ---------------------------------------------------------------------------
+
+  a_out_live       : assert property (out_valid |-> slots.live(out_data.job));
+  a_out_accepted   : assert property (out_valid |-> !slots.param[out_slot].param_err
+                                                    && !slots.param[out_slot].no_record);
+  a_out_symbols    : assert property (out_valid |-> out_data.count
+                                                    == (slots.param[out_slot].two_layers ? 2'd2 : 2'd1));
+  a_out_re_bound   : assert property (out_valid |-> out_res < slots.param[out_slot].n_re);
+  a_out_last       : assert property (out_valid |-> out_data.last
+                                                    == (out_res == slots.param[out_slot].n_re - 1'b1));
+  a_out_job_open   : assert property (out_valid && (out_res != '0) |-> out_data.job == open_job);
+  a_out_job_order  : assert property (out_valid && (out_res == '0) |-> order_ok[out_data.job]);
+
+  // ---------------------------------------------------------------------------
+  // Flags
+  // ---------------------------------------------------------------------------
+
+  a_flag_kind      : assert property (flag_valid |-> (flag_flags != '0)
+                                      && ((flag_flags & ~(status_t'(1) << FLAG_IN_SHORT)
+                                                      & ~(status_t'(1) << FLAG_IN_LONG)) == '0));
+  a_flag_exclusive : assert property (flag_valid && (flag_job == job_flags_tag)
+                                      |-> (job_flags & flag_flags) == '0
+                                          && !(job_flags[FLAG_IN_SHORT] && flag_flags[FLAG_IN_LONG])
+                                          && !(job_flags[FLAG_IN_LONG] && flag_flags[FLAG_IN_SHORT]));
+
+  c_short          : cover property (flag_valid && flag_flags[FLAG_IN_SHORT]);
+  c_long           : cover property (flag_valid && flag_flags[FLAG_IN_LONG]);
+  c_stall          : cover property (s_axis_tvalid && !s_axis_tready);
+  c_back_to_back   : cover property (out_take && out_data.last ##1 out_take);
+
+  // verilog_format: on
+
+endmodule

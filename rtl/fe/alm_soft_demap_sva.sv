@@ -1,0 +1,121 @@
+// =============================================================================
+// alm_soft_demap_sva.sv : handshake, order and range checks for the demapper
+// =============================================================================
+
+module alm_soft_demap_sva
+  import alm_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          alm_slot_if.reader slots,
+    input logic              in_valid,
+    input logic              in_ready,
+    input sym_beat_t         in_data,
+    input logic              out_valid,
+    input logic              out_ready,
+    input llr_beat_t         out_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Beats inside the unit: nine pipeline stages and a two-entry FIFO
+  localparam int InFlight = 11;
+  localparam int QueueDepth = 16;
+  localparam int QueueW = $clog2(QueueDepth);
+
+  // ---------------------------------------------------------------------------
+  // Shadow queue of accepted beats
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    job_tag_t   job;
+    logic [1:0] count;
+    logic       last;
+  } entry_t;
+
+  entry_t                queue          [QueueDepth];
+  logic   [  QueueW-1:0] write_ptr;
+  logic   [  QueueW-1:0] read_ptr;
+  logic   [    QueueW:0] level;
+  logic                  in_take;
+  logic                  out_take;
+  logic   [  SLOT_W-1:0] out_slot;
+  logic   [FE_CNT_W-1:0] expected_count;
+  logic                  lanes_ok;
+
+  assign in_take  = in_valid && in_ready;
+  assign out_take = out_valid && out_ready;
+  assign out_slot = tag_slot(out_data.job);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      level     <= '0;
+    end else begin
+      if (in_take) begin
+        queue[write_ptr] <= '{job: in_data.job, count: in_data.count, last: in_data.last};
+        write_ptr        <= write_ptr + 1'b1;
+      end
+      if (out_take) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      level <= level + (QueueW + 1)'(in_take) - (QueueW + 1)'(out_take);
+    end
+  end
+
+  // LLR count and clip of the output beat
+  always_comb begin
+    expected_count = FE_CNT_W'(slots.param[out_slot].qm);
+    if (slots.param[out_slot].two_layers) begin
+      expected_count = expected_count << 1;
+    end
+    lanes_ok = 1'b1;
+    for (int n = 0; n < FE_LLRS; n++) begin
+      if (FE_CNT_W'(n) < out_data.count) begin
+        if (($signed(
+                out_data.llr[n]
+            ) > $signed(
+                {1'b0, slots.param[out_slot].llr_clip}
+            )) || ($signed(
+                out_data.llr[n]
+            ) < -$signed(
+                {1'b0, slots.param[out_slot].llr_clip}
+            ))) begin
+          lanes_ok = 1'b0;
+        end
+      end else if (out_data.llr[n] != '0) begin
+        lanes_ok = 1'b0;
+      end
+    end
+  end
+
+  // verilog_format: off
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  a_in_stable   : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
+  a_out_stable  : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_reset_quiet : assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+
+  // ---------------------------------------------------------------------------
+  // One LLR beat per symbol beat, in order
+  // ---------------------------------------------------------------------------
+
+  a_in_flight   : assert property (level <= (QueueW + 1)'(InFlight));
+  a_out_matched : assert property (out_valid |-> level != '0);
+  a_out_job     : assert property (out_valid |-> out_data.job == queue[read_ptr].job
+                                                 && out_data.last == queue[read_ptr].last);
+  a_out_count   : assert property (out_valid |-> out_data.count == expected_count);
+  a_out_lanes   : assert property (out_valid |-> lanes_ok);
+
+  c_two_symbols : cover property (out_take && (queue[read_ptr].count == 2'd2));
+  c_stall       : cover property (in_valid && !in_ready);
+
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,92 @@
+// =============================================================================
+// alm_descrambler_sva.sv : handshake and LLR count checks for the descrambler
+// =============================================================================
+
+module alm_descrambler_sva
+  import alm_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          alm_slot_if.reader slots,
+    input logic              in_valid,
+    input logic              in_ready,
+    input llr_beat_t         in_data,
+    input logic              out_valid,
+    input logic              out_ready,
+    input llr_beat_t         out_data,
+    input logic              take,
+    input logic              start_take,
+    input llr_beat_t         beat,
+    input job_tag_t          prep_job,
+    input logic              prep_held
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int CwW = NRE_W + FE_CNT_W;
+
+  logic [  SLOT_W-1:0] in_slot;
+  logic [     CwW-1:0] job_llrs;
+  logic [     CwW-1:0] expected_llrs;
+  logic [FE_CNT_W-1:0] expected_count;
+  logic                sign_only;
+
+  assign in_slot = tag_slot(in_data.job);
+
+  always_comb begin
+    expected_count = FE_CNT_W'(slots.param[in_slot].qm);
+    if (slots.param[in_slot].two_layers) begin
+      expected_count = expected_count << 1;
+    end
+    expected_llrs = CwW'(slots.param[in_slot].n_re) * CwW'(expected_count);
+    sign_only     = 1'b1;
+    for (int n = 0; n < FE_LLRS; n++) begin
+      if ((beat.llr[n] != in_data.llr[n]) && (beat.llr[n] != -in_data.llr[n])) begin
+        sign_only = 1'b0;
+      end
+    end
+  end
+
+  // LLRs of the open job before the current beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_llrs <= '0;
+    end else if (take) begin
+      job_llrs <= in_data.last ? '0 : job_llrs + CwW'(in_data.count);
+    end
+  end
+
+  // verilog_format: off
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  a_in_stable    : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
+  a_out_stable   : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+  a_reset_quiet  : assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+
+  // ---------------------------------------------------------------------------
+  // Jobs and counts
+  // ---------------------------------------------------------------------------
+
+  a_start_ready  : assert property (start_take |-> prep_held && (prep_job == in_data.job));
+  a_prep_valid   : assert property (prep_held |-> slots.live(prep_job)
+                                                  && !slots.param[tag_slot(prep_job)].param_err
+                                                  && !slots.param[tag_slot(prep_job)].no_record);
+  a_beat_count   : assert property (take |-> in_data.count == expected_count);
+  a_job_llrs     : assert property (take |-> job_llrs + CwW'(in_data.count) <= expected_llrs);
+  a_job_last     : assert property (take |-> in_data.last
+                                             == (job_llrs + CwW'(in_data.count) == expected_llrs));
+  a_pass_fields  : assert property (take |-> (beat.job == in_data.job) && (beat.count == in_data.count)
+                                             && (beat.last == in_data.last));
+  a_sign_only    : assert property (take |-> sign_only);
+
+  c_job_start    : cover property (start_take);
+  c_start_wait   : cover property (in_valid && !prep_held && !in_ready);
+
+  // verilog_format: on
+
+endmodule

@@ -1,0 +1,4 @@
+fe/alm_layer_demap.sv
+fe/alm_soft_demap.sv
+fe/alm_descrambler.sv
+fe/alm_cb_split.sv

@@ -1,0 +1,66 @@
+// =============================================================================
+// alm_fe_bind.sv : checker binds for the front-end units
+// =============================================================================
+
+bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .s_axis_tlast (s_axis_tlast),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .slots        (slots),
+    .out_valid    (sym_out.valid),
+    .out_ready    (sym_out.ready),
+    .out_data     (sym_out.data),
+    .flag_valid   (flag.valid),
+    .flag_job     (flag.job),
+    .flag_flags   (flag.flags)
+);
+
+bind alm_soft_demap alm_soft_demap_sva u_alm_soft_demap_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .slots    (slots),
+    .in_valid (sym_in.valid),
+    .in_ready (sym_in.ready),
+    .in_data  (sym_in.data),
+    .out_valid(llr_out.valid),
+    .out_ready(llr_out.ready),
+    .out_data (llr_out.data)
+);
+
+bind alm_descrambler alm_descrambler_sva u_alm_descrambler_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .slots     (slots),
+    .in_valid  (llr_in.valid),
+    .in_ready  (llr_in.ready),
+    .in_data   (llr_in.data),
+    .out_valid (llr_out.valid),
+    .out_ready (llr_out.ready),
+    .out_data  (llr_out.data),
+    .take      (take),
+    .start_take(start_take),
+    .beat      (beat),
+    .prep_job  (prep_job),
+    .prep_held (prep_held)
+);
+
+bind alm_cb_split alm_cb_split_sva u_alm_cb_split_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slots        (slots),
+    .in_valid     (llr_in.valid),
+    .in_ready     (llr_in.ready),
+    .in_data      (llr_in.data),
+    .out_valid    (cb_out.valid),
+    .out_ready    (cb_out.ready),
+    .out_data     (cb_out.data),
+    .push         (push),
+    .push_job_last(stage_beat.last),
+    .push_job     (beat.job),
+    .push_cb      (beat.cb),
+    .push_cb_last (beat.last)
+);

@@ -15,3 +15,8 @@ rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv
 rr/alm_harq_mgr_sva.sv
 rr/alm_rr_bind.sv
+fe/alm_layer_demap_sva.sv
+fe/alm_soft_demap_sva.sv
+fe/alm_descrambler_sva.sv
+fe/alm_cb_split_sva.sv
+fe/alm_fe_bind.sv

@@ -5,27 +5,29 @@
 module alm_crc_deseg_sva
   import alm_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     // readout
-    input logic                      col_valid,
-    input logic                      col_ready,
-    input dec_column_t               col,
-    input logic                      crc_valid,
-    input logic                      done_valid,
-    input logic                      done_ready,
-    input dec_done_t                 done,
+    input logic                         col_valid,
+    input logic                         col_ready,
+    input dec_column_t                  col,
+    input logic                         crc_valid,
+    input logic                         done_valid,
+    input logic                         done_ready,
+    input dec_done_t                    done,
     // outputs
-    input logic                      payload_valid,
-    input logic                      payload_ready,
-    input payload_beat_t             payload,
-    input logic                      status_valid,
-    input logic                      status_ready,
-    input cb_status_t                status,
+    input logic                         payload_valid,
+    input logic                         payload_ready,
+    input payload_beat_t                payload,
+    input logic                         status_valid,
+    input logic                         status_ready,
+    input cb_status_t                   status,
+    // CB count of the decision's job
+    input logic          [CB_CNT_W-1:0] done_job_cbs,
     // payload bytes of the beat's job
-    input logic          [TBS_W-4:0] payload_job_bytes,
+    input logic          [   TBS_W-4:0] payload_job_bytes,
     // bit buffer
-    input logic          [      1:0] halves_busy
+    input logic          [         1:0] halves_busy
 );
 
   localparam int CrcLatency = 3;
@@ -91,6 +93,8 @@ module alm_crc_deseg_sva
   a_crc_caused     : assert property (crc_valid |-> $past(col_fire && col.last, CrcLatency));
   a_done_after_crc : assert property (done_fire && !done.skip |-> crc_owed);
   a_skip_alone     : assert property (done_fire && done.skip |-> !crc_owed && (next_column == '0));
+  a_last_cb        : assert property (done_valid |-> done.last_cb
+                                                   == (CB_CNT_W'(done.cb) + 1'b1 == done_job_cbs));
   a_halves         : assert property (halves_busy <= 2'd2);
 
   // ===========================================================================

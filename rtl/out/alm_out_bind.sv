@@ -18,6 +18,7 @@ bind alm_crc_deseg alm_crc_deseg_sva u_alm_crc_deseg_sva (
     .status_valid     (cb_status.valid),
     .status_ready     (cb_status.ready),
     .status           (cb_status.data),
+    .done_job_cbs     (slots.param[tag_slot(readout.done.job)].c),
     .payload_job_bytes(slots.param[tag_slot(payload.data.job)].tbs[TBS_W-1:3]),
     .halves_busy      (halves_busy)
 );

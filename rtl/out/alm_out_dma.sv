@@ -39,11 +39,6 @@ module alm_out_dma
   } issue_state_e;
 
   typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } line_t;
-
-  typedef struct packed {
     write_kind_e kind;
     job_tag_t    job;
   } pending_t;
@@ -104,7 +99,10 @@ module alm_out_dma
   logic                     line_in_ready;
 
   assign front_slot = tag_slot(front_tag);
-  assign front_live = rst_n && slots.live(front_tag);
+  // Same test as slots.live(), written out so that simulation follows the
+  // slot table through a continuous assignment
+  assign front_live = rst_n && slots.ready[front_slot]
+                      && (slots.lap[front_slot] == front_tag[SLOT_W]);
   assign front_data = !slots.param[front_slot].param_err && !slots.param[front_slot].no_record
                       && (slots.param[front_slot].c != '0);
 
@@ -146,26 +144,21 @@ module alm_out_dma
   // Line assembly
   // ===========================================================================
 
-  logic  [  QuarterW-1:0] quarter;
-  logic  [AXI_DATA_W-1:0] line_q;
-  line_t                  line_in;
-  logic                   line_push;
-  logic  [   LineShift:0] line_bytes;
+  logic [  QuarterW-1:0] quarter;
+  logic [AXI_DATA_W-1:0] line_q;
+  logic [AXI_DATA_W-1:0] line_in;
+  logic                  line_push;
 
-  assign line_push  = pay_fire && ((quarter == QuarterW'(Quarters - 1)) || payload.data.last);
-  assign line_bytes = {quarter, 3'b000} + (LineShift + 1)'(payload.data.bytes);
+  assign line_push = pay_fire && ((quarter == QuarterW'(Quarters - 1)) || payload.data.last);
 
   always_comb begin
     line_in = '0;
     for (int index = 0; index < Quarters; index++) begin
       if (QuarterW'(index) == quarter) begin
-        line_in.data[64*index+:64] = payload.data.data;
+        line_in[64*index+:64] = payload.data.data;
       end else if (QuarterW'(index) < quarter) begin
-        line_in.data[64*index+:64] = line_q[64*index+:64];
+        line_in[64*index+:64] = line_q[64*index+:64];
       end
-    end
-    for (int index = 0; index < AXI_STRB_W; index++) begin
-      line_in.strb[index] = !payload.data.last || ((LineShift + 1)'(index) < line_bytes);
     end
   end
 
@@ -179,17 +172,17 @@ module alm_out_dma
 
   always_ff @(posedge clk) begin
     if (pay_fire) begin
-      line_q <= line_in.data;
+      line_q <= line_in;
     end
   end
 
-  logic                              line_out_valid;
-  logic                              line_pop;
-  line_t                             line_out;
-  logic  [$clog2(BURST_BEATS+1)-1:0] line_count;
+  logic                             line_out_valid;
+  logic                             line_pop;
+  logic [           AXI_DATA_W-1:0] line_out;
+  logic [$clog2(BURST_BEATS+1)-1:0] line_count;
 
   alm_fifo #(
-      .WIDTH($bits(line_t)),
+      .WIDTH(AXI_DATA_W),
       .DEPTH(BURST_BEATS)
   ) u_line_buffer (
       .clk      (clk),
@@ -239,6 +232,7 @@ module alm_out_dma
   job_tag_t                  burst_tag;
   logic     [    SLOT_W-1:0] burst_slot;
   logic                      burst_active;
+  logic     [ LineShift-1:0] burst_tail;
   logic     [  LineCntW-1:0] burst_lines_left;
   logic     [AXI_ADDR_W-1:0] burst_addr;
   logic     [  LineCntW-1:0] load_lines;
@@ -255,7 +249,8 @@ module alm_out_dma
                       && (slots.param[burst_slot].c != '0);
   assign load_lines = load_data ? LineCntW'((slots.param[burst_slot].tbs + TBS_W'(8 * LineBytes - 1))
                                             >> (3 + LineShift)) : '0;
-  assign burst_load = !burst_active && slots.live(burst_tag);
+  assign burst_load = !burst_active && slots.ready[burst_slot]
+                      && (slots.lap[burst_slot] == burst_tag[SLOT_W]);
 
   // Length: 16 beats, the job's remainder or the lines left in the 4 KB page
   assign page_left = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(burst_addr[11:LineShift]);
@@ -291,6 +286,7 @@ module alm_out_dma
     if (burst_load) begin
       burst_lines_left <= load_lines;
       burst_addr       <= slots.param[burst_slot].out_addr;
+      burst_tail       <= slots.param[burst_slot].tbs[LineShift+2:3];
     end else if (pay_grant) begin
       burst_lines_left <= burst_lines_left - LineCntW'(burst_len);
       burst_addr       <= burst_addr + AXI_ADDR_W'({burst_len, LineShift'(0)});
@@ -327,7 +323,7 @@ module alm_out_dma
 
   always_comb begin
     rec_flags                 = slots.status[rec_slot];
-    rec_flags[FLAG_TB_CRC_OK] = rec_tb_crc_ok;
+    rec_flags[FLAG_TB_CRC_OK] = rec_flags[FLAG_TB_CRC_OK] || rec_tb_crc_ok;
     rec_flags[FLAG_OUT_WR]    = rec_flags[FLAG_OUT_WR] || out_err[rec_slot];
     rec_flags[FLAG_ABORTED]   = rec_flags[FLAG_ABORTED] || slots.abort[rec_slot];
   end
@@ -349,6 +345,8 @@ module alm_out_dma
   logic         [AXI_DATA_W-1:0] header;
   logic                          w_fire;
   logic                          w_done;
+  logic                          issue_final;
+  logic         [AXI_STRB_W-1:0] issue_tail_strb;
 
   assign rec_beats = BurstW'(1 + ((32'(rec_cb_count) + 32'(LineBytes - 1)) >> LineShift));
 
@@ -420,6 +418,14 @@ module alm_out_dma
     end
   end
 
+  // Strobes of the job's last line, the only one that can be partial
+  always_ff @(posedge clk) begin
+    if (pay_grant) begin
+      issue_final     <= (burst_lines_left == LineCntW'(burst_len));
+      issue_tail_strb <= (burst_tail == '0) ? '1 : ((AXI_STRB_W'(1) << burst_tail) - 1'b1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_beat <= '0;
@@ -441,8 +447,8 @@ module alm_out_dma
 
   always_comb begin
     if (issue_kind == WR_PAYLOAD) begin
-      w_data = line_out.data;
-      w_strb = line_out.strb;
+      w_data = line_out;
+      w_strb = (w_last && issue_final) ? issue_tail_strb : '1;
     end else begin
       w_data = (issue_beat == '0) ? header_q : rec_line;
       w_strb = '1;

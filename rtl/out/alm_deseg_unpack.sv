@@ -114,6 +114,15 @@ module alm_deseg_unpack
     end
   end
 
+  // A column never needs a second chunk when it fits in one
+  logic [ColumnW-1:0] column_rest;
+
+  if (ColumnW > CHUNK_W) begin : g_wide
+    assign column_rest = {{CHUNK_W{1'b0}}, column_q[ColumnW-1:CHUNK_W]};
+  end else begin : g_narrow
+    assign column_rest = '0;
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       cb_q <= cb;
@@ -124,7 +133,7 @@ module alm_deseg_unpack
     end else if (read_pending) begin
       column_q <= ColumnW'(ram_rdata);
     end else if (fire && !column_done) begin
-      column_q <= column_q >> CHUNK_W;
+      column_q <= column_rest;
     end
   end
 

@@ -100,7 +100,7 @@ module alm_harq_mgr_sva
   a_w_after_aw   : assert property (aw_valid && aw_ready |=> w_valid);
   a_w_in_burst   : assert property (w_valid |-> w_open || (aw_valid && aw_ready));
   a_w_last       : assert property (w_valid && w_ready |-> w_last == (w_count + 1'b1 == w_expected));
-  a_b_pending    : assert property (b_ready |-> writes_out > 0 || (aw_valid && aw_ready));
+  a_b_expected   : assert property (b_valid && b_ready |-> writes_out > 0);
   a_writes_cap   : assert property (writes_out <= 16);
   a_r_expected   : assert property (r_valid && r_ready |-> reads_out > 0);
 

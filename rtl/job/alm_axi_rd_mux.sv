@@ -5,26 +5,26 @@
 module alm_axi_rd_mux
   import alm_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    alm_axi_rd_if.slave           desc,
-    alm_axi_rd_if.slave           harq,
+    input  logic                                clk,
+    input  logic                                rst_n,
+           alm_axi_rd_if.slave                  desc,
+           alm_axi_rd_if.slave                  harq,
     // AXI4 master read channels
-    output logic [  AXI_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
-    output logic [           2:0] m_axi_arsize,
-    output logic [           1:0] m_axi_arburst,
-    output logic [           3:0] m_axi_arcache,
-    output logic [           2:0] m_axi_arprot,
-    output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready,
-    input  logic [  AXI_ID_W-1:0] m_axi_rid,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [           1:0] m_axi_rresp,
-    input  logic                  m_axi_rlast,
-    input  logic                  m_axi_rvalid,
-    output logic                  m_axi_rready
+    output logic               [  AXI_ID_W-1:0] m_axi_arid,
+    output logic               [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic               [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic               [           2:0] m_axi_arsize,
+    output logic               [           1:0] m_axi_arburst,
+    output logic               [           3:0] m_axi_arcache,
+    output logic               [           2:0] m_axi_arprot,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
+    input  logic               [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic               [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic               [           1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready
 );
 
   localparam int CountWidth = $clog2(MAX_READS + 1);
@@ -44,11 +44,11 @@ module alm_axi_rd_mux
 
   // Every read holds a credit from its AR handshake to its RLAST, counted
   // from the moment it enters the output register.
-  assign slot_open  = !m_axi_arvalid || m_axi_arready;
-  assign credit     = (outstanding != CountWidth'(MAX_READS));
-  assign grant_desc = slot_open && credit && desc.ar_valid && (!harq.ar_valid || !last_was_desc);
-  assign grant_harq = slot_open && credit && harq.ar_valid && !grant_desc;
-  assign ar_fire    = grant_desc || grant_harq;
+  assign slot_open     = !m_axi_arvalid || m_axi_arready;
+  assign credit        = (outstanding != CountWidth'(MAX_READS));
+  assign grant_desc    = slot_open && credit && desc.ar_valid && (!harq.ar_valid || !last_was_desc);
+  assign grant_harq    = slot_open && credit && harq.ar_valid && !grant_desc;
+  assign ar_fire       = grant_desc || grant_harq;
 
   assign desc.ar_ready = grant_desc;
   assign harq.ar_ready = grant_harq;
@@ -98,12 +98,12 @@ module alm_axi_rd_mux
 
   assign desc.r_valid = m_axi_rvalid && to_desc;
   assign harq.r_valid = m_axi_rvalid && to_harq;
-  assign desc.r_data  = m_axi_rdata;
-  assign harq.r_data  = m_axi_rdata;
-  assign desc.r_resp  = m_axi_rresp;
-  assign harq.r_resp  = m_axi_rresp;
-  assign desc.r_last  = m_axi_rlast;
-  assign harq.r_last  = m_axi_rlast;
+  assign desc.r_data = m_axi_rdata;
+  assign harq.r_data = m_axi_rdata;
+  assign desc.r_resp = m_axi_rresp;
+  assign harq.r_resp = m_axi_rresp;
+  assign desc.r_last = m_axi_rlast;
+  assign harq.r_last = m_axi_rlast;
 
   // A beat of an unknown ID is taken and dropped
   assign m_axi_rready = rst_n && (to_desc ? desc.r_ready : (to_harq ? harq.r_ready : 1'b1));

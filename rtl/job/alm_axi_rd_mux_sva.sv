@@ -69,8 +69,9 @@ module alm_axi_rd_mux_sva
   // ---------------------------------------------------------------------------
 
   a_ar_stable :
-  assert property (m_axi_arvalid && !m_axi_arready
-                   |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr, m_axi_arlen}));
+  assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ));
 
   a_ar_known_id :
   assert property (m_axi_arvalid |-> (m_axi_arid == ID_DESC) || (m_axi_arid == ID_HARQ_RD));
@@ -86,12 +87,14 @@ module alm_axi_rd_mux_sva
   assert property (m_axi_arvalid |-> m_axi_araddr[4:0] == '0);
 
   a_desc_request_stable :
-  assert property (desc_ar_valid && !desc_ar_ready
-                   |=> desc_ar_valid && $stable({desc_ar_addr, desc_ar_len}));
+  assert property (desc_ar_valid && !desc_ar_ready |=> desc_ar_valid && $stable(
+      {desc_ar_addr, desc_ar_len}
+  ));
 
   a_harq_request_stable :
-  assert property (harq_ar_valid && !harq_ar_ready
-                   |=> harq_ar_valid && $stable({harq_ar_addr, harq_ar_len}));
+  assert property (harq_ar_valid && !harq_ar_ready |=> harq_ar_valid && $stable(
+      {harq_ar_addr, harq_ar_len}
+  ));
 
   a_single_grant :
   assert property (!(desc_ar_ready && harq_ar_ready));

@@ -5,71 +5,71 @@
 module alm_axi_wr_mux
   import alm_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    alm_axi_wr_if.slave           harq,
-    alm_axi_wr_if.slave           out,
+    input  logic                                clk,
+    input  logic                                rst_n,
+           alm_axi_wr_if.slave                  harq,
+           alm_axi_wr_if.slave                  out,
     // AXI4 master write channels
-    output logic [  AXI_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic [           3:0] m_axi_awcache,
-    output logic [           2:0] m_axi_awprot,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready
+    output logic               [  AXI_ID_W-1:0] m_axi_awid,
+    output logic               [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic               [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic               [           2:0] m_axi_awsize,
+    output logic               [           1:0] m_axi_awburst,
+    output logic               [           3:0] m_axi_awcache,
+    output logic               [           2:0] m_axi_awprot,
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic               [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic               [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
+    input  logic               [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic               [           1:0] m_axi_bresp,
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready
 );
 
   // Bursts whose AW has been granted but whose W has not finished. The order
   // queue holds one bit per burst: 1 for the output DMA, 0 for HARQ.
   localparam int QueueDepth = 4;
-  localparam int QueuePtrW  = $clog2(QueueDepth);
-  localparam int QueueCntW  = $clog2(QueueDepth + 1);
+  localparam int QueuePtrW = $clog2(QueueDepth);
+  localparam int QueueCntW = $clog2(QueueDepth + 1);
 
   // ---------------------------------------------------------------------------
   // Address arbitration
   // ---------------------------------------------------------------------------
 
-  logic                 slot_open;
-  logic                 queue_room;
-  logic                 grant_harq;
-  logic                 grant_out;
-  logic                 aw_fire;
-  logic                 last_was_out;
+  logic                  slot_open;
+  logic                  queue_room;
+  logic                  grant_harq;
+  logic                  grant_out;
+  logic                  aw_fire;
+  logic                  last_was_out;
   logic [QueueDepth-1:0] order;
   logic [ QueuePtrW-1:0] push_ptr;
   logic [ QueuePtrW-1:0] pop_ptr;
   logic [ QueueCntW-1:0] queued;
   logic [ QueueCntW-1:0] addressed;
-  logic                 w_open;
-  logic                 w_from_out;
-  logic                 w_done;
-  logic                 aw_sent;
+  logic                  w_open;
+  logic                  w_from_out;
+  logic                  w_done;
+  logic                  aw_sent;
 
-  assign slot_open  = !m_axi_awvalid || m_axi_awready;
+  assign slot_open = !m_axi_awvalid || m_axi_awready;
   assign queue_room = (queued != QueueCntW'(QueueDepth));
-  assign grant_out  = slot_open && queue_room && out.aw_valid && (!harq.aw_valid || !last_was_out);
+  assign grant_out = slot_open && queue_room && out.aw_valid && (!harq.aw_valid || !last_was_out);
   assign grant_harq = slot_open && queue_room && harq.aw_valid && !grant_out;
-  assign aw_fire    = grant_harq || grant_out;
-  assign aw_sent    = m_axi_awvalid && m_axi_awready;
+  assign aw_fire = grant_harq || grant_out;
+  assign aw_sent = m_axi_awvalid && m_axi_awready;
 
   assign harq.aw_ready = grant_harq;
-  assign out.aw_ready  = grant_out;
+  assign out.aw_ready = grant_out;
 
-  assign m_axi_awsize  = 3'd5;
+  assign m_axi_awsize = 3'd5;
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awprot = 3'b000;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,8 +117,8 @@ module alm_axi_wr_mux
   // ---------------------------------------------------------------------------
 
   // W belongs to the oldest burst whose AW has been accepted, until WLAST
-  assign w_open     = (addressed != '0);
-  assign w_from_out = order[pop_ptr];
+  assign w_open       = (addressed != '0);
+  assign w_from_out   = order[pop_ptr];
 
   assign m_axi_wvalid = w_open && (w_from_out ? out.w_valid : harq.w_valid);
   assign m_axi_wdata  = w_from_out ? out.w_data : harq.w_data;

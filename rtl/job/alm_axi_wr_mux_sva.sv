@@ -37,15 +37,15 @@ module alm_axi_wr_mux_sva
 
   // Cycles from an accepted AW, with W free for it, to its first WVALID
   localparam int WStartBound = 4;
-  localparam int Depth       = 8;
-  localparam int PtrWidth    = $clog2(Depth);
-  localparam int CountWidth  = $clog2(Depth + 1) + 1;
+  localparam int Depth = 8;
+  localparam int PtrWidth = $clog2(Depth);
+  localparam int CountWidth = $clog2(Depth + 1) + 1;
 
   // ---------------------------------------------------------------------------
   // Burst lengths in AW order, kept apart from the design
   // ---------------------------------------------------------------------------
 
-  logic [ AXI_LEN_W-1:0] expected_len [Depth];
+  logic [ AXI_LEN_W-1:0] expected_len[Depth];
   logic [  PtrWidth-1:0] head;
   logic [  PtrWidth-1:0] tail;
   logic [CountWidth-1:0] pending;
@@ -101,8 +101,9 @@ module alm_axi_wr_mux_sva
   assert property (w_beat |-> m_axi_wlast == (beat == expected_len[head]));
 
   a_w_stable :
-  assert property (m_axi_wvalid && !m_axi_wready
-                   |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
 
   a_w_not_interleaved :
   assert property (w_beat && !m_axi_wlast |=> $stable(w_from_out));
@@ -121,8 +122,9 @@ module alm_axi_wr_mux_sva
   // ---------------------------------------------------------------------------
 
   a_aw_stable :
-  assert property (m_axi_awvalid && !m_axi_awready
-                   |=> m_axi_awvalid && $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen}));
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen}
+  ));
 
   a_aw_known_id :
   assert property (m_axi_awvalid |-> (m_axi_awid == ID_HARQ_WR) || (m_axi_awid == ID_OUT));
@@ -138,12 +140,14 @@ module alm_axi_wr_mux_sva
   assert property (m_axi_awvalid |-> m_axi_awaddr[4:0] == '0);
 
   a_harq_request_stable :
-  assert property (harq_aw_valid && !harq_aw_ready
-                   |=> harq_aw_valid && $stable({harq_aw_addr, harq_aw_len}));
+  assert property (harq_aw_valid && !harq_aw_ready |=> harq_aw_valid && $stable(
+      {harq_aw_addr, harq_aw_len}
+  ));
 
   a_out_request_stable :
-  assert property (out_aw_valid && !out_aw_ready
-                   |=> out_aw_valid && $stable({out_aw_addr, out_aw_len}));
+  assert property (out_aw_valid && !out_aw_ready |=> out_aw_valid && $stable(
+      {out_aw_addr, out_aw_len}
+  ));
 
   a_single_grant :
   assert property (!(harq_aw_ready && out_aw_ready));
@@ -160,7 +164,6 @@ module alm_axi_wr_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid
-                   && !m_axi_bready);
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
 endmodule

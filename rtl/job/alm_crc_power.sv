@@ -11,13 +11,13 @@
 module alm_crc_power
   import alm_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        start,
-    input  logic [ZC_W-1:0] zc,
-    input  logic [1:0]  poly,
-    output logic        busy,
-    output crc_matrix_t matrix
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   start,
+    input  logic        [ZC_W-1:0] zc,
+    input  logic        [     1:0] poly,
+    output logic                   busy,
+    output crc_matrix_t            matrix
 );
 
   // ---------------------------------------------------------------------------
@@ -26,11 +26,11 @@ module alm_crc_power
 
   localparam logic [1:0] PolyCrc24b = 2'd0;
   localparam logic [1:0] PolyCrc24a = 2'd1;
-  localparam logic [1:0] PolyCrc16  = 2'd2;
+  localparam logic [1:0] PolyCrc16 = 2'd2;
 
   localparam logic [23:0] GenCrc24a = 24'h864CFB;
   localparam logic [23:0] GenCrc24b = 24'h800063;
-  localparam logic [15:0] GenCrc16  = 16'h1021;
+  localparam logic [15:0] GenCrc16 = 16'h1021;
 
   function automatic logic [23:0] square24(logic [23:0] value, logic [23:0] generator);
     logic [47:0] product;
@@ -78,14 +78,14 @@ module alm_crc_power
     POWER_COLUMNS
   } power_state_t;
 
-  power_state_t    state;
-  logic [1:0]      poly_q;
-  logic [ZC_W-1:0] exponent;
-  logic [4:0]      step;
-  logic [23:0]     value;
-  logic [23:0]     squared;
-  logic [23:0]     shifted;
-  logic [23:0]     stepped;
+  power_state_t            state;
+  logic         [     1:0] poly_q;
+  logic         [ZC_W-1:0] exponent;
+  logic         [     4:0] step;
+  logic         [    23:0] value;
+  logic         [    23:0] squared;
+  logic         [    23:0] shifted;
+  logic         [    23:0] stepped;
 
   // Squares of each generator are constant XOR networks
   always_comb begin

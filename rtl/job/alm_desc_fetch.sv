@@ -5,38 +5,38 @@
 module alm_desc_fetch
   import alm_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // registers
-    input  logic                  enable,
-    input  logic                  resume,
-    input  logic                  skip,
-    input  logic [AXI_ADDR_W-1:6] ring_base,
-    input  logic [          15:0] ring_size,
-    input  logic [          15:0] ring_tail,
-    input  logic [          15:0] ring_head,
-    output logic                  head_load,
-    output logic [          15:0] head_value,
-    output logic                  head_locked,
-    input  logic [    CLIP_W-1:0] llr_clip,
-    input  logic [  OFFSET_W-1:0] ms_offset,
-    output logic                  halted,
-    output logic                  reading,
-    output logic                  desc_error,
+    input  logic                                 enable,
+    input  logic                                 resume,
+    input  logic                                 skip,
+    input  logic                [AXI_ADDR_W-1:6] ring_base,
+    input  logic                [          15:0] ring_size,
+    input  logic                [          15:0] ring_tail,
+    input  logic                [          15:0] ring_head,
+    output logic                                 head_load,
+    output logic                [          15:0] head_value,
+    output logic                                 head_locked,
+    input  logic                [    CLIP_W-1:0] llr_clip,
+    input  logic                [  OFFSET_W-1:0] ms_offset,
+    output logic                                 halted,
+    output logic                                 reading,
+    output logic                                 desc_error,
     // slot allocation
-    input  logic                  slot_free,
-    output logic                  alloc,
-    output logic [          15:0] alloc_index,
+    input  logic                                 slot_free,
+    output logic                                 alloc,
+    output logic                [          15:0] alloc_index,
     // descriptor reads
-    alm_axi_rd_if.master          desc_rd,
+           alm_axi_rd_if.master                  desc_rd,
     // fetched descriptor to setup
-    output logic                  desc_valid,
-    input  logic                  desc_ready,
-    output logic [           511:0] desc_words,
-    output logic [          15:0] desc_index,
-    output logic                  desc_skip,
-    output logic [    CLIP_W-1:0] desc_llr_clip,
-    output logic [  OFFSET_W-1:0] desc_ms_offset
+    output logic                                 desc_valid,
+    input  logic                                 desc_ready,
+    output logic                [         511:0] desc_words,
+    output logic                [          15:0] desc_index,
+    output logic                                 desc_skip,
+    output logic                [    CLIP_W-1:0] desc_llr_clip,
+    output logic                [  OFFSET_W-1:0] desc_ms_offset
 );
 
   typedef enum logic [1:0] {
@@ -45,14 +45,14 @@ module alm_desc_fetch
     FETCH_DATA
   } fetch_state_t;
 
-  fetch_state_t          state;
-  logic [          15:0] fetch_index;
-  logic [          15:0] next_index;
-  logic                  beat;
-  logic                  read_error;
-  logic                  start;
-  logic                  last_beat;
-  logic [          15:0] head_plus_one;
+  fetch_state_t        state;
+  logic         [15:0] fetch_index;
+  logic         [15:0] next_index;
+  logic                beat;
+  logic                read_error;
+  logic                start;
+  logic                last_beat;
+  logic         [15:0] head_plus_one;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -63,10 +63,10 @@ module alm_desc_fetch
   assign start = (state == FETCH_IDLE) && enable && !halted && (ring_head != ring_tail)
       && (ring_size != '0) && slot_free && !desc_valid;
 
-  assign desc_rd.ar_len   = AXI_LEN_W'(1);
-  assign desc_rd.r_ready  = (state == FETCH_DATA);
+  assign desc_rd.ar_len = AXI_LEN_W'(1);
+  assign desc_rd.r_ready = (state == FETCH_DATA);
   assign desc_rd.ar_valid = (state == FETCH_ADDR);
-  assign last_beat        = desc_rd.r_valid && desc_rd.r_ready && desc_rd.r_last;
+  assign last_beat = desc_rd.r_valid && desc_rd.r_ready && desc_rd.r_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,11 +131,11 @@ module alm_desc_fetch
   logic write_off;
 
   assign complete_ok = last_beat && !desc_rd.r_resp[1] && !read_error;
-  assign write_off   = halted && skip;
-  assign desc_error  = last_beat && !complete_ok;
-  assign alloc       = complete_ok || write_off;
+  assign write_off = halted && skip;
+  assign desc_error = last_beat && !complete_ok;
+  assign alloc = complete_ok || write_off;
   assign alloc_index = complete_ok ? fetch_index : ring_head;
-  assign head_load   = alloc;
+  assign head_load = alloc;
   assign head_value  = complete_ok ? next_index
                      : ((head_plus_one == ring_size) ? '0 : head_plus_one);
 

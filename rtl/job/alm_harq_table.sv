@@ -5,34 +5,34 @@
 module alm_harq_table
   import alm_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // classification at setup, in job order
-    input  logic                  classify_valid,
-    input  logic [     CTX_W-1:0] classify_ctx,
-    input  logic                  classify_new_ctx,
-    input  logic [          15:0] classify_rnti,
-    input  logic                  classify_ndi,
-    input  logic                  classify_bg2,
-    input  logic [      ZC_W-1:0] classify_zc,
-    input  logic [  CB_CNT_W-1:0] classify_c,
-    input  logic [     NCB_W-1:0] classify_ncb,
-    input  logic [     COL_W-1:0] classify_hw,
-    output logic                  classify_done,
-    output logic                  classify_retx,
-    output logic                  classify_lost,
-    output logic [     COL_W-1:0] classify_hw_old,
-    output logic [     COL_W-1:0] classify_hw_new,
+    input  logic                                classify_valid,
+    input  logic                [    CTX_W-1:0] classify_ctx,
+    input  logic                                classify_new_ctx,
+    input  logic                [         15:0] classify_rnti,
+    input  logic                                classify_ndi,
+    input  logic                                classify_bg2,
+    input  logic                [     ZC_W-1:0] classify_zc,
+    input  logic                [ CB_CNT_W-1:0] classify_c,
+    input  logic                [    NCB_W-1:0] classify_ncb,
+    input  logic                [    COL_W-1:0] classify_hw,
+    output logic                                classify_done,
+    output logic                                classify_retx,
+    output logic                                classify_lost,
+    output logic                [    COL_W-1:0] classify_hw_old,
+    output logic                [    COL_W-1:0] classify_hw_new,
     // slot view
-    input  logic [ JOB_SLOTS-1:0] slot_pending,
-    input  logic [    SLOT_W-1:0] oldest_slot,
-    input  logic [     CTX_W-1:0] slot_ctx      [JOB_SLOTS],
-    input  logic [ JOB_SLOTS-1:0] slot_retx,
-    input  logic [ JOB_SLOTS-1:0] slot_lost,
-    output logic                  wb_set,
-    output logic [    SLOT_W-1:0] wb_set_slot,
+    input  logic                [JOB_SLOTS-1:0] slot_pending,
+    input  logic                [   SLOT_W-1:0] oldest_slot,
+    input  logic                [    CTX_W-1:0] slot_ctx        [JOB_SLOTS],
+    input  logic                [JOB_SLOTS-1:0] slot_retx,
+    input  logic                [JOB_SLOTS-1:0] slot_lost,
+    output logic                                wb_set,
+    output logic                [   SLOT_W-1:0] wb_set_slot,
     // HARQ manager
-    alm_harq_if.contexts          harq
+           alm_harq_if.contexts                 harq
 );
 
   // ---------------------------------------------------------------------------
@@ -40,34 +40,34 @@ module alm_harq_table
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [15:0]          rnti;
-    logic                 ndi;
-    logic                 bg2;
-    logic [ZC_W-1:0]      zc;
-    logic [CB_CNT_W-1:0]  c;
-    logic [NCB_W-1:0]     ncb;
-    logic [COL_W-1:0]     hw;
+    logic [15:0]         rnti;
+    logic                ndi;
+    logic                bg2;
+    logic [ZC_W-1:0]     zc;
+    logic [CB_CNT_W-1:0] c;
+    logic [NCB_W-1:0]    ncb;
+    logic [COL_W-1:0]    hw;
   } context_t;
 
   logic     [HARQ_CTX-1:0] entry_valid;
-  context_t                entry       [HARQ_CTX];
+  context_t                entry           [HARQ_CTX];
   logic     [HARQ_CTX-1:0] readable;
-  job_tag_t                last_fill   [HARQ_CTX];
+  job_tag_t                last_fill       [HARQ_CTX];
 
   // ---------------------------------------------------------------------------
   // Classification
   // ---------------------------------------------------------------------------
 
   // Stage 1 reads the entry, stage 2 compares and writes it back.
-  logic                classify_stage;
-  logic                stored_valid;
-  context_t            stored;
-  logic                request_new_ctx;
-  logic [CTX_W-1:0]    request_ctx;
-  context_t            request;
-  logic                new_data;
-  logic                mismatch;
-  logic [COL_W-1:0]    hw_max;
+  logic                    classify_stage;
+  logic                    stored_valid;
+  context_t                stored;
+  logic                    request_new_ctx;
+  logic     [   CTX_W-1:0] request_ctx;
+  context_t                request;
+  logic                    new_data;
+  logic                    mismatch;
+  logic     [   COL_W-1:0] hw_max;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,11 +81,11 @@ module alm_harq_table
 
   always_ff @(posedge clk) begin
     if (classify_valid) begin
-      stored_valid    <= entry_valid[classify_ctx];
-      stored          <= entry[classify_ctx];
-      request_ctx     <= classify_ctx;
+      stored_valid <= entry_valid[classify_ctx];
+      stored <= entry[classify_ctx];
+      request_ctx <= classify_ctx;
       request_new_ctx <= classify_new_ctx;
-      request         <= '{
+      request <= '{
           rnti: classify_rnti,
           ndi: classify_ndi,
           bg2: classify_bg2,
@@ -100,13 +100,12 @@ module alm_harq_table
   assign mismatch = (stored.rnti != request.rnti) || (stored.bg2 != request.bg2)
       || (stored.zc != request.zc) || (stored.c != request.c) || (stored.ncb != request.ncb);
   assign new_data = request_new_ctx || !stored_valid || (stored.ndi != request.ndi) || mismatch;
-  assign hw_max   = (stored.hw > request.hw) ? stored.hw : request.hw;
+  assign hw_max = (stored.hw > request.hw) ? stored.hw : request.hw;
 
   always_ff @(posedge clk) begin
     if (classify_stage) begin
-      classify_retx   <= !new_data;
-      classify_lost   <= !request_new_ctx && stored_valid && (stored.ndi == request.ndi)
-          && mismatch;
+      classify_retx <= !new_data;
+      classify_lost <= !request_new_ctx && stored_valid && (stored.ndi == request.ndi) && mismatch;
       classify_hw_old <= new_data ? '0 : stored.hw;
       classify_hw_new <= new_data ? request.hw : hw_max;
     end
@@ -134,11 +133,11 @@ module alm_harq_table
   // The report is registered once, and the slot's wb_done and the context's
   // readable bit change at the same edge, so a fill never sees one without
   // the other.
-  logic             wb_report;
-  job_tag_t         wb_job;
-  logic             wb_failed;
-  logic [CTX_W-1:0] wb_ctx;
-  logic             wb_clear;
+  logic                 wb_report;
+  job_tag_t             wb_job;
+  logic                 wb_failed;
+  logic     [CTX_W-1:0] wb_ctx;
+  logic                 wb_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,16 +170,16 @@ module alm_harq_table
     FILL_ANSWER
   } fill_state_t;
 
-  fill_state_t         fill_state;
-  job_tag_t            fill_job;
-  logic [SLOT_W-1:0]   fill_slot;
-  logic [CTX_W-1:0]    fill_ctx;
-  logic [SLOT_W-1:0]   fill_age;
-  logic [JOB_SLOTS-1:0] blocking;
-  logic                blocked;
-  logic                fill_readable;
-  logic                fill_retx;
-  logic                fill_lost_setup;
+  fill_state_t                 fill_state;
+  job_tag_t                    fill_job;
+  logic        [   SLOT_W-1:0] fill_slot;
+  logic        [    CTX_W-1:0] fill_ctx;
+  logic        [   SLOT_W-1:0] fill_age;
+  logic        [JOB_SLOTS-1:0] blocking;
+  logic                        blocked;
+  logic                        fill_readable;
+  logic                        fill_retx;
+  logic                        fill_lost_setup;
 
   assign fill_slot = tag_slot(fill_job);
   assign fill_age  = fill_slot - oldest_slot;
@@ -222,9 +221,9 @@ module alm_harq_table
     end
   end
 
-  assign harq.fill_ack     = (fill_state == FILL_ANSWER) && !blocked;
-  assign harq.fill_as_new  = !fill_retx || !fill_readable;
-  assign harq.fill_lost    = fill_lost_setup || (fill_retx && !fill_readable);
+  assign harq.fill_ack    = (fill_state == FILL_ANSWER) && !blocked;
+  assign harq.fill_as_new = !fill_retx || !fill_readable;
+  assign harq.fill_lost   = fill_lost_setup || (fill_retx && !fill_readable);
 
   // ---------------------------------------------------------------------------
   // Readable state

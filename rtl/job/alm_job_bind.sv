@@ -21,7 +21,7 @@ bind alm_job_ctrl alm_job_ctrl_sva u_alm_job_ctrl_sva (
     .lap            (lap),
     .wb_done        (wb_done),
     .slot_ctx       (slot_ctx),
-    .slot_has_cbs   (slot_has_cbs),
+    .param          (param),
     .alloc          (alloc),
     .setup_write    (setup_write),
     .retire_valid   (retire.valid),

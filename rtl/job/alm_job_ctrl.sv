@@ -5,36 +5,36 @@
 module alm_job_ctrl
   import alm_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // AXI4-Lite slave
-    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic [            2:0] s_axil_awprot,
-    input  logic                   s_axil_awvalid,
-    output logic                   s_axil_awready,
-    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic [            3:0] s_axil_wstrb,
-    input  logic                   s_axil_wvalid,
-    output logic                   s_axil_wready,
-    output logic [            1:0] s_axil_bresp,
-    output logic                   s_axil_bvalid,
-    input  logic                   s_axil_bready,
-    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic [            2:0] s_axil_arprot,
-    input  logic                   s_axil_arvalid,
-    output logic                   s_axil_arready,
-    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic [            1:0] s_axil_rresp,
-    output logic                   s_axil_rvalid,
-    input  logic                   s_axil_rready,
+    input  logic                [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                [            2:0] s_axil_awprot,
+    input  logic                                  s_axil_awvalid,
+    output logic                                  s_axil_awready,
+    input  logic                [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic                [            3:0] s_axil_wstrb,
+    input  logic                                  s_axil_wvalid,
+    output logic                                  s_axil_wready,
+    output logic                [            1:0] s_axil_bresp,
+    output logic                                  s_axil_bvalid,
+    input  logic                                  s_axil_bready,
+    input  logic                [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                [            2:0] s_axil_arprot,
+    input  logic                                  s_axil_arvalid,
+    output logic                                  s_axil_arready,
+    output logic                [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic                [            1:0] s_axil_rresp,
+    output logic                                  s_axil_rvalid,
+    input  logic                                  s_axil_rready,
     // units
-    alm_axi_rd_if.master           desc_rd,
-    alm_slot_if.owner              slots,
-    alm_flag_if.sink               fe_flag,
-    alm_flag_if.sink               harq_flag,
-    alm_harq_if.contexts           harq,
-    alm_retire_if.sink             retire,
-    output logic                   irq
+           alm_axi_rd_if.master                   desc_rd,
+           alm_slot_if.owner                      slots,
+           alm_flag_if.sink                       fe_flag,
+           alm_flag_if.sink                       harq_flag,
+           alm_harq_if.contexts                   harq,
+           alm_retire_if.sink                     retire,
+    output logic                                  irq
 );
 
   // ---------------------------------------------------------------------------
@@ -160,24 +160,24 @@ module alm_job_ctrl
   // Setup and HARQ contexts
   // ---------------------------------------------------------------------------
 
-  job_tag_t           setup_tag;
-  logic               setup_write;
-  job_param_t         setup_param;
-  logic               classify_valid;
-  logic [  CTX_W-1:0] classify_ctx;
-  logic               classify_new_ctx;
-  logic [       15:0] classify_rnti;
-  logic               classify_ndi;
-  logic               classify_bg2;
-  logic [   ZC_W-1:0] classify_zc;
-  logic [CB_CNT_W-1:0] classify_c;
-  logic [  NCB_W-1:0] classify_ncb;
-  logic [  COL_W-1:0] classify_hw;
-  logic               classify_done;
-  logic               classify_retx;
-  logic               classify_lost;
-  logic [  COL_W-1:0] classify_hw_old;
-  logic [  COL_W-1:0] classify_hw_new;
+  job_tag_t                  setup_tag;
+  logic                      setup_write;
+  job_param_t                setup_param;
+  logic                      classify_valid;
+  logic       [   CTX_W-1:0] classify_ctx;
+  logic                      classify_new_ctx;
+  logic       [        15:0] classify_rnti;
+  logic                      classify_ndi;
+  logic                      classify_bg2;
+  logic       [    ZC_W-1:0] classify_zc;
+  logic       [CB_CNT_W-1:0] classify_c;
+  logic       [   NCB_W-1:0] classify_ncb;
+  logic       [   COL_W-1:0] classify_hw;
+  logic                      classify_done;
+  logic                      classify_retx;
+  logic                      classify_lost;
+  logic       [   COL_W-1:0] classify_hw_old;
+  logic       [   COL_W-1:0] classify_hw_new;
 
   alm_job_setup u_job_setup (
       .clk             (clk),
@@ -210,10 +210,9 @@ module alm_job_ctrl
 
   logic [JOB_SLOTS-1:0] slot_pending;
   logic [   SLOT_W-1:0] oldest_slot;
-  logic [    CTX_W-1:0] slot_ctx      [JOB_SLOTS];
+  logic [    CTX_W-1:0] slot_ctx     [JOB_SLOTS];
   logic [JOB_SLOTS-1:0] slot_retx;
   logic [JOB_SLOTS-1:0] slot_lost;
-  logic [JOB_SLOTS-1:0] slot_has_cbs;
   logic                 wb_set;
   logic [   SLOT_W-1:0] wb_set_slot;
 
@@ -251,17 +250,17 @@ module alm_job_ctrl
 
   // Tags are allocated at fetch completion and retired by the output DMA,
   // both in order, so the slots in use form a ring from retire_tag.
-  job_tag_t             alloc_tag;
-  job_tag_t             retire_tag;
-  job_tag_t             in_use;
-  logic [JOB_SLOTS-1:0] occupied;
-  logic [         15:0] slot_index    [JOB_SLOTS];
-  logic [JOB_SLOTS-1:0] ready;
-  logic [JOB_SLOTS-1:0] lap;
-  logic [JOB_SLOTS-1:0] abort;
-  logic [JOB_SLOTS-1:0] wb_done;
-  job_param_t           param         [JOB_SLOTS];
-  status_t              status        [JOB_SLOTS];
+  job_tag_t                   alloc_tag;
+  job_tag_t                   retire_tag;
+  job_tag_t                   in_use;
+  logic       [JOB_SLOTS-1:0] occupied;
+  logic       [         15:0] slot_index [JOB_SLOTS];
+  logic       [JOB_SLOTS-1:0] ready;
+  logic       [JOB_SLOTS-1:0] lap;
+  logic       [JOB_SLOTS-1:0] abort;
+  logic       [JOB_SLOTS-1:0] wb_done;
+  job_param_t                 param      [JOB_SLOTS];
+  status_t                    status     [JOB_SLOTS];
 
   assign in_use       = alloc_tag - retire_tag;
   assign slot_free    = (in_use != job_tag_t'(JOB_SLOTS));
@@ -293,13 +292,13 @@ module alm_job_ctrl
   // Slot table
   // ---------------------------------------------------------------------------
 
-  logic [SLOT_W-1:0] alloc_slot;
-  logic [SLOT_W-1:0] setup_slot;
-  logic [SLOT_W-1:0] retire_slot;
-  logic [SLOT_W-1:0] fe_slot;
-  logic [SLOT_W-1:0] harq_slot;
-  status_t           setup_flags;
-  logic              setup_wb_done;
+  logic    [SLOT_W-1:0] alloc_slot;
+  logic    [SLOT_W-1:0] setup_slot;
+  logic    [SLOT_W-1:0] retire_slot;
+  logic    [SLOT_W-1:0] fe_slot;
+  logic    [SLOT_W-1:0] harq_slot;
+  status_t              setup_flags;
+  logic                 setup_wb_done;
 
   assign alloc_slot    = tag_slot(alloc_tag);
   assign setup_slot    = tag_slot(setup_tag);
@@ -378,7 +377,6 @@ module alm_job_ctrl
       slot_ctx[s]     = param[s].ctx;
       slot_retx[s]    = param[s].harq_retx;
       slot_lost[s]    = param[s].harq_lost;
-      slot_has_cbs[s] = (param[s].c != '0);
       slot_pending[s] = occupied[s] && ready[s] && !wb_done[s];
     end
   end

@@ -5,52 +5,60 @@
 module alm_job_ctrl_sva
   import alm_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                         clk,
+    input logic                         rst_n,
     // register port
-    input logic                  s_axil_awready,
-    input logic                  s_axil_wready,
-    input logic                  s_axil_bvalid,
-    input logic                  s_axil_bready,
-    input logic                  s_axil_arready,
-    input logic                  s_axil_rvalid,
-    input logic                  s_axil_rready,
-    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic                         s_axil_awready,
+    input logic                         s_axil_wready,
+    input logic                         s_axil_bvalid,
+    input logic                         s_axil_bready,
+    input logic                         s_axil_arready,
+    input logic                         s_axil_rvalid,
+    input logic                         s_axil_rready,
+    input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
     // slot table
-    input job_tag_t              alloc_tag,
-    input job_tag_t              retire_tag,
-    input job_tag_t              setup_tag,
-    input logic [ JOB_SLOTS-1:0] occupied,
-    input logic [ JOB_SLOTS-1:0] ready,
-    input logic [ JOB_SLOTS-1:0] lap,
-    input logic [ JOB_SLOTS-1:0] wb_done,
-    input logic [     CTX_W-1:0] slot_ctx     [JOB_SLOTS],
-    input logic [ JOB_SLOTS-1:0] slot_has_cbs,
-    input logic                  alloc,
-    input logic                  setup_write,
+    input job_tag_t                     alloc_tag,
+    input job_tag_t                     retire_tag,
+    input job_tag_t                     setup_tag,
+    input logic       [  JOB_SLOTS-1:0] occupied,
+    input logic       [  JOB_SLOTS-1:0] ready,
+    input logic       [  JOB_SLOTS-1:0] lap,
+    input logic       [  JOB_SLOTS-1:0] wb_done,
+    input logic       [      CTX_W-1:0] slot_ctx       [JOB_SLOTS],
+    input job_param_t                   param          [JOB_SLOTS],
+    input logic                         alloc,
+    input logic                         setup_write,
     // unit reports
-    input logic                  retire_valid,
-    input job_tag_t              retire_job,
-    input logic                  fe_flag_valid,
-    input job_tag_t              fe_flag_job,
-    input logic                  harq_flag_valid,
-    input job_tag_t              harq_flag_job,
-    input logic                  fill_req,
-    input job_tag_t              fill_job,
-    input logic                  fill_ack,
-    input logic                  wb_valid,
-    input job_tag_t              wb_job,
+    input logic                         retire_valid,
+    input job_tag_t                     retire_job,
+    input logic                         fe_flag_valid,
+    input job_tag_t                     fe_flag_job,
+    input logic                         harq_flag_valid,
+    input job_tag_t                     harq_flag_job,
+    input logic                         fill_req,
+    input job_tag_t                     fill_job,
+    input logic                         fill_ack,
+    input logic                         wb_valid,
+    input job_tag_t                     wb_job,
     // descriptor reads
-    input logic                  desc_ar_valid,
-    input logic                  desc_ar_ready,
-    input logic [AXI_ADDR_W-1:0] desc_ar_addr,
-    input logic [ AXI_LEN_W-1:0] desc_ar_len,
-    input logic                  desc_valid
+    input logic                         desc_ar_valid,
+    input logic                         desc_ar_ready,
+    input logic       [ AXI_ADDR_W-1:0] desc_ar_addr,
+    input logic       [  AXI_LEN_W-1:0] desc_ar_len,
+    input logic                         desc_valid
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  function automatic logic has_cbs(job_tag_t tag);
+    return param[tag_slot(tag)].c != '0;
+  endfunction
+
+  function automatic logic write_back_owed(job_tag_t tag);
+    return live(tag) && has_cbs(tag) && !wb_done[tag_slot(tag)];
+  endfunction
 
   function automatic logic live(job_tag_t tag);
     return ready[tag_slot(tag)] && (lap[tag_slot(tag)] == tag[SLOT_W]);
@@ -65,8 +73,13 @@ module alm_job_ctrl_sva
     logic found;
     found = 1'b0;
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (occupied[s] && ready[s] && !wb_done[s] && (age(SLOT_W'(s)) < age(tag_slot(tag)))
-          && (slot_ctx[s] == slot_ctx[tag_slot(tag)])) begin
+      if (occupied[s] && ready[s] && !wb_done[s] && (age(
+              SLOT_W'(s)
+          ) < age(
+              tag_slot(tag)
+          )) && (slot_ctx[s] == slot_ctx[tag_slot(
+              tag
+          )])) begin
         found = 1'b1;
       end
     end
@@ -112,7 +125,7 @@ module alm_job_ctrl_sva
   assert property (harq_flag_valid |-> live(harq_flag_job));
 
   a_fill_live :
-  assert property (fill_req |-> live(fill_job) && slot_has_cbs[tag_slot(fill_job)]);
+  assert property (fill_req |-> live(fill_job) && has_cbs(fill_job));
 
   a_fill_held :
   assert property (fill_req && !fill_ack |=> fill_req && $stable(fill_job));
@@ -124,16 +137,16 @@ module alm_job_ctrl_sva
   assert property (fill_ack |-> !earlier_pending(fill_job));
 
   a_write_back_once :
-  assert property (wb_valid |-> live(wb_job) && slot_has_cbs[tag_slot(wb_job)]
-                   && !wb_done[tag_slot(wb_job)]);
+  assert property (wb_valid |-> write_back_owed(wb_job));
 
   // ---------------------------------------------------------------------------
   // Descriptor reads
   // ---------------------------------------------------------------------------
 
   a_desc_request_stable :
-  assert property (desc_ar_valid && !desc_ar_ready
-                   |=> desc_ar_valid && $stable({desc_ar_addr, desc_ar_len}));
+  assert property (desc_ar_valid && !desc_ar_ready |=> desc_ar_valid && $stable(
+      {desc_ar_addr, desc_ar_len}
+  ));
 
   a_desc_two_beats :
   assert property (desc_ar_valid |-> desc_ar_len == AXI_LEN_W'(1) && desc_ar_addr[5:0] == '0);
@@ -156,7 +169,8 @@ module alm_job_ctrl_sva
                    && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !desc_ar_valid);
 
   a_ready_after_reset :
-  assert property (disable iff (1'b0) $rose(rst_n) |-> s_axil_awready && s_axil_wready
-                   && s_axil_arready);
+  assert property (disable iff (1'b0) $rose(
+      rst_n
+  ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
 endmodule

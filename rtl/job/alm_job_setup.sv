@@ -5,35 +5,35 @@
 module alm_job_setup
   import alm_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // fetched descriptor
-    input  logic                desc_valid,
-    output logic                desc_ready,
-    input  logic [       511:0] desc_words,
-    input  logic [        15:0] desc_index,
-    input  logic                desc_skip,
-    input  logic [  CLIP_W-1:0] desc_llr_clip,
-    input  logic [OFFSET_W-1:0] desc_ms_offset,
+    input  logic                      desc_valid,
+    output logic                      desc_ready,
+    input  logic       [       511:0] desc_words,
+    input  logic       [        15:0] desc_index,
+    input  logic                      desc_skip,
+    input  logic       [  CLIP_W-1:0] desc_llr_clip,
+    input  logic       [OFFSET_W-1:0] desc_ms_offset,
     // HARQ classification
-    output logic                classify_valid,
-    output logic [   CTX_W-1:0] classify_ctx,
-    output logic                classify_new_ctx,
-    output logic [        15:0] classify_rnti,
-    output logic                classify_ndi,
-    output logic                classify_bg2,
-    output logic [    ZC_W-1:0] classify_zc,
-    output logic [CB_CNT_W-1:0] classify_c,
-    output logic [   NCB_W-1:0] classify_ncb,
-    output logic [   COL_W-1:0] classify_hw,
-    input  logic                classify_done,
-    input  logic                classify_retx,
-    input  logic                classify_lost,
-    input  logic [   COL_W-1:0] classify_hw_old,
-    input  logic [   COL_W-1:0] classify_hw_new,
+    output logic                      classify_valid,
+    output logic       [   CTX_W-1:0] classify_ctx,
+    output logic                      classify_new_ctx,
+    output logic       [        15:0] classify_rnti,
+    output logic                      classify_ndi,
+    output logic                      classify_bg2,
+    output logic       [    ZC_W-1:0] classify_zc,
+    output logic       [CB_CNT_W-1:0] classify_c,
+    output logic       [   NCB_W-1:0] classify_ncb,
+    output logic       [   COL_W-1:0] classify_hw,
+    input  logic                      classify_done,
+    input  logic                      classify_retx,
+    input  logic                      classify_lost,
+    input  logic       [   COL_W-1:0] classify_hw_old,
+    input  logic       [   COL_W-1:0] classify_hw_new,
     // slot write
-    output logic                slot_write,
-    output job_param_t          slot_param
+    output logic                      slot_write,
+    output job_param_t                slot_param
 );
 
   // ---------------------------------------------------------------------------
@@ -41,8 +41,8 @@ module alm_job_setup
   // ---------------------------------------------------------------------------
 
   localparam int DividendWidth = 26;
-  localparam int DivisorWidth  = 15;
-  localparam int WideWidth     = 27;
+  localparam int DivisorWidth = 15;
+  localparam int WideWidth = 27;
 
   localparam logic [TBS_W-1:0] TbsCrc24Above = TBS_W'(3824);
 
@@ -52,7 +52,7 @@ module alm_job_setup
   function automatic logic [3:0] lifting_set(logic [ZC_W-1:0] zc);
     logic [ZC_W-1:0] odd;
     logic [ZC_W-1:0] limit;
-    logic [2:0]      set;
+    logic [     2:0] set;
     odd = zc;
     for (int j = 0; j < ZC_W - 1; j++) begin
       if (odd != '0 && !odd[0]) begin
@@ -60,22 +60,51 @@ module alm_job_setup
       end
     end
     unique case (odd)
-      9'd1:    begin set = 3'd0; limit = 9'd256; end
-      9'd3:    begin set = 3'd1; limit = 9'd384; end
-      9'd5:    begin set = 3'd2; limit = 9'd320; end
-      9'd7:    begin set = 3'd3; limit = 9'd224; end
-      9'd9:    begin set = 3'd4; limit = 9'd288; end
-      9'd11:   begin set = 3'd5; limit = 9'd352; end
-      9'd13:   begin set = 3'd6; limit = 9'd208; end
-      9'd15:   begin set = 3'd7; limit = 9'd240; end
-      default: begin set = 3'd0; limit = 9'd0; end
+      9'd1: begin
+        set   = 3'd0;
+        limit = 9'd256;
+      end
+      9'd3: begin
+        set   = 3'd1;
+        limit = 9'd384;
+      end
+      9'd5: begin
+        set   = 3'd2;
+        limit = 9'd320;
+      end
+      9'd7: begin
+        set   = 3'd3;
+        limit = 9'd224;
+      end
+      9'd9: begin
+        set   = 3'd4;
+        limit = 9'd288;
+      end
+      9'd11: begin
+        set   = 3'd5;
+        limit = 9'd352;
+      end
+      9'd13: begin
+        set   = 3'd6;
+        limit = 9'd208;
+      end
+      9'd15: begin
+        set   = 3'd7;
+        limit = 9'd240;
+      end
+      default: begin
+        set   = 3'd0;
+        limit = 9'd0;
+      end
     endcase
     return {(zc >= 9'd2) && (zc <= limit), set};
   endfunction
 
   // Redundancy version starting points, numerators of k0
   function automatic logic [5:0] k0_numerator(logic bg2, logic [1:0] rv);
-    unique case ({bg2, rv})
+    unique case ({
+      bg2, rv
+    })
       3'b001:  return 6'd17;
       3'b010:  return 6'd33;
       3'b011:  return 6'd56;
@@ -90,7 +119,7 @@ module alm_job_setup
   // Descriptor fields
   // ---------------------------------------------------------------------------
 
-  logic [31:0] word [16];
+  logic [31:0] word[16];
 
   always_comb begin
     for (int n = 0; n < 16; n++) begin
@@ -102,9 +131,9 @@ module alm_job_setup
 
   always_ff @(posedge clk) begin
     if (desc_valid && desc_ready) begin
-      desc              <= '0;
-      desc.desc_index   <= desc_index;
-      desc.no_record    <= desc_skip;
+      desc            <= '0;
+      desc.desc_index <= desc_index;
+      desc.no_record  <= desc_skip;
       if (!desc_skip) begin
         desc.tbs          <= word[0][23:0];
         desc.n_re         <= word[1][15:0];
@@ -160,67 +189,67 @@ module alm_job_setup
     SETUP_FINISH
   } setup_state_t;
 
-  setup_state_t state;
-  setup_state_t state_next;
-  logic         divide_state;
-  logic         div_issued;
-  logic         div_start;
-  logic         div_busy;
-  logic         div_done;
-  logic [DividendWidth-1:0] div_dividend;
-  logic [DivisorWidth-1:0]  div_divisor;
-  logic [DividendWidth-1:0] div_quotient;
-  logic [DivisorWidth-1:0]  div_remainder;
-  logic         crc_start;
-  logic         crc_busy;
-  crc_matrix_t  crc_matrix;
-  logic         error;
+  setup_state_t                     state;
+  setup_state_t                     state_next;
+  logic                             divide_state;
+  logic                             div_issued;
+  logic                             div_start;
+  logic                             div_busy;
+  logic                             div_done;
+  logic         [DividendWidth-1:0] div_dividend;
+  logic         [ DivisorWidth-1:0] div_divisor;
+  logic         [DividendWidth-1:0] div_quotient;
+  logic         [ DivisorWidth-1:0] div_remainder;
+  logic                             crc_start;
+  logic                             crc_busy;
+  crc_matrix_t                      crc_matrix;
+  logic                             error;
 
   // Derived values
-  logic [4:0]          nl_qm;
-  logic [24:0]         b_size;
-  logic                segmented;
-  logic [14:0]         k_size;
-  logic [14:0]         n_size;
-  logic [14:0]         kcb_minus_crc;
-  logic [9:0]          two_zc;
-  logic [3:0]          lifting;
-  logic [GROUP_W:0]    groups;
-  logic [19:0]         cb_stride;
-  logic [1:0]          crc_poly;
-  logic [13:0]         c_full;
-  logic [25:0]         b_prime;
-  logic [25:0]         k_prime_full;
-  logic [K_W-1:0]      k_prime;
-  logic [K_W-1:0]      f;
-  logic [NCB_W-1:0]    fill_start;
-  logic [NRE_W-1:0]    re_quotient;
-  logic                re_extra;
-  logic [E_W-1:0]      e0;
-  logic [E_W-1:0]      e1;
-  logic [CB_CNT_W-1:0] first_e1;
-  logic [16:0]         row_symbols0;
-  logic [16:0]         row_symbols1;
-  logic [NCB_W-1:0]    ncb;
-  logic [NCB_W-1:0]    ncb_free;
-  logic [NCB_W-1:0]    k0;
-  logic [NCB_W-1:0]    q0;
-  logic [NCB_W-1:0]    row_off0;
-  logic [NCB_W-1:0]    row_off1;
-  logic [E_W:0]        last_position;
-  logic [NCB_W-1:0]    hw_position;
-  logic [COL_W-1:0]    hw_col;
-  logic                harq_retx;
-  logic                harq_lost;
-  logic [COL_W-1:0]    hw_old;
-  logic [COL_W-1:0]    hw_new;
-  logic [ROW_W-1:0]    rows;
+  logic         [              4:0] nl_qm;
+  logic         [             24:0] b_size;
+  logic                             segmented;
+  logic         [             14:0] k_size;
+  logic         [             14:0] n_size;
+  logic         [             14:0] kcb_minus_crc;
+  logic         [              9:0] two_zc;
+  logic         [              3:0] lifting;
+  logic         [        GROUP_W:0] groups;
+  logic         [             19:0] cb_stride;
+  logic         [              1:0] crc_poly;
+  logic         [             13:0] c_full;
+  logic         [             25:0] b_prime;
+  logic         [             25:0] k_prime_full;
+  logic         [          K_W-1:0] k_prime;
+  logic         [          K_W-1:0] f;
+  logic         [        NCB_W-1:0] fill_start;
+  logic         [        NRE_W-1:0] re_quotient;
+  logic                             re_extra;
+  logic         [          E_W-1:0] e0;
+  logic         [          E_W-1:0] e1;
+  logic         [     CB_CNT_W-1:0] first_e1;
+  logic         [             16:0] row_symbols0;
+  logic         [             16:0] row_symbols1;
+  logic         [        NCB_W-1:0] ncb;
+  logic         [        NCB_W-1:0] ncb_free;
+  logic         [        NCB_W-1:0] k0;
+  logic         [        NCB_W-1:0] q0;
+  logic         [        NCB_W-1:0] row_off0;
+  logic         [        NCB_W-1:0] row_off1;
+  logic         [            E_W:0] last_position;
+  logic         [        NCB_W-1:0] hw_position;
+  logic         [        COL_W-1:0] hw_col;
+  logic                             harq_retx;
+  logic                             harq_lost;
+  logic         [        COL_W-1:0] hw_old;
+  logic         [        COL_W-1:0] hw_new;
+  logic         [        ROW_W-1:0] rows;
 
-  assign desc_ready   = (state == SETUP_IDLE);
+  assign desc_ready = (state == SETUP_IDLE);
   assign divide_state = (state == SETUP_DIV_C) || (state == SETUP_DIV_K)
       || (state == SETUP_DIV_NRE) || (state == SETUP_DIV_LBRM) || (state == SETUP_DIV_K0)
       || (state == SETUP_DIV_ROW0) || (state == SETUP_DIV_ROW1) || (state == SETUP_DIV_HW);
-  assign div_start    = divide_state && !div_issued;
+  assign div_start = divide_state && !div_issued;
 
   // Divider operands
   always_comb begin
@@ -334,7 +363,7 @@ module alm_job_setup
       div_issued     <= 1'b0;
       classify_valid <= 1'b0;
     end else begin
-      state          <= state_next;
+      state <= state_next;
       if (div_start) begin
         div_issued <= 1'b1;
       end else if (div_done) begin
@@ -358,16 +387,16 @@ module alm_job_setup
 
       // Sizes from the descriptor alone
       SETUP_DECODE: begin
-        nl_qm         <= desc.two_layers ? {desc.qm, 1'b0} : {1'b0, desc.qm};
-        b_size        <= 25'(desc.tbs) + ((desc.tbs > TbsCrc24Above) ? 25'd24 : 25'd16);
+        nl_qm <= desc.two_layers ? {desc.qm, 1'b0} : {1'b0, desc.qm};
+        b_size <= 25'(desc.tbs) + ((desc.tbs > TbsCrc24Above) ? 25'd24 : 25'd16);
         segmented     <= (25'(desc.tbs) + ((desc.tbs > TbsCrc24Above) ? 25'd24 : 25'd16))
             > (desc.bg2 ? 25'd3840 : 25'd8448);
         kcb_minus_crc <= desc.bg2 ? 15'd3816 : 15'd8424;
-        k_size        <= 15'(desc.zc) * (desc.bg2 ? 15'(SYS_COLS_BG2) : 15'(SYS_COLS_BG1));
-        n_size        <= 15'(desc.zc) * (desc.bg2 ? 15'(COLS_BG2 - 2) : 15'(COLS_BG1 - 2));
-        two_zc        <= {desc.zc, 1'b0};
-        lifting       <= lifting_set(desc.zc);
-        groups        <= (GROUP_W + 1)'((10'(desc.zc) + 10'd31) >> 5);
+        k_size <= 15'(desc.zc) * (desc.bg2 ? 15'(SYS_COLS_BG2) : 15'(SYS_COLS_BG1));
+        n_size <= 15'(desc.zc) * (desc.bg2 ? 15'(COLS_BG2 - 2) : 15'(COLS_BG1 - 2));
+        two_zc <= {desc.zc, 1'b0};
+        lifting <= lifting_set(desc.zc);
+        groups <= (GROUP_W + 1)'((10'(desc.zc) + 10'd31) >> 5);
         if ((desc.qm == 4'd0) || (desc.qm > 4'd8) || (desc.iter_max == '0) || (desc.tbs == '0)
             || (desc.tbs[2:0] != '0) || (desc.n_re == '0) || (desc.softbuf_addr[8:0] != '0)
             || (desc.out_addr[4:0] != '0)) begin
@@ -550,7 +579,7 @@ module alm_job_setup
     if (desc.no_record) begin
       slot_param = '0;
       slot_param.desc_index = desc.desc_index;
-      slot_param.no_record  = 1'b1;
+      slot_param.no_record = 1'b1;
     end else if (error) begin
       slot_param.param_err = 1'b1;
     end else begin

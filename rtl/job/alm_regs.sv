@@ -31,7 +31,7 @@ module alm_regs
     output logic                   enable,
     output logic                   resume,
     output logic                   skip,
-    output logic [AXI_ADDR_W-1:6]  ring_base,
+    output logic [ AXI_ADDR_W-1:6] ring_base,
     output logic [           15:0] ring_size,
     output logic [           15:0] ring_tail,
     output logic [           15:0] ring_head,
@@ -59,29 +59,27 @@ module alm_regs
   // Register map
   // ---------------------------------------------------------------------------
 
-  localparam logic [11:0] AddrId        = 12'h000;
-  localparam logic [11:0] AddrCtrl      = 12'h004;
-  localparam logic [11:0] AddrStatus    = 12'h008;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
   localparam logic [11:0] AddrIrqStatus = 12'h00C;
   localparam logic [11:0] AddrIrqEnable = 12'h010;
-  localparam logic [11:0] AddrBaseLo    = 12'h014;
-  localparam logic [11:0] AddrBaseHi    = 12'h018;
-  localparam logic [11:0] AddrRingSize  = 12'h01C;
-  localparam logic [11:0] AddrRingTail  = 12'h020;
-  localparam logic [11:0] AddrRingHead  = 12'h024;
+  localparam logic [11:0] AddrBaseLo = 12'h014;
+  localparam logic [11:0] AddrBaseHi = 12'h018;
+  localparam logic [11:0] AddrRingSize = 12'h01C;
+  localparam logic [11:0] AddrRingTail = 12'h020;
+  localparam logic [11:0] AddrRingHead = 12'h024;
   localparam logic [11:0] AddrCompleted = 12'h028;
-  localparam logic [11:0] AddrAbort     = 12'h02C;
-  localparam logic [11:0] AddrLlrClip   = 12'h030;
-  localparam logic [11:0] AddrMsOffset  = 12'h034;
-  localparam logic [11:0] AddrConfig    = 12'h038;
+  localparam logic [11:0] AddrAbort = 12'h02C;
+  localparam logic [11:0] AddrLlrClip = 12'h030;
+  localparam logic [11:0] AddrMsOffset = 12'h034;
+  localparam logic [11:0] AddrConfig = 12'h038;
 
   localparam logic [31:0] IdValue = 32'h414C_4D01;
-  localparam logic [31:0] ConfigValue = {
-    8'd0, 8'(HARQ_CTX), 4'(JOB_SLOTS), 2'd0, 10'(P)
-  };
+  localparam logic [31:0] ConfigValue = {8'd0, 8'(HARQ_CTX), 4'(JOB_SLOTS), 2'd0, 10'(P)};
 
-  localparam int IrqDone      = 0;
-  localparam int IrqDescErr   = 1;
+  localparam int IrqDone = 0;
+  localparam int IrqDescErr = 1;
   localparam int IrqRecordErr = 2;
 
   // ---------------------------------------------------------------------------
@@ -210,7 +208,7 @@ module alm_regs
             abort_index <= write_data[15:0];
             abort_all   <= write_data[31];
           end
-          AddrLlrClip:  llr_clip <= write_data[CLIP_W-1:0];
+          AddrLlrClip: llr_clip <= write_data[CLIP_W-1:0];
           AddrMsOffset: ms_offset <= write_data[OFFSET_W-1:0];
           default: ;
         endcase
@@ -251,23 +249,25 @@ module alm_regs
   logic [31:0] read_value;
 
   always_comb begin
-    unique case ({s_axil_araddr[11:2], 2'b00})
-      AddrId:        read_value = IdValue;
-      AddrCtrl:      read_value = {31'd0, enable};
-      AddrStatus:    read_value = {20'd0, jobs, 4'd0, status_record_err, status_desc_err,
-                                   halted, busy};
+    unique case ({
+      s_axil_araddr[11:2], 2'b00
+    })
+      AddrId: read_value = IdValue;
+      AddrCtrl: read_value = {31'd0, enable};
+      AddrStatus:
+      read_value = {20'd0, jobs, 4'd0, status_record_err, status_desc_err, halted, busy};
       AddrIrqStatus: read_value = {29'd0, irq_status};
       AddrIrqEnable: read_value = {29'd0, irq_enable};
-      AddrBaseLo:    read_value = {ring_base_lo, 6'd0};
-      AddrBaseHi:    read_value = {24'd0, ring_base_hi};
-      AddrRingSize:  read_value = {16'd0, ring_size};
-      AddrRingTail:  read_value = {16'd0, ring_tail};
-      AddrRingHead:  read_value = {16'd0, ring_head};
+      AddrBaseLo: read_value = {ring_base_lo, 6'd0};
+      AddrBaseHi: read_value = {24'd0, ring_base_hi};
+      AddrRingSize: read_value = {16'd0, ring_size};
+      AddrRingTail: read_value = {16'd0, ring_tail};
+      AddrRingHead: read_value = {16'd0, ring_head};
       AddrCompleted: read_value = completed_count;
-      AddrLlrClip:   read_value = {{(32 - CLIP_W) {1'b0}}, llr_clip};
-      AddrMsOffset:  read_value = {{(32 - OFFSET_W) {1'b0}}, ms_offset};
-      AddrConfig:    read_value = ConfigValue;
-      default:       read_value = '0;
+      AddrLlrClip: read_value = {{(32 - CLIP_W) {1'b0}}, llr_clip};
+      AddrMsOffset: read_value = {{(32 - OFFSET_W) {1'b0}}, ms_offset};
+      AddrConfig: read_value = ConfigValue;
+      default: read_value = '0;
     endcase
   end
 

@@ -139,13 +139,13 @@ module alm_job_tb
   // Interfaces
   // ---------------------------------------------------------------------------
 
-  alm_axi_rd_if  desc_rd ();
-  alm_axi_rd_if  harq_rd ();
-  alm_slot_if    slots ();
-  alm_flag_if    fe_flag ();
-  alm_flag_if    harq_flag ();
-  alm_harq_if    harq ();
-  alm_retire_if  retire ();
+  alm_axi_rd_if desc_rd ();
+  alm_axi_rd_if harq_rd ();
+  alm_slot_if slots ();
+  alm_flag_if fe_flag ();
+  alm_flag_if harq_flag ();
+  alm_harq_if harq ();
+  alm_retire_if retire ();
 
   assign fe_flag.valid     = fe_flag_valid;
   assign fe_flag.job       = fe_flag_job;

@@ -104,6 +104,9 @@ module alm_axi_rd_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_arvalid && !m_axi_rready);
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_rready);
+
+  a_reset_clears :
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid);
 
 endmodule

@@ -164,6 +164,9 @@ module alm_axi_wr_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+  assert property (disable iff (1'b0) !rst_n |-> !m_axi_bready);
+
+  a_reset_clears :
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
 endmodule

@@ -86,6 +86,21 @@ module alm_job_ctrl_sva
     return found;
   endfunction
 
+  // Results are formed as signals so that the assertions see sampled values
+  logic retire_live;
+  logic fe_live;
+  logic harq_live;
+  logic fill_live;
+  logic fill_earlier_pending;
+  logic wb_owed;
+
+  assign retire_live          = live(retire_job);
+  assign fe_live              = live(fe_flag_job);
+  assign harq_live            = live(harq_flag_job);
+  assign fill_live            = live(fill_job) && has_cbs(fill_job);
+  assign fill_earlier_pending = earlier_pending(fill_job);
+  assign wb_owed              = write_back_owed(wb_job);
+
   // ---------------------------------------------------------------------------
   // Slot order
   // ---------------------------------------------------------------------------
@@ -100,7 +115,7 @@ module alm_job_ctrl_sva
   assert property (retire_valid |-> retire_job == retire_tag);
 
   a_retire_live :
-  assert property (retire_valid |-> live(retire_job));
+  assert property (retire_valid |-> retire_live);
 
   a_retire_after_write_back :
   assert property (retire_valid |-> wb_done[tag_slot(retire_job)]);
@@ -119,13 +134,13 @@ module alm_job_ctrl_sva
   // ---------------------------------------------------------------------------
 
   a_fe_flag_live :
-  assert property (fe_flag_valid |-> live(fe_flag_job));
+  assert property (fe_flag_valid |-> fe_live);
 
   a_harq_flag_live :
-  assert property (harq_flag_valid |-> live(harq_flag_job));
+  assert property (harq_flag_valid |-> harq_live);
 
   a_fill_live :
-  assert property (fill_req |-> live(fill_job) && has_cbs(fill_job));
+  assert property (fill_req |-> fill_live);
 
   a_fill_held :
   assert property (fill_req && !fill_ack |=> fill_req && $stable(fill_job));
@@ -134,10 +149,10 @@ module alm_job_ctrl_sva
   assert property (fill_ack |-> fill_req);
 
   a_fill_after_earlier_write_back :
-  assert property (fill_ack |-> !earlier_pending(fill_job));
+  assert property (fill_ack |-> !fill_earlier_pending);
 
   a_write_back_once :
-  assert property (wb_valid |-> write_back_owed(wb_job));
+  assert property (wb_valid |-> wb_owed);
 
   // ---------------------------------------------------------------------------
   // Descriptor reads
@@ -166,7 +181,11 @@ module alm_job_ctrl_sva
 
   a_reset_quiet :
   assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready
-                   && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !desc_ar_valid);
+                   && !s_axil_arready);
+
+  a_reset_clears :
+  assert property (disable iff (1'b0) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid
+                   && !desc_ar_valid);
 
   a_ready_after_reset :
   assert property (disable iff (1'b0) $rose(

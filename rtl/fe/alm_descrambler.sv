@@ -121,6 +121,9 @@ module alm_descrambler
   logic        [SLOT_W-1:0] prep_slot;
   logic                     prep_rejected;
   logic                     prep_held;
+  logic                     prep_miss;
+  llr_beat_t                in_beat;
+  logic                     at_start;
   logic                     start_take;
 
   assign prep_slot     = tag_slot(prep_job);
@@ -168,6 +171,13 @@ module alm_descrambler
         end
         default: prep_state <= P_WAIT;
       endcase
+
+      // A rejected job can retire, and its slot be reused, before the walk
+      // reaches it. The walk then restarts from the tag that is waiting.
+      if (prep_miss) begin
+        prep_job   <= in_beat.job;
+        prep_state <= P_WAIT;
+      end
     end
   end
 
@@ -183,9 +193,7 @@ module alm_descrambler
   // Stream
   // ---------------------------------------------------------------------------
 
-  llr_beat_t                 in_beat;
   llr_beat_t                 beat;
-  logic                      at_start;
   logic                      out_ready;
   logic                      take;
   lfsr_t                     x1;
@@ -196,7 +204,8 @@ module alm_descrambler
   logic      [OutCountW-1:0] out_count;
 
   assign in_beat      = llr_in.data;
-  assign prep_held    = (prep_state == P_HELD);
+  assign prep_held    = (prep_state == P_HELD) && (prep_job == in_beat.job);
+  assign prep_miss    = at_start && llr_in.valid && (prep_job != in_beat.job);
   assign llr_in.ready = out_ready && (!at_start || prep_held) && rst_n;
   assign take         = llr_in.valid && llr_in.ready;
   assign start_take   = take && at_start;

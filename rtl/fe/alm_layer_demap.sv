@@ -21,6 +21,8 @@ module alm_layer_demap
     S_WAIT,
     S_PASS,
     S_PAD,
+    S_HOLD,
+    S_FLUSH,
     S_DROP
   } state_t;
 
@@ -43,8 +45,9 @@ module alm_layer_demap
   sym_beat_t                 beat;
   logic                      flag_short;
   logic                      flag_long;
-  logic                      long_seen;
-  logic                      rejected;
+  logic                      hold_last;
+  sym_beat_t                 re_beat;
+  sym_beat_t                 held_beat;
   job_tag_t                  flag_job;
   logic      [OutCountW-1:0] out_count;
 
@@ -65,26 +68,29 @@ module alm_layer_demap
   always_comb begin
     s_axis_tready = 1'b0;
     unique case (state)
-      S_PASS:  s_axis_tready = out_ready;
-      S_DROP:  s_axis_tready = 1'b1;
-      default: s_axis_tready = 1'b0;
+      S_PASS:         s_axis_tready = out_ready;
+      S_HOLD, S_DROP: s_axis_tready = 1'b1;
+      default:        s_axis_tready = 1'b0;
     endcase
     s_axis_tready = s_axis_tready && rst_n;
   end
 
-  assign in_take  = s_axis_tvalid && s_axis_tready;
-  assign out_push = ((state == S_PASS) && in_take) || ((state == S_PAD) && out_ready);
+  assign in_take = s_axis_tvalid && s_axis_tready;
+  assign hold_last = (state == S_PASS) && in_take && at_last_re && !s_axis_tlast;
+  assign out_push  = ((state == S_PASS) && in_take && !hold_last)
+                  || (((state == S_PAD) || (state == S_FLUSH)) && out_ready);
 
   // ---------------------------------------------------------------------------
   // Framing
   // ---------------------------------------------------------------------------
 
+  // The last RE of a long packet is held until TLAST, so the job cannot retire
+  // before INPUT_LONG is raised and the rest of its packet is dropped.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state      <= S_WAIT;
       job        <= '0;
       re_count   <= '0;
-      long_seen  <= 1'b0;
       flag_short <= 1'b0;
       flag_long  <= 1'b0;
     end else begin
@@ -92,8 +98,7 @@ module alm_layer_demap
       flag_long  <= 1'b0;
       unique case (state)
         S_WAIT: begin
-          re_count  <= '0;
-          long_seen <= 1'b0;
+          re_count <= '0;
           if (slots.live(job)) begin
             state <= job_rejected ? S_DROP : S_PASS;
           end
@@ -105,7 +110,8 @@ module alm_layer_demap
               job   <= tag_next(job);
               state <= S_WAIT;
             end else if (at_last_re) begin
-              state <= S_DROP;
+              state     <= S_HOLD;
+              flag_long <= 1'b1;
             end else if (s_axis_tlast) begin
               state      <= S_PAD;
               flag_short <= 1'b1;
@@ -121,18 +127,21 @@ module alm_layer_demap
             end
           end
         end
+        S_HOLD: begin
+          if (in_take && s_axis_tlast) begin
+            state <= S_FLUSH;
+          end
+        end
+        S_FLUSH: begin
+          if (out_ready) begin
+            job   <= tag_next(job);
+            state <= S_WAIT;
+          end
+        end
         S_DROP: begin
-          if (in_take) begin
-            // Only a job that was passed through can be long; a rejected job
-            // drops its whole packet without flags.
-            if (!long_seen && !rejected) begin
-              flag_long <= 1'b1;
-              long_seen <= 1'b1;
-            end
-            if (s_axis_tlast) begin
-              job   <= tag_next(job);
-              state <= S_WAIT;
-            end
+          if (in_take && s_axis_tlast) begin
+            job   <= tag_next(job);
+            state <= S_WAIT;
           end
         end
         default: state <= S_WAIT;
@@ -148,7 +157,6 @@ module alm_layer_demap
     if (state == S_WAIT) begin
       last_re    <= job_n_re - 1'b1;
       two_layers <= job_two_layers;
-      rejected   <= job_rejected;
     end
   end
 
@@ -157,21 +165,35 @@ module alm_layer_demap
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    beat.job   = job;
-    beat.count = two_layers ? 2'd2 : 2'd1;
-    beat.last  = at_last_re;
-    if (state == S_PAD) begin
-      beat.sample_i = '0;
-      beat.sample_q = '0;
-      beat.scale    = '0;
-    end else begin
-      beat.sample_i[0] = s_axis_tdata[15:0];
-      beat.sample_q[0] = s_axis_tdata[31:16];
-      beat.scale[0]    = s_axis_tuser[7:0];
-      beat.sample_i[1] = two_layers ? s_axis_tdata[47:32] : '0;
-      beat.sample_q[1] = two_layers ? s_axis_tdata[63:48] : '0;
-      beat.scale[1]    = two_layers ? s_axis_tuser[15:8] : '0;
+    re_beat.job         = job;
+    re_beat.count       = two_layers ? 2'd2 : 2'd1;
+    re_beat.last        = at_last_re;
+    re_beat.sample_i[0] = s_axis_tdata[15:0];
+    re_beat.sample_q[0] = s_axis_tdata[31:16];
+    re_beat.scale[0]    = s_axis_tuser[7:0];
+    re_beat.sample_i[1] = two_layers ? s_axis_tdata[47:32] : '0;
+    re_beat.sample_q[1] = two_layers ? s_axis_tdata[63:48] : '0;
+    re_beat.scale[1]    = two_layers ? s_axis_tuser[15:8] : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_last) begin
+      held_beat <= re_beat;
     end
+  end
+
+  // Padding REs carry zero samples and zero scale
+  always_comb begin
+    unique case (state)
+      S_PAD: begin
+        beat          = re_beat;
+        beat.sample_i = '0;
+        beat.sample_q = '0;
+        beat.scale    = '0;
+      end
+      S_FLUSH: beat = held_beat;
+      default: beat = re_beat;
+    endcase
   end
 
   alm_fifo #(

@@ -60,6 +60,36 @@
 //
 // PARAM_BITS is $bits(alm_pkg::job_param_t); the field widths depend on P
 // only through groups (GROUP_W + 1 bits).
+//
+// Slot fields beyond the derived parameters of the specification:
+//
+//   Field            Value
+//   ---------------  ----------------------------------------------------------
+//   qm               2 * MOD as read, also for a rejected job
+//   record_addr      RECORD_ADDR with bits 7:0 cleared
+//   llr_clip,        register values when the descriptor's last read beat was
+//   ms_offset        taken
+//   i_ls             lifting set index 0 to 7 of TS 38.212 table 5.3.2-1
+//   tb_crc24         1 when TBS > 3824 (CRC24A), else 0 (CRC16)
+//   cb_crc           1 when C > 1 (CB CRC24B), else 0 (CB check by the TB CRC)
+//   row_off0, 1      (E0 / Qm) mod ncb_free and (E1 / Qm) mod ncb_free
+//   groups           ceil(Zc / 32)
+//   cb_stride        CB_STRIDE in bytes
+//   crc_azc[i][j]    state transition of the CB check CRC over Zc zero bits:
+//                    next[i] = XOR over j of crc_azc[i][j] & state[j], state
+//                    bit i the coefficient of D^i, one zero bit moving the
+//                    state to (state * D) mod g(D); packed bit 24 i + j of the
+//                    field. CRC16 fills rows and columns 0 to 15 only.
+//   hw_old_valid,    setup class: a retransmission has both set, with hw_old
+//   harq_retx        the stored high-water column; new data has hw_old = 0
+//   harq_lost        new data by a geometry or RNTI mismatch at setup
+//
+// A rejected job (param_err) keeps its descriptor fields, llr_clip and
+// ms_offset, with every derived field zero (C = 0). A written-off descriptor
+// (no_record) has desc_index and no_record only. A fill is answered with
+// fill_as_new = !harq_retx || !readable and fill_lost = harq_lost ||
+// (harq_retx && !readable), where a context is readable when the last job
+// filled on it reported harq_wb_valid without harq_wb_failed.
 module alm_job_tb
   import alm_pkg::*;
 #(

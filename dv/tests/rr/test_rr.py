@@ -1,0 +1,574 @@
+# =============================================================================
+# test_rr.py : rate recovery, CB buffers and HARQ soft buffers
+# =============================================================================
+
+import logging
+import os
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from alm_model import params as P
+from alm_model import ratematch as R
+from alm_model.harq import HarqTable
+from tb.axi import AxiMemory
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.slots import SlotTable, job_tag
+from tb.watchdog import Watchdog
+
+STARTUP_BEATS = 4
+FLAG_HARQ_RD = 1 << 4
+FLAG_HARQ_WR = 1 << 5
+
+
+def build_p():
+    for define in os.environ.get("ALM_DEFINES", "").split():
+        name, _, value = define.partition("=")
+        if name == "ALM_P":
+            return int(value)
+    return P.DEFAULT_P
+
+
+P_BUILD = build_p()
+
+
+def pack_lanes(values, lanes):
+    word = 0
+    for lane in range(lanes):
+        word |= (int(values[lane]) & 0xFF) << (8 * lane)
+    return word
+
+
+def unpack_lanes(word, lanes):
+    raw = np.frombuffer(int(word).to_bytes(lanes, "little"), dtype=np.int8)
+    return raw.astype(np.int64)
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+class Job:
+    def __init__(self, number, params, draw, rd_error_cbs=(), wr_error_cbs=()):
+        self.number = number
+        self.tag = job_tag(number)
+        self.params = params
+        self.llrs = [np.array([draw.randint(-127, 127) for _ in range(params.e_of(cb))])
+                     for cb in range(params.c)]
+        self.rd_error_cbs = set(rd_error_cbs)
+        self.wr_error_cbs = set(wr_error_cbs)
+        self.as_new = None
+        self.lost = None
+        self.tokens = 0
+        self.wb_failed = None
+        self.flags = 0
+        self.expected = {}
+        self.snapshot = {}
+        self.read_ranges = []
+        self.write_ranges = []
+
+    def word(self):
+        return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
+
+    def beats(self, cb):
+        params = self.params
+        qm, layers = params.qm, params.layers
+        e = params.e_of(cb)
+        llrs = self.llrs[cb]
+        count = e // (qm * layers)
+        out = []
+        for index in range(count):
+            j = index * layers
+            out.append({"cb_job": self.tag, "cb_cb": cb, "cb_symbols": layers,
+                        "cb_symbol_index": j,
+                        "cb_llr": pack_lanes(llrs[j * qm:(j + layers) * qm], qm * layers),
+                        "cb_first": int(index == 0), "cb_last": int(index == count - 1),
+                        "cb_skip": 0})
+        return out
+
+
+def descriptor(draw, **values):
+    base = dict(iter_max=4, rnti=0x1234, n_id=5, ctx=0, softbuf_addr=0x40_0000,
+                out_addr=0, record_addr=0)
+    base.update(values)
+    return P.Descriptor(**base)
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+
+class Bench:
+    def __init__(self, dut, salt, memory_stall=0.2, input_gap=0.1, decoder_stall=0.3,
+                 latency=200):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.memory_stall = memory_stall
+        self.input_gap = input_gap
+        self.decoder_stall = decoder_stall
+        self.latency = latency
+        self.harq = HarqTable()
+        self.jobs = {}
+        self.order = []
+        self.number = 0
+        self.images = {}
+        self.wb_reports = []
+        self.flag_reports = []
+        self.stalls = []
+        self.stall_beats = []
+        self.errors = []
+        self.slots = SlotTable(dut, write="param_we", index="param_slot", param="param_data")
+
+    async def start(self, cycles=3_000_000):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        logging.getLogger(f"cocotb.{dut._name}.m_axi").setLevel(logging.WARNING)
+        self.slots.idle()
+        for name in ("cb_valid", "cb_job", "cb_cb", "cb_symbols", "cb_symbol_index", "cb_llr",
+                     "cb_first", "cb_last", "cb_skip", "harq_fill_ack", "harq_fill_as_new",
+                     "harq_fill_lost", "dec_token_ready", "dec_col_req", "dec_col_buffer",
+                     "dec_col_column", "dec_release_valid", "dec_release_buffer"):
+            getattr(dut, name).value = 0
+        self.memory = AxiMemory(dut, read_latency=self.latency, write_latency=self.latency)
+        self.memory.backpressure(self.memory_stall, salt=self.draw.randint(0, 10_000))
+        for name in ("m_axi_rid", "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_bid",
+                     "m_axi_bresp"):
+            getattr(dut, name).value = 0
+        await reset(dut.clk, dut.rst_n)
+        Watchdog(dut.clk, cycles).start()
+        cocotb.start_soon(self._fill_responder())
+        cocotb.start_soon(self._decoder())
+        cocotb.start_soon(self._reports())
+
+    # Jobs and model
+    def add(self, desc, stored=None, **errors):
+        """Set the job up in the model's HARQ table, in job order."""
+        params = P.derive(desc, desc_index=self.number, p=P_BUILD)
+        assert not params.param_err and params.fill_start >= 0, params.errors
+        self.harq.setup(params, self.number)
+        job = Job(self.number, params, self.draw, **errors)
+        self.jobs[job.tag] = job
+        self.order.append(job)
+        self.number += 1
+        if stored is not None:
+            self.store(job, stored)
+        return job
+
+    def cb_address(self, job, cb):
+        return R.cb_address(job.params, cb)
+
+    def store(self, job, amplitude):
+        """Overwrite the context's stored CBs with random values in memory and model."""
+        params = job.params
+        valid = R.valid_mask(params)
+        for cb in range(params.c):
+            address = self.cb_address(job, cb)
+            old = self.images.get(address)
+            if old is None:
+                continue
+            hw = len(old) // (params.groups * 32) + 1
+            values = np.array([[self.draw.randint(-amplitude, amplitude) for _ in range(params.zc)]
+                               for _ in range(R.COLUMNS)]) * valid
+            image = R.softbuf_image(values, params, hw)
+            self.images[address] = image
+            self.memory.write(address, image)
+
+    def expected_buffer(self, job, cb):
+        params = job.params
+        stored = None
+        hw_old = None
+        if not job.as_new and cb not in job.rd_error_cbs:
+            hw_old = params.hw_old
+            image = self.images.get(self.cb_address(job, cb), b"")
+            length = R.writeback_length(params, hw_old)
+            image = (image + bytes(length))[:length]
+            stored = R.softbuf_parse(image, params, hw_old)
+        return R.combine(job.llrs[cb], params, cb, stored, hw_old)
+
+    # HARQ table stand-in
+    async def _fill_responder(self):
+        dut = self.dut
+        answered = set()
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.harq_fill_req.value):
+                continue
+            tag = int(dut.harq_fill_job.value)
+            job = self.jobs.get(tag)
+            if job is None or job.number in answered:
+                continue
+            earlier = [j for j in self.order if j.number < job.number
+                       and j.params.desc.ctx == job.params.desc.ctx and j.wb_failed is None]
+            if earlier:
+                continue
+            as_new, lost = self.harq.fill(job.params, job.number)
+            job.as_new, job.lost = as_new, lost
+            answered.add(job.number)
+            for cb in job.rd_error_cbs:
+                start = self.cb_address(job, cb)
+                job.read_ranges.append((start, start + job.params.cb_stride))
+                self.memory.fail_reads(*job.read_ranges[-1])
+            for cb in job.wr_error_cbs:
+                start = self.cb_address(job, cb)
+                job.write_ranges.append((start, start + job.params.cb_stride))
+                self.memory.fail_writes(*job.write_ranges[-1])
+            await FallingEdge(dut.clk)
+            dut.harq_fill_ack.value = 1
+            dut.harq_fill_as_new.value = int(as_new)
+            dut.harq_fill_lost.value = int(lost)
+            await FallingEdge(dut.clk)
+            dut.harq_fill_ack.value = 0
+            dut.harq_fill_as_new.value = 0
+            dut.harq_fill_lost.value = 0
+
+    # Decoder stand-in
+    async def _decoder(self):
+        dut = self.dut
+        lanes = P_BUILD
+        while True:
+            await FallingEdge(dut.clk)
+            ready = self.draw.random() >= self.decoder_stall
+            dut.dec_token_ready.value = int(ready)
+            await ReadOnly()
+            if not (ready and int(dut.dec_token_valid.value)):
+                continue
+            tag = int(dut.dec_token_job.value)
+            cb = int(dut.dec_token_cb.value)
+            buffer = int(dut.dec_token_buffer.value)
+            skip = int(dut.dec_token_skip.value)
+            last_cb = int(dut.dec_token_last_cb.value)
+            await FallingEdge(dut.clk)
+            dut.dec_token_ready.value = 0
+            job = self.jobs.get(tag)
+            if job is None:
+                self.errors.append(f"token for unknown job tag {tag}")
+                continue
+            if cb != job.tokens:
+                self.errors.append(f"job {job.number}: token of CB {cb}, expected CB {job.tokens}")
+            if last_cb != int(cb == job.params.c - 1):
+                self.errors.append(f"job {job.number} CB {cb}: last_cb {last_cb}")
+            job.tokens += 1
+            if not skip:
+                await self._read_columns(job, cb, buffer, lanes)
+            await FallingEdge(dut.clk)
+            dut.dec_release_valid.value = 1
+            dut.dec_release_buffer.value = buffer
+            await FallingEdge(dut.clk)
+            dut.dec_release_valid.value = 0
+
+    async def _read_columns(self, job, cb, buffer, lanes):
+        dut = self.dut
+        expected = self.expected_buffer(job, cb)
+        job.expected[cb] = expected
+        address = self.cb_address(job, cb)
+        self.images[address] = R.softbuf_image(expected, job.params, job.params.hw_new)
+        columns = deque(range(2, 68))
+        waiting = deque()
+        seen = {}
+        while columns or waiting:
+            request = bool(columns) and self.draw.random() >= 0.2
+            if request:
+                column = columns.popleft()
+                dut.dec_col_req.value = 1
+                dut.dec_col_buffer.value = buffer
+                dut.dec_col_column.value = column
+                waiting.append(column)
+            else:
+                dut.dec_col_req.value = 0
+            await ReadOnly()
+            if int(dut.dec_col_rsp_valid.value):
+                if not waiting:
+                    self.errors.append("column response without request")
+                else:
+                    column = waiting.popleft()
+                    seen[column] = unpack_lanes(int(dut.dec_col_rsp_llr.value), lanes)
+            await FallingEdge(dut.clk)
+        dut.dec_col_req.value = 0
+        zc = job.params.zc
+        for column in range(2, 68):
+            got = seen[column]
+            want = np.zeros(lanes, dtype=np.int64)
+            want[:zc] = expected[column - 2]
+            if not np.array_equal(got, want):
+                bad = np.flatnonzero(got != want)
+                self.errors.append(
+                    f"job {job.number} CB {cb} column {column}: {len(bad)} lanes differ, lane "
+                    f"{bad[0]} expected {want[bad[0]]} seen {got[bad[0]]}")
+                break
+
+    # Write-back ends and flags
+    async def _reports(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.harq_wb_valid.value):
+                job = self.jobs.get(int(dut.harq_wb_job.value))
+                failed = int(dut.harq_wb_failed.value)
+                self.wb_reports.append((int(dut.harq_wb_job.value), failed))
+                if job is not None:
+                    job.wb_failed = failed
+                    job.snapshot = {cb: self.memory.read(self.cb_address(job, cb),
+                                                         R.writeback_length(job.params, job.params.hw_new))
+                                    for cb in range(job.params.c)}
+                    self.harq.writeback_done(job.params, job.number, complete=not failed)
+                    for kind, ranges in (("read", job.read_ranges), ("write", job.write_ranges)):
+                        for item in ranges:
+                            getattr(self.memory.errors, kind).remove(item)
+            if int(dut.flag_valid.value):
+                job = self.jobs.get(int(dut.flag_job.value))
+                if job is not None:
+                    job.flags |= int(dut.flag_flags.value)
+
+    # Input
+    async def feed(self, jobs):
+        dut = self.dut
+        for job in jobs:
+            while self.slots.busy(job.number):
+                await FallingEdge(dut.clk)
+            await self.slots.load(job.number, job.word())
+            for cb in range(job.params.c):
+                await self.send(job.beats(cb))
+
+    async def send(self, beats):
+        dut = self.dut
+        stalls = 0
+        for index, beat in enumerate(beats):
+            await FallingEdge(dut.clk)
+            while self.draw.random() < self.input_gap:
+                dut.cb_valid.value = 0
+                await FallingEdge(dut.clk)
+            for name, value in beat.items():
+                getattr(dut, name).value = value
+            dut.cb_valid.value = 1
+            await ReadOnly()
+            while not int(dut.cb_ready.value):
+                if index > 0:
+                    stalls += 1
+                    self.stall_beats.append(index)
+                await FallingEdge(dut.clk)
+                await ReadOnly()
+        await FallingEdge(dut.clk)
+        dut.cb_valid.value = 0
+        self.stalls.append((len(beats), stalls))
+
+    async def run(self, jobs, limit=2_000_000):
+        feeder = cocotb.start_soon(self.feed(jobs))
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            for job in jobs:
+                if job.wb_failed is not None and job.tokens == job.params.c and \
+                        self.slots.busy(job.number):
+                    self.slots.free(job.number)
+            if all(j.wb_failed is not None and j.tokens == j.params.c for j in jobs):
+                break
+        await feeder
+        await ClockCycles(self.dut.clk, 10)
+        self.check(jobs)
+
+    def check(self, jobs):
+        errors = list(self.errors)
+        for job in jobs:
+            params = job.params
+            want_failed = int(bool(job.wr_error_cbs))
+            if job.wb_failed != want_failed:
+                errors.append(f"job {job.number}: write-back failed flag {job.wb_failed}")
+            rd = bool(job.flags & FLAG_HARQ_RD)
+            if rd != bool(job.rd_error_cbs and not job.as_new):
+                errors.append(f"job {job.number}: HARQ_RD_ERR is {rd}")
+            if bool(job.flags & FLAG_HARQ_WR) != bool(job.wr_error_cbs):
+                errors.append(f"job {job.number}: HARQ_WR_ERR is {bool(job.flags & FLAG_HARQ_WR)}")
+            for cb in range(params.c):
+                address = self.cb_address(job, cb)
+                want = R.softbuf_image(job.expected[cb], params, params.hw_new) \
+                    if cb in job.expected else None
+                got = job.snapshot.get(cb, b"")
+                if want is None:
+                    errors.append(f"job {job.number} CB {cb}: never drained")
+                elif cb in job.wr_error_cbs:
+                    continue
+                elif got != want:
+                    diff = next(n for n in range(len(want)) if got[n] != want[n])
+                    count = sum(a != b for a, b in zip(got, want))
+                    errors.append(f"job {job.number} CB {cb}: {count} soft-buffer bytes differ, "
+                                  f"first at byte {diff} (line {diff // 32}), expected "
+                                  f"{want[diff] - (want[diff] >> 7 << 8)}, "
+                                  f"seen {got[diff] - (got[diff] >> 7 << 8)}")
+        self.errors.clear()
+        assert not errors, "\n".join(errors[:12])
+
+
+# =============================================================================
+# Random jobs
+# =============================================================================
+
+def random_job_descriptor(draw, ctx, zc=None, bg2=None, limited=None, repetition=False):
+    sizes = [z for z in P.LIFTING_SIZES if z <= P_BUILD]
+    for _ in range(500):
+        bg = draw.getrandbits(1) if bg2 is None else bg2
+        size = draw.choice(sizes) if zc is None else zc
+        k = (10 if bg else 22) * size
+        tbs = 8 * draw.randint(1, max(1, (k - 24) // 8))
+        desc = descriptor(draw, tbs=tbs, bg2=bg, zc=size, mod=draw.randint(1, 4),
+                          two_layers=draw.getrandbits(1), rv=draw.randint(0, 3), ctx=ctx,
+                          softbuf_addr=0x100_0000 * (ctx + 1), n_re=1, ndi=draw.getrandbits(1))
+        job = P.derive(desc, p=P_BUILD)
+        if job.param_err or job.fill_start < 0:
+            continue
+        if limited if limited is not None else draw.random() < 0.4:
+            low = -(-(2 * job.c * (job.k - 2 * size)) // 3)
+            desc.tbs_lbrm = draw.randint(low, low + tbs)
+        job = P.derive(desc, p=P_BUILD)
+        per_re = desc.layers * desc.qm
+        if repetition:
+            n_re = draw.randint(job.ncb_free // per_re + 1, 3 * job.ncb_free // per_re + 1)
+        else:
+            n_re = draw.randint(1, max(1, 2 * job.ncb_free // per_re))
+        desc.n_re = min(n_re, 8000)
+        if not P.derive(desc, p=P_BUILD).param_err:
+            return desc
+    raise AssertionError("no descriptor found")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def new_data_random_geometry(dut):
+    """First transmissions: random E, k0, Ncb, F, Qm and lifting sizes."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    draw = bench.draw
+    descs = []
+    for zc in (3, 4, 5, 6, 8):   # smallest lifting sizes with fillers on graph 2
+        descs.append(random_job_descriptor(draw, ctx=len(descs), zc=zc, bg2=1))
+    for _ in range(8):
+        descs.append(random_job_descriptor(draw, ctx=len(descs)))
+    jobs = [bench.add(d) for d in descs]
+    for job in jobs:
+        dut._log.info("job %d: %s", job.number, job.params.desc)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def limited_buffer_and_repetition(dut):
+    """Limited buffers with k0 wrapping, and E beyond the buffer."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    wrapped = 0
+    for index in range(10):
+        desc = random_job_descriptor(draw, ctx=index, limited=True, repetition=index % 2 == 1)
+        desc.rv = draw.choice((2, 3))
+        job = bench.add(desc)
+        params = job.params
+        if params.q0 + params.e1 > params.ncb_free:
+            wrapped += 1
+        jobs.append(job)
+    assert wrapped >= 5
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def retransmissions_with_stored_buffers(dut):
+    """RV 0, 2, 3, 1 on one context with stored soft buffers, a new Qm and saturation."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    draw = bench.draw
+    first = random_job_descriptor(draw, ctx=7, limited=False)
+    first.rv = 0
+    await bench.run([bench.add(first)])
+    for rv, amplitude in ((2, 40), (3, 127), (1, 5)):
+        desc = P.Descriptor(**{**first.__dict__, "rv": rv, "mod": draw.randint(1, 4)})
+        per_re = desc.layers * desc.qm
+        desc.n_re = max(P.derive(first).c, first.n_re * first.layers * first.qm // per_re)
+        job = bench.add(desc, stored=amplitude)
+        assert job.params.harq_retx
+        await bench.run([job])
+        assert not job.as_new
+
+
+@cocotb.test()
+async def back_to_back_on_one_context(dut):
+    """Jobs on one context back to back: the second fill waits for the first write-back."""
+    bench = Bench(dut, 4, memory_stall=0.4)
+    await bench.start()
+    draw = bench.draw
+    for segmented in (False, True):
+        if segmented:
+            desc = descriptor(draw, tbs=4096, bg2=1, zc=224, mod=2, n_re=900, ctx=9,
+                              softbuf_addr=0x900_0000)
+        else:
+            desc = descriptor(draw, tbs=1000, bg2=1, zc=104, mod=1, n_re=700, ctx=8,
+                              softbuf_addr=0x800_0000)
+        jobs = [bench.add(desc)]
+        for rv in (2, 3, 1):
+            jobs.append(bench.add(P.Descriptor(**{**desc.__dict__, "rv": rv})))
+        await bench.run(jobs)
+        assert all(not j.as_new for j in jobs[1:])
+
+
+@cocotb.test()
+async def stale_context_after_ndi_toggle(dut):
+    """New data on a context with a higher stored high-water reads nothing above hw_old."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    draw = bench.draw
+    wide = descriptor(draw, tbs=1000, bg2=1, zc=104, mod=1, n_re=2500, ctx=3, rv=0)
+    await bench.run([bench.add(wide)])
+    narrow = P.Descriptor(**{**wide.__dict__, "ndi": 1, "n_re": 200})
+    first = bench.add(narrow)
+    second = bench.add(P.Descriptor(**{**narrow.__dict__, "rv": 2}))
+    third = bench.add(P.Descriptor(**{**narrow.__dict__, "rv": 3}))
+    assert first.params.hw_new < bench.order[0].params.hw_new
+    await bench.run([first, second, third])
+
+
+@cocotb.test()
+async def prefetch_and_write_back_errors(dut):
+    """A prefetch error combines that CB as new; a write-back error makes the context unreadable."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    draw = bench.draw
+    desc = descriptor(draw, tbs=4096, bg2=1, zc=224, mod=2, n_re=900, ctx=12,
+                      softbuf_addr=0xC00_0000)
+    await bench.run([bench.add(desc)])
+    retx = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}), rd_error_cbs={1})
+    await bench.run([retx])
+    failing = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 3}), wr_error_cbs={0})
+    after = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 1}))
+    await bench.run([failing, after])
+    assert after.as_new and after.lost
+
+
+@cocotb.test()
+async def input_stalls_at_largest_lifting_size(dut):
+    """At Zc = 384 one beat per cycle is taken inside a CB for E = 9216 and 24576."""
+    if P_BUILD < 384:
+        raise AssertionError("this case needs a build with P = 384")
+    bench = Bench(dut, 7, memory_stall=0.0, input_gap=0.0, decoder_stall=0.0, latency=20)
+    await bench.start()
+    draw = bench.draw
+    results = []
+    for e in (9216, 24576):
+        desc = descriptor(draw, tbs=8424 - 24 - 8 * 20, bg2=0, zc=384, mod=4, two_layers=1,
+                          n_re=e // 16, ctx=20 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
+        job = bench.add(desc)
+        assert job.params.e1 == e and job.params.c == 1
+        bench.stalls.clear()
+        bench.stall_beats.clear()
+        await bench.run([job])
+        startup = sum(1 for beat in bench.stall_beats if beat < STARTUP_BEATS)
+        results.append((e, bench.stalls[0][0], startup, bench.stalls[0][1] - startup))
+
+    # A fixed bubble while the CB starts is reported; stalls past it would come from
+    # bank contention, which the flush paths must avoid.
+    dut._log.info("E, beats, stall cycles in the first %d beats, stall cycles after: %s",
+                  STARTUP_BEATS, results)
+    assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"

@@ -91,6 +91,10 @@ module alm_crc_deseg
     end
   end
 
+  // Columns follow the decisions in CB order, so their CB index is not needed
+  logic [CB_W-1:0] unused_col_cb;
+  assign unused_col_cb = readout.col.cb;
+
   // ===========================================================================
   // CB CRC
   // ===========================================================================

@@ -111,6 +111,12 @@ module alm_out_dma
   assign pay_fire = payload.valid && payload.ready;
   assign stat_fire = cb_status.valid && cb_status.ready;
 
+  // Tags, CB index and byte count are checked by the bound checker only
+  logic [SEQ_W+4+SEQ_W+CB_W-1:0] unused_intake;
+  assign unused_intake = {
+    payload.data.job, payload.data.bytes, cb_status.data.job, cb_status.data.cb
+  };
+
   assign front_complete  = front_live && !record_full && (pay_done || !front_data)
                            && (stat_done || !front_data);
 

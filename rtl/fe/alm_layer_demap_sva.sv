@@ -57,23 +57,19 @@ module alm_layer_demap_sva
 
   // A new job may skip only tags whose live slot holds a rejected job
   always_comb begin
-    logic     blocked;
-    job_tag_t tag;
+    logic                  blocked;
+    logic                  accepted;
+    job_tag_t              tag;
+    logic     [SLOT_W-1:0] slot;
     blocked  = 1'b0;
     tag      = next_job;
     order_ok = '0;
     for (int k = 0; k < 2 ** SEQ_W; k++) begin
+      slot          = tag_slot(tag);
+      accepted      = !slots.param[slot].param_err && !slots.param[slot].no_record;
       order_ok[tag] = !blocked;
-      if (slots.live(
-              tag
-          ) && !slots.param[tag_slot(
-              tag
-          )].param_err && !slots.param[tag_slot(
-              tag
-          )].no_record) begin
-        blocked = 1'b1;
-      end
-      tag = tag_next(tag);
+      blocked       = blocked || (slots.live(tag) && accepted);
+      tag           = tag_next(tag);
     end
   end
 

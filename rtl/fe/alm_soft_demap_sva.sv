@@ -68,26 +68,20 @@ module alm_soft_demap_sva
 
   // LLR count and clip of the output beat
   always_comb begin
+    logic signed [LLR_W-1:0] value;
+    logic signed [LLR_W-1:0] clip;
     expected_count = FE_CNT_W'(slots.param[out_slot].qm);
     if (slots.param[out_slot].two_layers) begin
       expected_count = expected_count << 1;
     end
+    clip     = LLR_W'(slots.param[out_slot].llr_clip);
     lanes_ok = 1'b1;
     for (int n = 0; n < FE_LLRS; n++) begin
+      value = out_data.llr[n];
       if (FE_CNT_W'(n) < out_data.count) begin
-        if (($signed(
-                out_data.llr[n]
-            ) > $signed(
-                {1'b0, slots.param[out_slot].llr_clip}
-            )) || ($signed(
-                out_data.llr[n]
-            ) < -$signed(
-                {1'b0, slots.param[out_slot].llr_clip}
-            ))) begin
-          lanes_ok = 1'b0;
-        end
-      end else if (out_data.llr[n] != '0) begin
-        lanes_ok = 1'b0;
+        lanes_ok = lanes_ok && (value <= clip) && (value >= -clip);
+      end else begin
+        lanes_ok = lanes_ok && (value == '0);
       end
     end
   end

@@ -6,9 +6,12 @@ interface alm_cbb_rmw_if
   import alm_pkg::*;
 ();
 
-  // buffer at the combine pointer holds a filled CB
+  // buffer at the combine pointer holds a filled CB; the combiner uses the
+  // token's skip bit and its checker the job and CB
   logic                                                   ready;
+  // verilator lint_off UNUSEDSIGNAL
   cb_token_t                                              token;
+  // verilator lint_on UNUSEDSIGNAL
 
   // one access per bank and cycle; rdata follows a read by two cycles and
   // reads as zero where the word's valid bit is clear

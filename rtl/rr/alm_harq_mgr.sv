@@ -82,6 +82,22 @@ module alm_harq_mgr
                                                 : AXI_LEN_W'(lines_left - 1'b1);
   endfunction
 
+  // Room and occupancy flags that only the bound checker reads; the token
+  // queues cannot overflow because only three buffers exist
+  // verilator lint_off UNUSEDSIGNAL
+  logic                  r_last_unused;
+  logic                  dec_push_ready;
+  logic                  wb_push_ready;
+  logic                  data_ready;
+  logic                  data_valid;
+  logic [1:0]            fill_flag_count;
+  logic [1:0]            wr_flag_count;
+  logic [2:0]            dec_token_count;
+  logic [2:0]            wb_token_count;
+  logic [2:0]            burst_count;
+  logic [$clog2(B_DEPTH+1)-1:0] resp_count;
+  // verilator lint_on UNUSEDSIGNAL
+
   // ===========================================================================
   // Fill: class, clear and prefetch, one CB ahead of the combiner
   // ===========================================================================
@@ -89,7 +105,12 @@ module alm_harq_mgr
   fill_state_t           fill_state;
   job_tag_t              fill_tag;
   logic [SLOT_W-1:0]     fill_slot;
+
+  // Only a few job fields are read here
+  // verilator lint_off UNUSEDSIGNAL
   job_param_t            fill_param;
+  job_param_t            wb_param;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CB_CNT_W-1:0]   fill_cb;
   logic [CB_CNT_W-1:0]   fill_count;
   logic                  fill_prefetch;
@@ -257,6 +278,9 @@ module alm_harq_mgr
   end
 
   // An errored CB stops writing and is cleared again once every beat is in
+  // Beat counts end each burst, so RLAST is left to the checker
+  assign r_last_unused = harq_rd.r_last;
+
   assign fill.wr_valid = r_fire && !r_error && (harq_rd.r_resp == RESP_OKAY);
   assign fill.wr_word  = r_word;
   assign fill.wr_group = GROUP_W'(r_group);
@@ -291,19 +315,17 @@ module alm_harq_mgr
       .out_valid(fill_flag_valid),
       .out_ready(fill_flag_pop),
       .out_data (fill_flag_head),
-      .count    ()
+      .count    (fill_flag_count)
   );
 
   // ===========================================================================
   // Drain: decoder tokens and write-back reads
   // ===========================================================================
 
-  logic                  dec_push_ready;
-  logic                  wb_push_ready;
   logic                  wb_token_valid;
   logic                  wb_token_pop;
   cb_token_t             wb_token;
-  job_param_t            wb_param;
+
 
   alm_fifo #(
       .WIDTH       ($bits(cb_token_t)),
@@ -318,7 +340,7 @@ module alm_harq_mgr
       .out_valid(dec_token.valid),
       .out_ready(dec_token.ready),
       .out_data (dec_token.data),
-      .count    ()
+      .count    (dec_token_count)
   );
 
   alm_fifo #(
@@ -334,11 +356,10 @@ module alm_harq_mgr
       .out_valid(wb_token_valid),
       .out_ready(wb_token_pop),
       .out_data (wb_token),
-      .count    ()
+      .count    (wb_token_count)
   );
 
   wb_state_t             wb_state;
-  logic [LINES_W-1:0]    wb_lines;
   logic [LINES_W-1:0]    wb_left;
   logic [GROUP_W:0]      wb_groups;
   logic [ZC_W-1:0]       wb_zc;
@@ -361,8 +382,6 @@ module alm_harq_mgr
   logic                  burst_pop;
   burst_t                burst;
 
-  logic                  data_ready;
-  logic                  data_valid;
   logic                  data_pop;
   logic [AXI_DATA_W-1:0] data_in;
   logic [AXI_DATA_W-1:0] data_out;
@@ -436,7 +455,6 @@ module alm_harq_mgr
                                        : wb_base + AXI_ADDR_W'(wb_param.cb_stride);
       wb_addr   <= (wb_token.cb == '0) ? wb_param.softbuf_addr
                                        : wb_base + AXI_ADDR_W'(wb_param.cb_stride);
-      wb_lines  <= line_count(wb_param.hw_new, wb_param.groups);
       wb_left   <= line_count(wb_param.hw_new, wb_param.groups);
       wb_groups <= wb_param.groups;
       wb_zc     <= wb_param.zc;
@@ -547,7 +565,7 @@ module alm_harq_mgr
       .out_valid(burst_valid),
       .out_ready(burst_pop),
       .out_data (burst),
-      .count    ()
+      .count    (burst_count)
   );
 
   // ===========================================================================
@@ -663,7 +681,7 @@ module alm_harq_mgr
       .out_valid(resp_valid),
       .out_ready(resp_pop),
       .out_data (resp),
-      .count    ()
+      .count    (resp_count)
   );
 
   assign harq_wr.b_ready = resp_valid && !resp.marker && wr_flag_ready;
@@ -719,7 +737,7 @@ module alm_harq_mgr
       .out_valid(wr_flag_valid),
       .out_ready(wr_flag_pop),
       .out_data (wr_flag_head),
-      .count    ()
+      .count    (wr_flag_count)
   );
 
   // ===========================================================================

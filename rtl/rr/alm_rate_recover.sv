@@ -53,6 +53,13 @@ module alm_rate_recover
     logic [GROUP_LANES-1:0][LLR_W-1:0] llr;
   } flush_t;
 
+  // a flush inside its bank pipeline
+  typedef struct packed {
+    logic [WORD_W-1:0]                 word;
+    logic [GROUP_LANES-1:0]            mask;
+    logic [GROUP_LANES-1:0][LLR_W-1:0] llr;
+  } bank_op_t;
+
   typedef logic [GROUP_LANES-1:0][ACC_W-1:0] bank_word_t;
 
   function automatic pos_t step(pos_t current, walk_t walk);
@@ -78,30 +85,40 @@ module alm_rate_recover
     return GROUP_W'(lane >> LANE_BITS);
   endfunction
 
-  function automatic flush_t merge(flush_t entry, logic [ZC_W-1:0] lane, logic [LLR_W-1:0] llr);
+  function automatic flush_t merge(flush_t entry, logic [LANE_BITS-1:0] slot,
+                                   logic [LLR_W-1:0] llr);
     flush_t merged;
-    merged = entry;
-    merged.mask[lane[LANE_BITS-1:0]] = 1'b1;
-    merged.llr[lane[LANE_BITS-1:0]]  = llr;
+    merged             = entry;
+    merged.mask[slot]  = 1'b1;
+    merged.llr[slot]   = llr;
     return merged;
   endfunction
 
-  function automatic flush_t single(pos_t position, logic [LLR_W-1:0] llr);
+  function automatic flush_t single(logic [WORD_W-1:0] word, logic [ZC_W-1:0] lane,
+                                    logic [LLR_W-1:0] llr);
     flush_t entry;
-    entry.word  = position.word;
-    entry.group = group_of(position.lane);
+    entry.word  = word;
+    entry.group = group_of(lane);
     entry.mask  = '0;
     entry.llr   = '0;
-    return merge(entry, position.lane, llr);
+    return merge(entry, LANE_BITS'(lane), llr);
   endfunction
 
   state_t                state;
-  cb_beat_t              beat;
   logic                  beat_valid;
   logic                  beat_ready;
   logic                  beat_fire;
-  job_param_t            head_param;
   logic [SLOT_W-1:0]     head_slot;
+  logic [1:0]            input_count;
+
+  // The symbol fields of a beat and most job fields are read only by the
+  // bound checker or by other units.
+  // verilator lint_off UNUSEDSIGNAL
+  cb_beat_t              beat;
+  job_param_t            head_param;
+  logic [1:0]            row_pushes     [MAX_ROWS];
+  logic                  unused_input_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // per-CB configuration
   walk_t                 walk;
@@ -132,11 +149,9 @@ module alm_rate_recover
   logic [MAX_ROWS-1:0]   row_ok;
   logic [MAX_ROWS-1:0]   final_ok;
   logic [MAX_ROWS-1:0]   row_empty;
-  logic [MAX_ROWS-1:0]   row_wc_valid;
   logic [MAX_ROWS-1:0]   head_valid;
   flush_t                head           [MAX_ROWS];
   logic [MAX_ROWS-1:0]   pop;
-  logic [1:0]            row_pushes     [MAX_ROWS];
   logic                  final_fire;
 
   // banks
@@ -160,8 +175,10 @@ module alm_rate_recover
       .out_valid(beat_valid),
       .out_ready(beat_ready),
       .out_data (beat),
-      .count    ()
+      .count    (input_count)
   );
+
+  assign unused_input_count = ^input_count;
 
   assign head_slot  = tag_slot(beat.job);
   assign head_param = slots.param[head_slot];
@@ -358,8 +375,8 @@ module alm_rate_recover
     always_comb begin
       flush_wc      = wc_valid && (!in_wc || (two_symbols && !same_word));
       flush_solo    = two_symbols && !in_wc && !same_word;
-      push_a        = in_wc ? merge(wc, current.lane, llr_first) : wc;
-      push_b        = single(current, llr_first);
+      push_a        = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first) : wc;
+      push_b        = single(current.word, current.lane, llr_first);
       push_a_valid  = flush_wc || flush_solo;
       push_b_valid  = flush_wc && flush_solo;
       if (!flush_wc) begin
@@ -367,13 +384,16 @@ module alm_rate_recover
       end
 
       if (!two_symbols) begin
-        wc_next = in_wc ? merge(wc, current.lane, llr_first) : single(current, llr_first);
+        wc_next = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first)
+                        : single(current.word, current.lane, llr_first);
       end else if (in_wc && same_word) begin
-        wc_next = merge(merge(wc, current.lane, llr_first), second.lane, llr_second);
+        wc_next = merge(merge(wc, LANE_BITS'(current.lane), llr_first), LANE_BITS'(second.lane),
+                        llr_second);
       end else if (same_word) begin
-        wc_next = merge(single(current, llr_first), second.lane, llr_second);
+        wc_next = merge(single(current.word, current.lane, llr_first), LANE_BITS'(second.lane),
+                        llr_second);
       end else begin
-        wc_next = single(second, llr_second);
+        wc_next = single(second.word, second.lane, llr_second);
       end
       wc_next_valid = 1'b1;
 
@@ -390,7 +410,6 @@ module alm_rate_recover
     assign row_ok[k]       = !row_active[k] || ({1'b0, pushes} + {1'b0, fifo_count} <= 3'd2);
     assign final_ok[k]     = !wc_valid || (fifo_count != 2'd2);
     assign row_empty[k]    = (fifo_count == 2'd0);
-    assign row_wc_valid[k] = wc_valid;
     assign head_valid[k]   = (fifo_count != 2'd0);
     assign fifo_write      = (beat_fire && !skip && row_active[k]) || final_fire;
     assign fifo_read       = pop[k];
@@ -461,11 +480,11 @@ module alm_rate_recover
     logic [MAX_ROWS-1:0] request;
     logic                read_slot;
     logic                issue;
-    flush_t              selected;
+    bank_op_t            selected;
     logic                first_valid;
-    flush_t              first_op;
+    bank_op_t            first_op;
     logic                second_valid;
-    flush_t              second_op;
+    bank_op_t            second_op;
     logic                forward_valid;
     logic [WORD_W-1:0]   forward_word;
     bank_word_t          forward_data;
@@ -481,12 +500,12 @@ module alm_rate_recover
     // Lowest row first
     always_comb begin
       grant[g] = '0;
-      selected = head[0];
+      selected = '{word: head[0].word, mask: head[0].mask, llr: head[0].llr};
       for (int k = MAX_ROWS - 1; k >= 0; k--) begin
         if (request[k]) begin
           grant[g] = '0;
           grant[g][k] = 1'b1;
-          selected = head[k];
+          selected = '{word: head[k].word, mask: head[k].mask, llr: head[k].llr};
         end
       end
       if (!read_slot) begin

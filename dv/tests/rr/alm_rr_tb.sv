@@ -131,7 +131,10 @@ module alm_rr_tb
     output logic [                 2:0] m_axi_arprot,
     output logic                        m_axi_arvalid,
     input  logic                        m_axi_arready,
+    // IDs are fixed per requester, so the responses' IDs are not checked
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [        AXI_ID_W-1:0] m_axi_rid,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [      AXI_DATA_W-1:0] m_axi_rdata,
     input  logic [                 1:0] m_axi_rresp,
     input  logic                        m_axi_rlast,
@@ -153,7 +156,9 @@ module alm_rr_tb
     output logic                        m_axi_wlast,
     output logic                        m_axi_wvalid,
     input  logic                        m_axi_wready,
+    // verilator lint_off UNUSEDSIGNAL
     input  logic [        AXI_ID_W-1:0] m_axi_bid,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [                 1:0] m_axi_bresp,
     input  logic                        m_axi_bvalid,
     output logic                        m_axi_bready,

@@ -2,9 +2,10 @@
 // alm_crc_check.sv : code-block CRC over one column per cycle
 // =============================================================================
 
-// The state is kept as D^(P-Zc) times the true remainder, because every column
-// enters as P bits with lane 0 first. The factor is a unit modulo the
-// generator, so the state is zero exactly when the remainder is.
+// The state holds the true remainder times D^(P - Zc + F), because every column
+// enters as P bits with lane 0 first and the fillers follow the data as zeros.
+// A power of D is a unit modulo the generator, so the state is zero exactly
+// when the remainder is.
 module alm_crc_check
   import alm_pkg::*;
   import alm_out_pkg::*;

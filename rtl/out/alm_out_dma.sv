@@ -81,7 +81,7 @@ module alm_out_dma
   logic     [ PendingW-1:0] pending        [JOB_SLOTS];
 
   // ===========================================================================
-  // Intake: payload beats and CB status of the front job
+  // Intake of the front job
   // ===========================================================================
 
   job_tag_t                 front_tag;
@@ -258,7 +258,7 @@ module alm_out_dma
   assign burst_load = !burst_active && slots.ready[burst_slot]
                       && (slots.lap[burst_slot] == burst_tag[SLOT_W]);
 
-  // Length: 16 beats, the job's remainder or the lines left in the 4 KB page
+  // Burst length, capped by the job's lines and the 4 KB page
   assign page_left = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(burst_addr[11:LineShift]);
   always_comb begin
     burst_len = BurstW'(BURST_BEATS);
@@ -513,7 +513,8 @@ module alm_out_dma
     end
   end
 
-  // Payload responses per slot; a slot's count rises when its burst is granted
+  // Payload responses per slot. The count rises at grant rather than at the AW
+  // handshake, so the record walker never sees zero while a burst waits for AW.
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
     logic pend_inc;
     logic pend_dec;

@@ -198,9 +198,9 @@ async def reset_in_traffic(dut):
     feeder.cancel()
     bench.sink.stop()
     bench.source.idle()
-    bench.slots.reset()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
+    bench.slots.reset()
     await ReadOnly()
     await FallingEdge(dut.clk)
     await ReadOnly()

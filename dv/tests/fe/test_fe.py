@@ -1,0 +1,349 @@
+# =============================================================================
+# test_fe.py : front-end chain from stream input to CB beats
+# =============================================================================
+
+import logging
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from py3gpp.nrSymbolModulate import nrSymbolModulate
+
+from alm_model import params as P
+from alm_model.frontend import SAMPLE_ONE, Beat, front_end
+from tb.axi import StreamSource
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.slots import FlatSink, SlotTable, job_tag
+from tb.watchdog import Watchdog
+
+P_BUILD = 384
+LANES = 16
+FLAG_SHORT = 1 << 2
+FLAG_LONG = 1 << 3
+MODULATIONS = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
+OUT_FIELDS = {"job": "cb_job", "cb": "cb_cb", "symbols": "cb_symbols",
+              "symbol_index": "cb_symbol_index", "llr": "cb_llr", "first": "cb_first",
+              "last": "cb_last", "skip": "cb_skip"}
+
+
+def unpack_llrs(word):
+    raw = np.frombuffer(int(word).to_bytes(LANES, "little"), dtype=np.int8)
+    return raw.astype(np.int64)
+
+
+class Job:
+    """One TB: its parameters, its packet, and the model's CB beats."""
+
+    def __init__(self, number, desc, draw, clip=127, sent=None, noise=600.0,
+                 zero_scale_layer=None, rejected=False, aborted=False):
+        self.number = number
+        self.tag = job_tag(number)
+        self.params = P.derive(desc, llr_clip=clip, p=P_BUILD)
+        self.rejected = rejected or bool(self.params.param_err)
+        if not rejected:
+            assert not self.params.param_err, self.params.errors
+        self.aborted = aborted
+        n_re = desc.n_re
+        sent = n_re if sent is None else sent
+        self.beats = self.make_beats(desc, sent, draw, noise, zero_scale_layer)
+        self.short = sent < n_re
+        self.long = sent > n_re
+        if not self.rejected:
+            self.result = front_end(self.beats, self.params)
+        self.flags = 0
+
+    @staticmethod
+    def make_beats(desc, count, draw, noise, zero_scale_layer):
+        symbols = count * 2
+        mod = desc.mod if desc.mod in MODULATIONS else 1
+        bits = np.array([draw.getrandbits(1) for _ in range(symbols * 2 * mod)])
+        points = nrSymbolModulate(bits, MODULATIONS[mod]) * SAMPLE_ONE
+        noisy = points + np.array([complex(draw.gauss(0, noise), draw.gauss(0, noise))
+                                   for _ in range(symbols)])
+        i = np.clip(np.round(noisy.real), -32768, 32767).astype(int)
+        q = np.clip(np.round(noisy.imag), -32768, 32767).astype(int)
+        for index in draw.sample(range(symbols), min(symbols, 4)):
+            i[index] = draw.choice((-32768, 32767))
+            q[index] = draw.choice((-32768, 32767, 0))
+        beats = []
+        for n in range(count):
+            scales = [draw.randint(0, 255), draw.randint(0, 255)]
+            if zero_scale_layer is not None:
+                scales[zero_scale_layer] = 0
+            beats.append(Beat(int(i[2 * n]), int(q[2 * n]), int(i[2 * n + 1]), int(q[2 * n + 1]),
+                              *scales))
+        return beats
+
+    def word(self, no_record=False):
+        values = P.job_param_fields(self.params)
+        values["no_record"] = int(no_record)
+        return P.pack_job_param(values, P_BUILD)
+
+    def expected_beats(self):
+        params = self.params
+        qm, layers = params.qm, params.layers
+        out = []
+        for block in self.result.blocks:
+            count = len(block.llr) // (qm * layers)
+            for index in range(count):
+                j = index * layers
+                lanes = np.zeros(LANES, dtype=np.int64)
+                lanes[:qm * layers] = block.llr[j * qm:(j + layers) * qm]
+                out.append({"job": self.tag, "cb": block.cb, "symbols": layers,
+                            "symbol_index": j, "llr": lanes, "first": int(index == 0),
+                            "last": int(index == count - 1), "skip": int(self.aborted)})
+        return out
+
+
+class Bench:
+    def __init__(self, dut, salt, gap=0.2, stall=0.2):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.gap = gap
+        self.stall = stall
+        self.slots = SlotTable(dut)
+        self.number = 0
+        self.jobs = {}
+
+    async def start(self, cycles=2_000_000):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        logging.getLogger(f"cocotb.{dut._name}.s_axis").setLevel(logging.WARNING)
+        self.slots.idle()
+        dut.cb_ready.value = 0
+        self.source = StreamSource(dut)
+        if self.gap:
+            self.source.stall(self.gap, salt=self.draw.randint(0, 10_000))
+        self.sink = FlatSink(dut, "cb_valid", "cb_ready", OUT_FIELDS, self.draw, self.stall)
+        await reset(dut.clk, dut.rst_n)
+        Watchdog(dut.clk, cycles).start()
+        self.sink.start()
+        cocotb.start_soon(self._flags())
+
+    async def _flags(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.flag_valid.value):
+                job = self.jobs.get(int(dut.flag_job.value))
+                assert job is not None, f"flags for unknown job {int(dut.flag_job.value)}"
+                job.flags |= int(dut.flag_flags.value)
+
+    def job(self, desc, **options):
+        job = Job(self.number, desc, self.draw, **options)
+        self.jobs[job.tag] = job
+        self.number += 1
+        return job
+
+    async def run(self, jobs, skipped=()):
+        """Load each job's slot, send its packet, and check every CB beat."""
+        feeder = cocotb.start_soon(self._feed(jobs, skipped))
+        errors = []
+        for job in jobs:
+            if job.rejected:
+                await self._wait_packet_taken(job)
+                self.slots.free(job.number)
+                continue
+            expected = job.expected_beats()
+            seen = []
+            while len(seen) < len(expected):
+                if self.sink.beats:
+                    seen.append(self.sink.beats.pop(0))
+                else:
+                    await FallingEdge(self.dut.clk)
+            errors += self.compare(job, expected, seen)
+            await self._wait_packet_taken(job)
+            await ClockCycles(self.dut.clk, 4)
+            want = (FLAG_SHORT if job.short else 0) | (FLAG_LONG if job.long else 0)
+            if job.flags & (FLAG_SHORT | FLAG_LONG) != want:
+                errors.append(f"job {job.number}: flags {job.flags:#x}, expected {want:#x}")
+            self.slots.free(job.number)
+            assert not errors, "\n".join(errors[:10])
+        await feeder
+        await ClockCycles(self.dut.clk, 20)
+        assert not self.sink.beats, f"{len(self.sink.beats)} beats more than expected"
+
+    async def _wait_packet_taken(self, job):
+        while not getattr(job, "taken", False):
+            await FallingEdge(self.dut.clk)
+
+    async def _feed(self, jobs, skipped):
+        for job in jobs:
+            while self.slots.busy(job.number):
+                await FallingEdge(self.dut.clk)
+            await self.slots.load(job.number, job.word(no_record=job.number in skipped))
+            if job.aborted:
+                self.slots.mark_abort(job.number)
+            await self.source.send([b.tdata() for b in job.beats], [b.tuser() for b in job.beats])
+            await self.source.wait()
+            job.taken = True
+
+    def compare(self, job, expected, seen):
+        errors = []
+        for index, (want, got) in enumerate(zip(expected, seen)):
+            where = f"job {job.number} CB {want['cb']} beat {index}"
+            for name in ("job", "cb", "symbols", "symbol_index", "first", "last", "skip"):
+                if got[name] != want[name]:
+                    errors.append(f"{where}: {name} expected {want[name]}, seen {got[name]}")
+            if job.aborted:
+                continue
+            lanes = unpack_llrs(got["llr"])
+            if not np.array_equal(lanes, want["llr"]):
+                bad = np.flatnonzero(lanes != want["llr"])[0]
+                errors.append(f"{where}: lane {bad} expected {want['llr'][bad]}, seen {lanes[bad]}")
+            if len(errors) > 10:
+                break
+        return errors
+
+
+def small_descriptor(draw, **change):
+    values = dict(tbs=1000, bg2=1, zc=104, iter_max=4, mod=draw.randint(1, 4),
+                  two_layers=draw.getrandbits(1), n_re=draw.randint(1, 300),
+                  rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
+    values.update(change)
+    return P.Descriptor(**values)
+
+
+def segmented_descriptor(draw, **change):
+    # 8 CBs of graph 1 at Zc = 384
+    values = dict(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, iter_max=4, mod=draw.randint(1, 4),
+                  two_layers=draw.getrandbits(1), n_re=draw.randint(8, 700),
+                  rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
+    values.update(change)
+    return P.Descriptor(**values)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def every_modulation_and_layer_count(dut):
+    """Every modulation on one and two layers, with gaps and backpressure."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw, mod=mod, two_layers=layers))
+            for mod in (1, 2, 3, 4) for layers in (0, 1)]
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def segmented_blocks_with_two_sizes(dut):
+    """Several CBs with E0 and E1, and a single RE per CB."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    draw = bench.draw
+    descs = [segmented_descriptor(draw) for _ in range(4)]
+    descs.append(segmented_descriptor(draw, n_re=P.derive(descs[0]).c))
+    jobs = [bench.job(d) for d in descs]
+    assert any(j.params.e0 != j.params.e1 for j in jobs)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def clip_levels_and_zero_scale(dut):
+    """Clip levels 0, 1, 37 and 127, and one layer at scale zero."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw, mod=4, two_layers=1), clip=clip, noise=100.0)
+            for clip in (0, 1, 37, 127)]
+    jobs.append(bench.job(small_descriptor(draw, two_layers=1), zero_scale_layer=1))
+    jobs.append(bench.job(small_descriptor(draw, two_layers=1), zero_scale_layer=0))
+    await bench.run(jobs)
+    assert np.all(jobs[0].result.llrs == 0)
+
+
+@cocotb.test()
+async def short_and_long_packets(dut):
+    """Short packets are padded with zero LLRs, long ones are cut at N_RE."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    for sent in (1, 37, 300, 333):
+        jobs.append(bench.job(segmented_descriptor(draw, n_re=300), sent=sent))
+    jobs.append(bench.job(small_descriptor(draw, n_re=10), sent=1))
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def rejected_skipped_and_aborted_jobs(dut):
+    """A rejected or skipped job drops its packet; an aborted one marks every CB skipped."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw)),
+            bench.job(small_descriptor(draw, mod=0, n_re=50), rejected=True),
+            bench.job(small_descriptor(draw)),
+            bench.job(small_descriptor(draw, n_re=40), rejected=True),
+            bench.job(segmented_descriptor(draw), aborted=True),
+            bench.job(small_descriptor(draw))]
+    assert jobs[1].params.param_err
+    await bench.run(jobs, skipped={jobs[3].number})
+
+
+@cocotb.test()
+async def many_jobs_around_the_slots(dut):
+    """Twenty jobs run through every slot and both laps, with no gaps and full backpressure."""
+    bench = Bench(dut, 6, gap=0.0, stall=0.0)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw, n_re=draw.randint(1, 60))) for _ in range(20)]
+    await bench.run(jobs)
+    bench.sink.stall = 0.7
+    jobs = [bench.job(segmented_descriptor(draw, n_re=draw.randint(8, 100))) for _ in range(4)]
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def input_waits_for_setup(dut):
+    """TREADY stays low until the packet's job is set up."""
+    bench = Bench(dut, 7, gap=0.0, stall=0.0)
+    await bench.start()
+    job = bench.job(small_descriptor(bench.draw, n_re=20))
+    await bench.source.send([b.tdata() for b in job.beats], [b.tuser() for b in job.beats])
+    for _ in range(50):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert not (int(dut.s_axis_tready.value) and int(dut.s_axis_tvalid.value)), \
+            "beat taken before its job was set up"
+    await bench.slots.load(job.number, job.word())
+    await bench.source.wait()
+    job.taken = True
+    expected = job.expected_beats()
+    for _ in range(2000):
+        if len(bench.sink.beats) >= len(expected):
+            break
+        await FallingEdge(dut.clk)
+    errors = bench.compare(job, expected, bench.sink.beats[:len(expected)])
+    assert len(bench.sink.beats) == len(expected) and not errors, errors
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-packet; the stream source is reset with the block and the next job is exact."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    job = bench.job(segmented_descriptor(bench.draw, n_re=600))
+    await bench.slots.load(job.number, job.word())
+    sender = cocotb.start_soon(bench.source.send([b.tdata() for b in job.beats],
+                                                 [b.tuser() for b in job.beats]))
+    await ClockCycles(dut.clk, 150)
+    bench.sink.stop()
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    bench.slots.reset()
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert not int(dut.s_axis_tready.value) and not int(dut.cb_valid.value), "ports active in reset"
+    await reset(dut.clk, dut.rst_n, cycles=2)
+    sender.cancel()
+    bench.number = 0
+    bench.jobs.clear()
+    bench.sink.beats.clear()
+    bench.sink.start()
+    await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(small_descriptor(bench.draw))])

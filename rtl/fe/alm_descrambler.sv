@@ -172,8 +172,9 @@ module alm_descrambler
         default: prep_state <= P_WAIT;
       endcase
 
-      // A rejected job can retire, and its slot be reused, before the walk
-      // reaches it. The walk then restarts from the tag that is waiting.
+      // The walk can still be on a rejected tag when the next job's first beat
+      // arrives, or that tag can have retired and its slot been reused. Either
+      // way the walk restarts from the tag of the waiting beat.
       if (prep_miss) begin
         prep_job   <= in_beat.job;
         prep_state <= P_WAIT;

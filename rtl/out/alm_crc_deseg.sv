@@ -173,7 +173,7 @@ module alm_crc_deseg
     cbq_in.cb         = readout.done.cb;
     cbq_in.half       = fill_half;
     cbq_in.skip       = readout.done.skip;
-    cbq_in.crc_ok     = crc_ok_q;
+    cbq_in.crc_ok     = crc_valid ? crc_pass : crc_ok_q;
     cbq_in.iterations = readout.done.iterations;
     cbq_in.last_cb    = readout.done.last_cb;
   end

@@ -67,6 +67,9 @@ class Job:
         self.flags = 0
         self.expected = {}
         self.snapshot = {}
+        self.before = {}
+        self.skipped = set()
+        self.skip_from = None
         self.read_ranges = []
         self.write_ranges = []
 
@@ -139,9 +142,45 @@ class Bench:
             getattr(dut, name).value = 0
         await reset(dut.clk, dut.rst_n)
         Watchdog(dut.clk, cycles).start()
-        cocotb.start_soon(self._fill_responder())
-        cocotb.start_soon(self._decoder())
-        cocotb.start_soon(self._reports())
+        self.start_tasks()
+
+    def start_tasks(self):
+        self.tasks = [cocotb.start_soon(self._fill_responder()),
+                      cocotb.start_soon(self._decoder()),
+                      cocotb.start_soon(self._reports())]
+
+    async def reset_block(self, feeder=None):
+        """Reset the block, its memory and the stand-ins together, in mid-traffic."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for task in self.tasks + ([feeder] if feeder is not None else []):
+            task.cancel()
+        self.slots.reset()
+        for name in ("cb_valid", "harq_fill_ack", "dec_token_ready", "dec_col_req",
+                     "dec_release_valid"):
+            getattr(dut, name).value = 0
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        # The AXI channels are block ports and must be quiet in reset. The unit's own
+        # handshakes face units that are reset too, so they are only logged.
+        busy = [name for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid",
+                                  "m_axi_rready", "m_axi_bready")
+                if int(getattr(dut, name).value)]
+        assert not busy, f"AXI channels active in reset: {busy}"
+        internal = [name for name in ("cb_ready", "harq_fill_req", "harq_wb_valid", "flag_valid",
+                                      "dec_token_valid")
+                    if int(getattr(dut, name).value)]
+        if internal:
+            dut._log.warning("internal handshakes high in reset: %s", internal)
+        await reset(dut.clk, dut.rst_n, cycles=3)
+        self.memory.clear_errors()
+        self.harq.reset()
+        self.jobs.clear()
+        self.order.clear()
+        self.number = 0
+        self.errors.clear()
+        self.start_tasks()
 
     # Jobs and model
     def add(self, desc, stored=None, **errors):
@@ -207,6 +246,9 @@ class Bench:
                 continue
             as_new, lost = self.harq.fill(job.params, job.number)
             job.as_new, job.lost = as_new, lost
+            job.before = {cb: self.memory.read(self.cb_address(job, cb),
+                                               R.writeback_length(job.params, job.params.hw_new))
+                          for cb in range(job.params.c)}
             answered.add(job.number)
             for cb in job.rd_error_cbs:
                 start = self.cb_address(job, cb)
@@ -252,7 +294,9 @@ class Bench:
             if last_cb != int(cb == job.params.c - 1):
                 self.errors.append(f"job {job.number} CB {cb}: last_cb {last_cb}")
             job.tokens += 1
-            if not skip:
+            if skip:
+                job.skipped.add(cb)
+            else:
                 await self._read_columns(job, cb, buffer, lanes)
             await FallingEdge(dut.clk)
             dut.dec_release_valid.value = 1
@@ -332,7 +376,13 @@ class Bench:
                 await FallingEdge(dut.clk)
             await self.slots.load(job.number, job.word())
             for cb in range(job.params.c):
-                await self.send(job.beats(cb))
+                beats = job.beats(cb)
+                if job.skip_from is not None and cb >= job.skip_from:
+                    for beat in beats:
+                        beat["cb_skip"] = 1
+                if job.skip_from is not None and cb == job.skip_from - 1:
+                    self.slots.mark_abort(job.number)
+                await self.send(beats)
 
     async def send(self, beats):
         dut = self.dut
@@ -374,7 +424,7 @@ class Bench:
         errors = list(self.errors)
         for job in jobs:
             params = job.params
-            want_failed = int(bool(job.wr_error_cbs))
+            want_failed = int(bool(job.wr_error_cbs) or job.skip_from is not None)
             if job.wb_failed != want_failed:
                 errors.append(f"job {job.number}: write-back failed flag {job.wb_failed}")
             rd = bool(job.flags & FLAG_HARQ_RD)
@@ -382,15 +432,25 @@ class Bench:
                 errors.append(f"job {job.number}: HARQ_RD_ERR is {rd}")
             if bool(job.flags & FLAG_HARQ_WR) != bool(job.wr_error_cbs):
                 errors.append(f"job {job.number}: HARQ_WR_ERR is {bool(job.flags & FLAG_HARQ_WR)}")
+            if job.skip_from is not None and not job.skipped:
+                errors.append(f"job {job.number}: aborted, but no CB token was skipped")
             for cb in range(params.c):
-                address = self.cb_address(job, cb)
                 want = R.softbuf_image(job.expected[cb], params, params.hw_new) \
                     if cb in job.expected else None
                 got = job.snapshot.get(cb, b"")
-                if want is None:
+                before = job.before.get(cb, b"")
+                if cb in job.skipped or cb in job.wr_error_cbs:
+                    if got != before:
+                        errors.append(f"job {job.number} CB {cb}: skipped or failed CB was written")
+                elif want is None:
                     errors.append(f"job {job.number} CB {cb}: never drained")
-                elif cb in job.wr_error_cbs:
-                    continue
+                elif job.skip_from is not None:
+                    for start in range(0, len(want), 512):
+                        chunk = got[start:start + 512]
+                        if chunk not in (want[start:start + 512], before[start:start + 512]):
+                            errors.append(f"job {job.number} CB {cb}: burst at {start} is neither "
+                                          f"old nor new")
+                            break
                 elif got != want:
                     diff = next(n for n in range(len(want)) if got[n] != want[n])
                     count = sum(a != b for a, b in zip(got, want))
@@ -572,3 +632,47 @@ async def input_stalls_at_largest_lifting_size(dut):
     dut._log.info("E, beats, stall cycles in the first %d beats, stall cycles after: %s",
                   STARTUP_BEATS, results)
     assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
+
+
+def four_block_descriptor(draw, ctx, **change):
+    # graph 2 at Zc = 320: B = 12024 gives C = 4 and K' = 3030
+    values = dict(tbs=12000, bg2=1, zc=320, mod=2, n_re=2400, ctx=ctx,
+                  softbuf_addr=0x100_0000 * (ctx + 1))
+    values.update(change)
+    return descriptor(draw, **values)
+
+
+@cocotb.test()
+async def abort_mid_job(dut):
+    """An abort from the second CB on: stream stays aligned, context becomes unreadable."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    draw = bench.draw
+    desc = four_block_descriptor(draw, ctx=30)
+    await bench.run([bench.add(desc)])
+    aborted = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}))
+    assert aborted.params.c == 4
+    aborted.skip_from = 2
+    later = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 3}))
+    other = bench.add(four_block_descriptor(draw, ctx=31, mod=4))
+    await bench.run([aborted, later, other])
+    assert {2, 3} <= aborted.skipped
+    assert later.as_new and later.lost
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-job with the memory reset too; jobs after it are exact and new."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    draw = bench.draw
+    desc = four_block_descriptor(draw, ctx=40)
+    await bench.run([bench.add(desc)])
+    job = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 1}))
+    feeder = cocotb.start_soon(bench.feed([job]))
+    await ClockCycles(dut.clk, 1500)
+    await bench.reset_block(feeder)
+    first = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}))
+    second = bench.add(four_block_descriptor(draw, ctx=41))
+    await bench.run([first, second])
+    assert first.as_new and not first.lost

@@ -729,3 +729,48 @@ async def descriptor_read_error_resume_and_skip(dut):
         await bench.finish(entry[1], entry[2])
     await bench.wait_slots(0)
     assert await bench.read(COMPLETED_COUNT) == 6
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with jobs in slots and a fetch in flight discards them and clears the contexts."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    await bench.write(LLR_CLIP, 50)
+    await bench.open_ring(16)
+    desc = random_descriptor(bench.draw, 0, 96)
+    first = await bench.post([desc])
+    bench.harq.setup(first[0], first[0].desc_index)
+    await bench.wait_slots(1)
+    await bench.post([random_descriptor(bench.draw, 1, 40) for _ in range(5)])
+    await ClockCycles(dut.clk, 300)
+
+    # reset with the descriptor memory and register master reset alongside
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    quiet = [name for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready",
+                               "s_axil_bvalid", "s_axil_rvalid", "m_axi_arvalid",
+                               "m_axi_rready", "harq_fill_ack", "irq")
+             if int(getattr(dut, name).value)]
+    assert not quiet, f"active in reset: {quiet}"
+    await reset(dut.clk, dut.rst_n, cycles=3)
+    await ReadOnly()
+    assert int(dut.s_axil_arready.value) and int(dut.s_axil_awready.value) and \
+        int(dut.s_axil_wready.value), "register port not ready in the first cycle after reset"
+    assert int(dut.slots_ready.value) == 0
+
+    expected = {ID: ID_VALUE, CTRL: 0, STATUS: 0, IRQ_STATUS: 0, RING_SIZE: 0, RING_TAIL: 0,
+                RING_HEAD: 0, COMPLETED_COUNT: 0, LLR_CLIP: 127, MS_OFFSET: 1}
+    for address, value in expected.items():
+        assert await bench.read(address) == value, f"register {address:#05x} after reset"
+
+    # the same TB again is new data, because every context is invalid after reset
+    bench.harq.reset()
+    bench.tail = 0
+    bench.jobs.clear()
+    await bench.open_ring(16)
+    failures = await run_batches(bench, [desc], batch_limit=1)
+    assert not failures, report(failures)
+    assert bench.jobs[-1].harq_retx == 0

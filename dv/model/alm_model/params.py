@@ -122,6 +122,7 @@ class JobParams:
     ms_offset: int = 1
     param_err: int = 0
     errors: tuple = ()
+    gaps: tuple = ()
     no_record: int = 0
     i_ls: int = 0
     c: int = 0
@@ -242,6 +243,10 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     out.k0 = (K0_FACTORS[bg2][desc.rv] * out.ncb // out.n) * zc if out.n else 0
     out.fill_start = out.k_prime - 2 * zc
     out.ncb_free = out.ncb - out.f
+    if out.fill_start < 0:
+        # A lifting size above K' / 2 puts fillers in the punctured columns; no
+        # rejection rule covers it and the position rules do not apply.
+        out.gaps = ("FILLERS_PUNCTURED",)
     if out.ncb < out.k - 2 * zc:
         errors.append("NCB")
     if out.k0 <= out.fill_start:
@@ -444,7 +449,7 @@ def job_param_fields(params):
         "user_tag": d.user_tag, "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
     }
     for f in fields(JobParams):
-        if f.name in ("desc", "errors", "desc_index", "llr_clip", "ms_offset", "n", "k",
+        if f.name in ("desc", "errors", "gaps", "desc_index", "llr_clip", "ms_offset", "n", "k",
                       "l_cb", "l_tb"):
             continue
         value = getattr(params, f.name)

@@ -234,3 +234,11 @@ def test_job_param_pack_round_trip():
         assert value == values[name], name
     assert back["qm"] == 4 and back["zc"] == 384
     assert back["crc_azc"] == P.matrix_to_int(job.crc_azc)
+
+
+def test_fillers_in_punctured_columns_are_flagged():
+    # K' = 216 below 2 Zc = 768: accepted by every rule, but fill_start is negative
+    job = P.derive(descriptor(tbs=200, bg2=1, zc=384, n_re=40))
+    assert job.param_err == 0 and job.fill_start < 0
+    assert job.gaps == ("FILLERS_PUNCTURED",)
+    assert P.derive(descriptor()).gaps == ()

@@ -202,3 +202,9 @@ def test_softbuf_layout():
 
 def test_bursts_split_at_sixteen():
     assert R.bursts(0x1000, 33 * 32) == [(0x1000, 16), (0x1200, 16), (0x1400, 1)]
+
+
+def test_undefined_positions_refused():
+    job = P.derive(P.Descriptor(tbs=200, n_re=40, bg2=1, mod=1, zc=384, iter_max=4))
+    with pytest.raises(ValueError):
+        R.accumulate(np.zeros(job.e1, dtype=int), job)

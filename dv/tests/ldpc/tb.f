@@ -1,0 +1,1 @@
+alm_ldpc_tb.sv

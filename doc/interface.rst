@@ -178,7 +178,8 @@ samples the mark at its own CB boundaries and treats the job's later CBs as
 skipped: no HARQ prefetch or write-back burst and no payload burst is issued
 for them, bursts already issued complete, and the job's context is
 invalidated (section 6.3). The record carries ``ABORTED`` and the per-CB
-status of the CBs that were decoded before the mark took effect.
+status of the CBs that were decoded before the mark took effect. From the
+first payload burst after the mark, no payload of the job is written.
 
 4. Descriptor
 =============
@@ -424,11 +425,15 @@ the concatenated data bits of the CBs (K' - L bits each, in CB order). The
 payload is the first TBS of those bits, written as TBS / 8 bytes from
 OUT_ADDR, the first bit in the most significant bit of the first byte.
 Payload bursts never cross 4 KB, and a burst's first and last beats carry
-byte strobes for the bytes they hold.
+byte strobes for the bytes they hold. The data bits of a skipped CB are taken
+as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
+job is reported failed. Payload bursts issued before a payload error response
+arrives complete normally.
 
 After every payload and HARQ write-back response of the job has returned,
-the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats, bytes past
-32 + C being zero. The record is given in the next table.
+the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
+strobe set. Bytes 7, 16 to 31 and those past 32 + C are zero. Jobs with C = 0
+do not wait for write-back responses, because they have none. The record is given in the next table.
 
 =======  =======  =============================================
 Bytes    Bits     Field

@@ -42,7 +42,8 @@ module alm_desc_fetch
   typedef enum logic [1:0] {
     FETCH_IDLE,
     FETCH_ADDR,
-    FETCH_DATA
+    FETCH_DATA,
+    FETCH_DONE
   } fetch_state_t;
 
   fetch_state_t        state;
@@ -51,7 +52,6 @@ module alm_desc_fetch
   logic                beat;
   logic                read_error;
   logic                start;
-  logic                last_beat;
   logic         [15:0] head_plus_one;
 
   // ---------------------------------------------------------------------------
@@ -66,7 +66,6 @@ module alm_desc_fetch
   assign desc_rd.ar_len = AXI_LEN_W'(1);
   assign desc_rd.r_ready = (state == FETCH_DATA);
   assign desc_rd.ar_valid = (state == FETCH_ADDR);
-  assign last_beat = desc_rd.r_valid && desc_rd.r_ready && desc_rd.r_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,11 +94,14 @@ module alm_desc_fetch
               read_error <= 1'b1;
             end
             if (desc_rd.r_last) begin
-              state <= FETCH_IDLE;
-              if (desc_rd.r_resp[1] || read_error) begin
-                halted <= 1'b1;
-              end
+              state <= FETCH_DONE;
             end
+          end
+        end
+        FETCH_DONE: begin
+          state <= FETCH_IDLE;
+          if (read_error) begin
+            halted <= 1'b1;
           end
         end
         default: state <= FETCH_IDLE;
@@ -127,17 +129,18 @@ module alm_desc_fetch
   // Completion and write-off
   // ---------------------------------------------------------------------------
 
+  // The read completes in the cycle after its last beat, which keeps the
+  // response path out of the slot and ring-head logic.
   logic complete_ok;
   logic write_off;
 
-  assign complete_ok = last_beat && !desc_rd.r_resp[1] && !read_error;
+  assign complete_ok = (state == FETCH_DONE) && !read_error;
   assign write_off = halted && skip;
-  assign desc_error = last_beat && !complete_ok;
+  assign desc_error = (state == FETCH_DONE) && read_error;
   assign alloc = complete_ok || write_off;
   assign alloc_index = complete_ok ? fetch_index : ring_head;
   assign head_load = alloc;
-  assign head_value  = complete_ok ? next_index
-                     : ((head_plus_one == ring_size) ? '0 : head_plus_one);
+  assign head_value  = complete_ok ? next_index : ((head_plus_one == ring_size) ? '0 : head_plus_one);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -156,6 +156,18 @@ module alm_job_ctrl
       .desc_ms_offset(desc_ms_offset)
   );
 
+  // Retirement reaches the register file a cycle late, so the count and the
+  // interrupt status are off the output DMA's response path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_retired  <= 1'b0;
+      record_error <= 1'b0;
+    end else begin
+      job_retired  <= retire.valid;
+      record_error <= retire.valid && retire.record_err;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Setup and HARQ contexts
   // ---------------------------------------------------------------------------
@@ -262,13 +274,11 @@ module alm_job_ctrl
   job_param_t                 param      [JOB_SLOTS];
   status_t                    status     [JOB_SLOTS];
 
-  assign in_use       = alloc_tag - retire_tag;
-  assign slot_free    = (in_use != job_tag_t'(JOB_SLOTS));
-  assign jobs         = 4'(in_use);
-  assign busy         = (in_use != '0) || reading;
-  assign oldest_slot  = tag_slot(retire_tag);
-  assign job_retired  = retire.valid;
-  assign record_error = retire.valid && retire.record_err;
+  assign in_use      = alloc_tag - retire_tag;
+  assign slot_free   = (in_use != job_tag_t'(JOB_SLOTS));
+  assign jobs        = 4'(in_use);
+  assign busy        = (in_use != '0) || reading;
+  assign oldest_slot = tag_slot(retire_tag);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,12 +369,16 @@ module alm_job_ctrl
     end
   end
 
+  // Slots are separate registers, written once at setup, because every unit
+  // reads all of them in parallel.
   always_ff @(posedge clk) begin
-    if (alloc) begin
-      slot_index[alloc_slot] <= alloc_index;
-    end
-    if (setup_write) begin
-      param[setup_slot] <= setup_param;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (alloc && (alloc_slot == SLOT_W'(s))) begin
+        slot_index[s] <= alloc_index;
+      end
+      if (setup_write && (setup_slot == SLOT_W'(s))) begin
+        param[s] <= setup_param;
+      end
     end
   end
 

@@ -115,6 +115,19 @@ module alm_job_setup
     endcase
   endfunction
 
+  // NL * Qm * count by one add and shifts, Qm being 2, 4, 6 or 8
+  function automatic logic [E_W-1:0] symbols_to_llrs(logic [NRE_W-1:0] count, logic [3:0] qm,
+                                                     logic two_layers);
+    logic [E_W-1:0] times_half_qm;
+    unique case (qm)
+      4'd4:    times_half_qm = E_W'(count) << 1;
+      4'd6:    times_half_qm = E_W'(count) + (E_W'(count) << 1);
+      4'd8:    times_half_qm = E_W'(count) << 2;
+      default: times_half_qm = E_W'(count);
+    endcase
+    return times_half_qm << (two_layers ? 2 : 1);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Descriptor fields
   // ---------------------------------------------------------------------------
@@ -193,6 +206,9 @@ module alm_job_setup
   setup_state_t                     state_next;
   logic                             divide_state;
   logic                             div_issued;
+  logic                             div_loaded;
+  logic         [             25:0] lbrm_x3;
+  logic         [             20:0] k0_product;
   logic                             div_start;
   logic                             div_busy;
   logic                             div_done;
@@ -206,7 +222,6 @@ module alm_job_setup
   logic                             error;
 
   // Derived values
-  logic         [              4:0] nl_qm;
   logic         [             24:0] b_size;
   logic                             segmented;
   logic         [             14:0] k_size;
@@ -224,7 +239,7 @@ module alm_job_setup
   logic         [          K_W-1:0] f;
   logic         [        NCB_W-1:0] fill_start;
   logic         [        NRE_W-1:0] re_quotient;
-  logic                             re_extra;
+  logic         [        NRE_W-1:0] re_ceil;
   logic         [          E_W-1:0] e0;
   logic         [          E_W-1:0] e1;
   logic         [     CB_CNT_W-1:0] first_e1;
@@ -249,47 +264,48 @@ module alm_job_setup
   assign divide_state = (state == SETUP_DIV_C) || (state == SETUP_DIV_K)
       || (state == SETUP_DIV_NRE) || (state == SETUP_DIV_LBRM) || (state == SETUP_DIV_K0)
       || (state == SETUP_DIV_ROW0) || (state == SETUP_DIV_ROW1) || (state == SETUP_DIV_HW);
-  assign div_start = divide_state && !div_issued;
+  assign div_start = divide_state && div_loaded && !div_issued;
 
-  // Divider operands
-  always_comb begin
-    div_dividend = '0;
-    div_divisor  = '0;
-    unique case (state)
-      SETUP_DIV_C: begin
-        div_dividend = DividendWidth'(b_size);
-        div_divisor  = kcb_minus_crc;
-      end
-      SETUP_DIV_K: begin
-        div_dividend = b_prime;
-        div_divisor  = DivisorWidth'(c_full);
-      end
-      SETUP_DIV_NRE: begin
-        div_dividend = DividendWidth'(desc.n_re);
-        div_divisor  = DivisorWidth'(c_full);
-      end
-      SETUP_DIV_LBRM: begin
-        div_dividend = DividendWidth'({desc.tbs_lbrm, 1'b0}) + DividendWidth'(desc.tbs_lbrm);
-        div_divisor  = DivisorWidth'({c_full, 1'b0});
-      end
-      SETUP_DIV_K0: begin
-        div_dividend = DividendWidth'(ncb) * DividendWidth'(k0_numerator(desc.bg2, desc.rv));
-        div_divisor  = n_size;
-      end
-      SETUP_DIV_ROW0: begin
-        div_dividend = DividendWidth'(row_symbols0);
-        div_divisor  = ncb_free;
-      end
-      SETUP_DIV_ROW1: begin
-        div_dividend = DividendWidth'(row_symbols1);
-        div_divisor  = ncb_free;
-      end
-      SETUP_DIV_HW: begin
-        div_dividend = DividendWidth'(hw_position);
-        div_divisor  = DivisorWidth'(desc.zc);
-      end
-      default: ;
-    endcase
+  // Divider operands are registered in the first cycle of a divide state
+  // and the divider starts in the second, to keep the state decode off the
+  // divider's input paths.
+  always_ff @(posedge clk) begin
+    if (divide_state && !div_loaded) begin
+      unique case (state)
+        SETUP_DIV_C: begin
+          div_dividend <= DividendWidth'(b_size);
+          div_divisor  <= kcb_minus_crc;
+        end
+        SETUP_DIV_K: begin
+          div_dividend <= b_prime;
+          div_divisor  <= DivisorWidth'(c_full);
+        end
+        SETUP_DIV_NRE: begin
+          div_dividend <= DividendWidth'(desc.n_re);
+          div_divisor  <= DivisorWidth'(c_full);
+        end
+        SETUP_DIV_LBRM: begin
+          div_dividend <= lbrm_x3;
+          div_divisor  <= DivisorWidth'({c_full, 1'b0});
+        end
+        SETUP_DIV_K0: begin
+          div_dividend <= DividendWidth'(k0_product);
+          div_divisor  <= n_size;
+        end
+        SETUP_DIV_ROW0: begin
+          div_dividend <= DividendWidth'(row_symbols0);
+          div_divisor  <= ncb_free;
+        end
+        SETUP_DIV_ROW1: begin
+          div_dividend <= DividendWidth'(row_symbols1);
+          div_divisor  <= ncb_free;
+        end
+        default: begin
+          div_dividend <= DividendWidth'(hw_position);
+          div_divisor  <= DivisorWidth'(desc.zc);
+        end
+      endcase
+    end
   end
 
   alm_seq_div #(
@@ -361,9 +377,15 @@ module alm_job_setup
     if (!rst_n) begin
       state          <= SETUP_IDLE;
       div_issued     <= 1'b0;
+      div_loaded     <= 1'b0;
       classify_valid <= 1'b0;
     end else begin
       state <= state_next;
+      if (divide_state && !div_loaded) begin
+        div_loaded <= 1'b1;
+      end else if (div_done) begin
+        div_loaded <= 1'b0;
+      end
       if (div_start) begin
         div_issued <= 1'b1;
       end else if (div_done) begin
@@ -387,7 +409,6 @@ module alm_job_setup
 
       // Sizes from the descriptor alone
       SETUP_DECODE: begin
-        nl_qm <= desc.two_layers ? {desc.qm, 1'b0} : {1'b0, desc.qm};
         b_size <= 25'(desc.tbs) + ((desc.tbs > TbsCrc24Above) ? 25'd24 : 25'd16);
         segmented     <= (25'(desc.tbs) + ((desc.tbs > TbsCrc24Above) ? 25'd24 : 25'd16))
             > (desc.bg2 ? 25'd3840 : 25'd8448);
@@ -395,6 +416,7 @@ module alm_job_setup
         k_size <= 15'(desc.zc) * (desc.bg2 ? 15'(SYS_COLS_BG2) : 15'(SYS_COLS_BG1));
         n_size <= 15'(desc.zc) * (desc.bg2 ? 15'(COLS_BG2 - 2) : 15'(COLS_BG1 - 2));
         two_zc <= {desc.zc, 1'b0};
+        lbrm_x3 <= 26'({desc.tbs_lbrm, 1'b0}) + 26'(desc.tbs_lbrm);
         lifting <= lifting_set(desc.zc);
         groups <= (GROUP_W + 1)'((10'(desc.zc) + 10'd31) >> 5);
         if ((desc.qm == 4'd0) || (desc.qm > 4'd8) || (desc.iter_max == '0) || (desc.tbs == '0)
@@ -447,7 +469,7 @@ module alm_job_setup
       SETUP_DIV_NRE: begin
         if (div_done) begin
           re_quotient <= NRE_W'(div_quotient);
-          re_extra    <= (div_remainder != '0);
+          re_ceil     <= NRE_W'(div_quotient) + NRE_W'(div_remainder != '0);
           first_e1    <= CB_CNT_W'(c_full - 14'(div_remainder));
           if (div_quotient == '0) begin
             error <= 1'b1;
@@ -456,10 +478,10 @@ module alm_job_setup
       end
 
       SETUP_E: begin
-        e0           <= E_W'(re_quotient) * E_W'(nl_qm);
-        e1           <= (E_W'(re_quotient) + E_W'(re_extra)) * E_W'(nl_qm);
+        e0           <= symbols_to_llrs(re_quotient, desc.qm, desc.two_layers);
+        e1           <= symbols_to_llrs(re_ceil, desc.qm, desc.two_layers);
         row_symbols0 <= desc.two_layers ? {re_quotient, 1'b0} : {1'b0, re_quotient};
-        row_symbols1 <= (17'(re_quotient) + 17'(re_extra)) << desc.two_layers;
+        row_symbols1 <= 17'(re_ceil) << desc.two_layers;
         ncb          <= n_size;
       end
 
@@ -478,6 +500,7 @@ module alm_job_setup
       end
 
       SETUP_NCB_CHECK: begin
+        k0_product <= 21'(ncb) * 21'(k0_numerator(desc.bg2, desc.rv));
         if (21'(e1) > ({1'b0, 20'(ncb_free) << 4} - 21'(ncb_free))) begin
           error <= 1'b1;
         end

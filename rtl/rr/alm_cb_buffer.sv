@@ -42,12 +42,14 @@ module alm_cb_buffer
   bank_word_t                                        masked       [CB_BUFS][LANE_GROUPS];
 
   bank_word_t                                        fill_word;
+  logic                                              dec_read;
+  logic       [  BUF_W-1:0]                          dec_read_buffer;
+  logic       [ WORD_W-1:0]                          dec_read_word;
   logic       [  BUF_W-1:0]                          dec_buffer_q;
   logic                                              dec_req_q;
   logic       [  BUF_W-1:0]                          wb_buffer_q;
   logic       [GROUP_W-1:0]                          wb_group_q;
   logic                                              wb_req_q;
-  logic       [ WORD_W-1:0]                          dec_word;
   logic                                              wb_accept;
 
   function automatic logic [BUF_W-1:0] next_buffer(logic [BUF_W-1:0] index);
@@ -130,11 +132,25 @@ module alm_cb_buffer
   // Bank port selection
   // ---------------------------------------------------------------------------
 
-  assign dec_word  = WORD_W'(dec_col.req_column - COL_W'(FIRST_COL));
+  // Column requests are registered before they reach the banks, because the
+  // address fans out to every bank and valid-bit multiplexer of the buffer.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec_read <= 1'b0;
+    end else begin
+      dec_read <= dec_col.req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dec_read_buffer <= dec_col.req_buffer;
+    dec_read_word   <= WORD_W'(dec_col.req_column - COL_W'(FIRST_COL));
+  end
+
   assign wb_accept = drain.rd_valid && drain.rd_ready;
 
   // The decoder reads every bank of its buffer at once and is never refused
-  assign drain.rd_ready = !(dec_col.req && (dec_col.req_buffer == drain.rd_buffer));
+  assign drain.rd_ready = !(dec_read && (dec_read_buffer == drain.rd_buffer));
 
   always_comb begin
     for (int i = 0; i < GROUP_LANES; i++) begin
@@ -166,9 +182,9 @@ module alm_cb_buffer
             end
           end
           default: begin
-            if (dec_col.req && dec_col.req_buffer == BUF_W'(b)) begin
+            if (dec_read && dec_read_buffer == BUF_W'(b)) begin
               ram_ce[b][g]   = 1'b1;
-              ram_addr[b][g] = dec_word;
+              ram_addr[b][g] = dec_read_word;
             end else if (drain.rd_valid && drain.rd_buffer == BUF_W'(b)
                          && drain.rd_group == GROUP_W'(g)) begin
               ram_ce[b][g]   = 1'b1;
@@ -200,7 +216,8 @@ module alm_cb_buffer
 
       always_ff @(posedge clk) begin
         if (ram_ce[b][g] && !ram_we[b][g]) begin
-          read_valid_q[b][g] <= word_valid[b][ram_addr[b][g]][g];
+          read_valid_q[b][g] <= (ram_addr[b][g] < WORD_W'(CB_WORDS))
+                                && word_valid[b][ram_addr[b][g]][g];
         end
       end
 
@@ -217,7 +234,7 @@ module alm_cb_buffer
       end
       for (int b = 0; b < CB_BUFS; b++) begin
         for (int g = 0; g < LANE_GROUPS; g++) begin
-          if (ram_ce[b][g] && ram_we[b][g]) begin
+          if (ram_ce[b][g] && ram_we[b][g] && ram_addr[b][g] < WORD_W'(CB_WORDS)) begin
             word_valid[b][ram_addr[b][g]][g] <= 1'b1;
           end
         end
@@ -242,13 +259,13 @@ module alm_cb_buffer
       dec_req_q         <= 1'b0;
       dec_col.rsp_valid <= 1'b0;
     end else begin
-      dec_req_q         <= dec_col.req;
+      dec_req_q         <= dec_read;
       dec_col.rsp_valid <= dec_req_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    dec_buffer_q <= dec_col.req_buffer;
+    dec_buffer_q <= dec_read_buffer;
     for (int g = 0; g < LANE_GROUPS; g++) begin
       for (int i = 0; i < GROUP_LANES; i++) begin
         if (g * GROUP_LANES + i < P) begin

@@ -95,6 +95,7 @@ module alm_cb_buffer_sva
   a_rmw_owner      : assert property (((|rmw_rd) || (|rmw_wr) || rmw_done) |-> rmw_ready);
   a_rmw_one_access : assert property ((rmw_rd & rmw_wr) == '0);
   a_dec_owner      : assert property (dec_req |-> phase_bits[dec_req_buffer] == PhaseDrain);
+  a_dec_read_owner : assert property ($past(dec_req) |-> phase_bits[$past(dec_req_buffer)] == PhaseDrain);
   a_dec_column     : assert property (dec_req |-> dec_req_column >= COL_W'(FIRST_COL)
                                                   && dec_req_column <= COL_W'(LAST_COL));
   a_wb_owner       : assert property (wb_rd_valid && wb_rd_ready
@@ -105,9 +106,9 @@ module alm_cb_buffer_sva
   a_combine_phase  : assert property (rmw_ready |-> phase_bits[combine_ptr] == PhaseCombine);
 
   // Decoder priority and fixed read latency
-  a_dec_priority   : assert property (dec_req && wb_rd_valid && (dec_req_buffer == wb_rd_buffer)
-                                      |-> !wb_rd_ready);
-  a_dec_latency    : assert property (dec_rsp_valid == $past(dec_req, 2));
+  a_dec_priority   : assert property ($past(dec_req) && wb_rd_valid
+                                      && ($past(dec_req_buffer) == wb_rd_buffer) |-> !wb_rd_ready);
+  a_dec_latency    : assert property (dec_rsp_valid == $past(dec_req, 3));
   a_wb_latency     : assert property (wb_rsp_valid == $past(wb_rd_valid && wb_rd_ready, 2));
 
   // Buffers advance in token order

@@ -36,8 +36,9 @@ module alm_harq_mgr
     FILL_DONE
   } fill_state_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WB_IDLE,
+    WB_SETUP,
     WB_READ,
     WB_WAIT,
     WB_DONE
@@ -126,6 +127,9 @@ module alm_harq_mgr
   logic [GROUP_W:0]      r_group;
   logic                  r_error;
   logic                  r_fire;
+  logic                  r_beat_valid;
+  logic                  r_beat_error;
+  logic [AXI_DATA_W-1:0] r_beat_data;
   logic                  ar_fire;
   logic                  fill_job_empty;
 
@@ -171,8 +175,8 @@ module alm_harq_mgr
           fill_state <= (fill_prefetch && !fill_skip) ? FILL_READ : FILL_DONE;
         end
         FILL_READ: begin
-          if (r_fire && r_left == LINES_W'(1)) begin
-            fill_state <= (r_error || harq_rd.r_resp != RESP_OKAY) ? FILL_RECLEAR : FILL_DONE;
+          if (r_beat_valid && r_left == LINES_W'(1)) begin
+            fill_state <= (r_error || r_beat_error) ? FILL_RECLEAR : FILL_DONE;
           end
         end
         FILL_RECLEAR: begin
@@ -256,6 +260,20 @@ module alm_harq_mgr
   assign harq_rd.ar_len  = burst_len(ar_left);
   assign harq_rd.r_ready = (fill_state == FILL_READ);
 
+  // Read beats are registered before they fan out to the buffer banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat_valid <= 1'b0;
+    end else begin
+      r_beat_valid <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_beat_error <= (harq_rd.r_resp != RESP_OKAY);
+    r_beat_data  <= harq_rd.r_data;
+  end
+
   // Lines in soft-buffer order, column by column
   always_ff @(posedge clk) begin
     if (fill_state == FILL_CLEAR) begin
@@ -263,9 +281,9 @@ module alm_harq_mgr
       r_word  <= '0;
       r_group <= '0;
       r_error <= 1'b0;
-    end else if (r_fire) begin
+    end else if (r_beat_valid) begin
       r_left <= r_left - 1'b1;
-      if (harq_rd.r_resp != RESP_OKAY) begin
+      if (r_beat_error) begin
         r_error <= 1'b1;
       end
       if (r_group == fill_groups - 1'b1) begin
@@ -281,10 +299,10 @@ module alm_harq_mgr
   // Beat counts end each burst, so RLAST is left to the checker
   assign r_last_unused = harq_rd.r_last;
 
-  assign fill.wr_valid = r_fire && !r_error && (harq_rd.r_resp == RESP_OKAY);
+  assign fill.wr_valid = r_beat_valid && !r_error && !r_beat_error;
   assign fill.wr_word  = r_word;
   assign fill.wr_group = GROUP_W'(r_group);
-  assign fill.wr_llr   = harq_rd.r_data;
+  assign fill.wr_llr   = r_beat_data;
 
   // Class and prefetch flags
   always_comb begin
@@ -361,6 +379,10 @@ module alm_harq_mgr
 
   wb_state_t             wb_state;
   logic [LINES_W-1:0]    wb_left;
+  logic                  wb_first;
+  logic [COL_W-1:0]      wb_high;
+  logic [AXI_ADDR_W-1:0] wb_softbuf;
+  logic [19:0]           wb_stride;
   logic [GROUP_W:0]      wb_groups;
   logic [ZC_W-1:0]       wb_zc;
   logic [AXI_ADDR_W-1:0] wb_base;
@@ -407,11 +429,14 @@ module alm_harq_mgr
       unique case (wb_state)
         WB_IDLE: begin
           if (wb_token_valid) begin
-            wb_state <= wb_token.skip ? WB_DONE : WB_READ;
+            wb_state <= wb_token.skip ? WB_DONE : WB_SETUP;
             if (!wb_token.skip) begin
               wb_seq <= wb_seq + 1'b1;
             end
           end
+        end
+        WB_SETUP: begin
+          wb_state <= WB_READ;
         end
         WB_READ: begin
           if ((wb_left == '0 && wb_burst_left == '0)
@@ -449,17 +474,25 @@ module alm_harq_mgr
     end
   end
 
+  // Job fields are sampled first and the CB's address and length follow
   always_ff @(posedge clk) begin
-    if (wb_state == WB_IDLE && wb_token_valid) begin
-      wb_base   <= (wb_token.cb == '0) ? wb_param.softbuf_addr
-                                       : wb_base + AXI_ADDR_W'(wb_param.cb_stride);
-      wb_addr   <= (wb_token.cb == '0) ? wb_param.softbuf_addr
-                                       : wb_base + AXI_ADDR_W'(wb_param.cb_stride);
-      wb_left   <= line_count(wb_param.hw_new, wb_param.groups);
-      wb_groups <= wb_param.groups;
-      wb_zc     <= wb_param.zc;
-      wb_word   <= '0;
-      wb_group  <= '0;
+    if (wb_state == WB_IDLE) begin
+      wb_first   <= (wb_token.cb == '0);
+      wb_high    <= wb_param.hw_new;
+      wb_softbuf <= wb_param.softbuf_addr;
+      wb_stride  <= wb_param.cb_stride;
+      wb_groups  <= wb_param.groups;
+      wb_zc      <= wb_param.zc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_state == WB_SETUP) begin
+      wb_base  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_addr  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_left  <= line_count(wb_high, wb_groups);
+      wb_word  <= '0;
+      wb_group <= '0;
     end else begin
       if (wb_burst_start) begin
         wb_addr <= wb_addr + AXI_ADDR_W'(BURST_BYTES);

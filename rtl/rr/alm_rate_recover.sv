@@ -203,7 +203,7 @@ module alm_rate_recover
           end
         end
         ST_SETUP: begin
-          if (skip || (setup_count == 5'(SETUP_DEPTH - 1) + 5'(qm))) begin
+          if (skip || (setup_count == 5'(SETUP_DEPTH) + 5'(qm))) begin
             state <= ST_STREAM;
           end
         end
@@ -363,7 +363,8 @@ module alm_rate_recover
     logic             fifo_read;
     logic             fifo_write;
 
-    assign second     = step(current, walk);
+    // The position after the current one is kept in a register as well, so
+    // that the accept decision does not wait for a position step.
     assign following  = two_symbols ? step(second, walk) : second;
     assign llr_first  = beat.llr[k];
     assign llr_second = beat.llr[FE_CNT_W'(qm)+FE_CNT_W'(k)];
@@ -431,6 +432,11 @@ module alm_rate_recover
         current <= load_pos;
       end else if (beat_fire && !skip) begin
         current <= following;
+      end
+      if (state == ST_SETUP) begin
+        second <= step(current, walk);
+      end else if (beat_fire && !skip) begin
+        second <= step(following, walk);
       end
       if (fifo_write) begin
         wc <= wc_next;

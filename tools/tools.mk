@@ -17,5 +17,13 @@ $(ELAB_CMD) --top $(1) $(foreach d,$(2),-D $(d)) $(foreach p,$(5),-G $(p)) \
   $(foreach f,$(4),--ours $(f)) $(foreach l,$(3),-F $(l))
 endef
 
-# Synthesis
-SYNTH_CMD =
+# Synthesis: the script writes the netlist and reports, the summary judges them
+SYNTH_CMD = rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR) && \
+  env ALM_ROOT=$(ROOT) ALM_SYNTH_OUT=$(SYNTH_DIR) ALM_SYNTH_TOP=$(SYNTH_TOP) \
+      ALM_SYNTH_FILELIST=$(SYNTH_FILELIST) ALM_SYNTH_SDC=$(SYNTH_SDC) \
+      ALM_SYNTH_LIBS="$(LIB_FILES) $(ADDITIONAL_LIBS)" ALM_SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+      ALM_SYNTH_UNITS="$(SYNTH_UNITS)" ALM_SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+      ALM_SYNTH_THREADS=$(JOBS) \
+    gatesyn $(TOOLS_DIR)/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 \
+    || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "FAIL synthesis, log in $(SYNTH_DIR)/synth.log"; exit 1; }; \
+  python3 $(TOOLS_DIR)/synth_summary.py $(SYNTH_DIR) $(SYNTH_UNITS) | tee $(SYNTH_DIR)/summary.txt

@@ -1,0 +1,92 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis and timing of alm_top
+# =============================================================================
+
+# Settings arrive in ALM_SYNTH_* variables from tools.mk. Liberty files are
+# read in the order given, standard cells first, because the first one sets
+# the time unit.
+
+proc setting {name args} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  if {[llength $args] == 0} {
+    error "synth.tcl: $name is not set"
+  }
+  return [lindex $args 0]
+}
+
+# Expand a file list, nested lists relative to their own folder
+proc read_file_list {path} {
+  set folder [file dirname $path]
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set files {}
+  foreach line [split $text "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-[Ff]\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_file_list [file join $folder $nested]]
+    } else {
+      lappend files [file join $folder $line]
+    }
+  }
+  return $files
+}
+
+set root     [setting ALM_ROOT]
+set out      [setting ALM_SYNTH_OUT]
+set top      [setting ALM_SYNTH_TOP alm_top]
+set filelist [setting ALM_SYNTH_FILELIST]
+set sdc      [setting ALM_SYNTH_SDC]
+set units    [setting ALM_SYNTH_UNITS]
+set defines  [setting ALM_SYNTH_DEFINES {}]
+file mkdir $out
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+
+set_thread_count [setting ALM_SYNTH_THREADS 1]
+foreach lib [setting ALM_SYNTH_LIBS] {
+  read_liberty $lib
+}
+set_dont_use -quiet [setting ALM_SYNTH_DONT_USE]
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+set_flatten_separator /
+set_design_rules -same_polarity
+set_memory_limit [setting ALM_SYNTH_MEMORY_MAX_BITS 4096]
+set_reset_inputs [setting ALM_SYNTH_RESET rst_n]
+
+set read_options [list -top $top -ignore_assertions]
+foreach define $defines {
+  lappend read_options -define $define
+}
+read_rtl {*}$read_options {*}[read_file_list [file join $root $filelist]]
+read_sdc [file join $root $sdc]
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+
+synthesize
+write_netlist $out/$top.v
+
+report_results                                 > $out/results.rpt
+report_cell_usage -flat                        > $out/cells.rpt
+report_memories                                > $out/memories.rpt
+report_check_types -violators                  > $out/design_rules.rpt
+report_checks -path_count 20 -format full      > $out/worst_paths.rpt
+report_checks -path_count 10000000 -format end > $out/endpoints.rpt
+
+# Worst paths into each top-level instance
+foreach unit $units {
+  report_checks -to $unit/* -path_count 3 -format full > $out/paths_$unit.rpt
+}

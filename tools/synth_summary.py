@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+# =============================================================================
+# synth_summary.py : area, slack and worst paths from gatesyn reports
+# =============================================================================
+"""Summarize a gatesyn run of alm_top by top-level instance.
+
+Reads results.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt and the run's
+log from the synthesis folder. Exits non-zero if a report is missing or a line
+cannot be read, and if any endpoint misses the clock.
+"""
+
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+MACRO_LIMIT_BITS = 4096
+
+RESULT_LINE = re.compile(r"^(cells|registers|area|worst slack|total negative slack) (\S+)$")
+ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+PATH_END = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
+PATH_START = re.compile(r"^Startpoint (\S+),")
+PATH_CELL = re.compile(r"^\s+[\d.]+\s+[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -> \S+ \((\S+)\)")
+ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of ([\d.]+) ps is (met with|missed by) ([\d.]+) ps")
+MEMORY_LINE = re.compile(r"^\S+ (\S+): (\d+) x (\d+) = (\d+) bits")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
+
+
+def unit_of(name):
+    return name.split("/", 1)[0] if "/" in name else "(ports)"
+
+
+# -----------------------------------------------------------------------------
+# Readers
+# -----------------------------------------------------------------------------
+
+def read_results(folder):
+    results = {}
+    for line in read_lines(folder / "results.rpt"):
+        match = RESULT_LINE.match(line)
+        if match:
+            results[match.group(1)] = match.group(2)
+    missing = {"cells", "registers", "area", "worst slack"} - results.keys()
+    if missing:
+        raise ReportError(f"results.rpt lacks {', '.join(sorted(missing))}")
+    return results
+
+
+def read_endpoints(folder):
+    units = defaultdict(lambda: {"count": 0, "failing": 0, "worst": None})
+    for line in read_lines(folder / "endpoints.rpt"):
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"endpoints.rpt: cannot read '{line}'")
+        endpoint, slack, start = match.group(1), float(match.group(2)), match.group(3)
+        unit = units[unit_of(endpoint)]
+        unit["count"] += 1
+        unit["failing"] += slack < 0
+        if unit["worst"] is None or slack < unit["worst"][0]:
+            unit["worst"] = (slack, start, endpoint)
+    if not units:
+        raise ReportError("endpoints.rpt holds no endpoint")
+    return units
+
+
+def read_worst_path(path):
+    """Return (start, end, slack, levels) of the first path in a report."""
+    start = end = slack = None
+    levels = 0
+    for line in read_lines(path):
+        match = PATH_END.match(line)
+        if match:
+            if end is not None:
+                break
+            end, slack = match.group(1), float(match.group(2))
+            continue
+        match = PATH_START.match(line)
+        if match:
+            start = match.group(1)
+            continue
+        if PATH_CELL.match(line):
+            levels += 1
+    if end is None or start is None:
+        raise ReportError(f"{path.name} holds no path")
+    return start, end, slack, levels
+
+
+def read_estimate(folder):
+    log = folder / "synth.log"
+    if not log.is_file():
+        raise ReportError(f"missing log {log}")
+    for line in log.read_text().splitlines():
+        match = ESTIMATE.search(line)
+        if match:
+            spare = float(match.group(3))
+            return float(match.group(1)), spare if match.group(2) == "met with" else -spare
+    raise ReportError("the log gives no slack estimate (FLOW-040)")
+
+
+def read_large_memories(folder):
+    large = []
+    for line in read_lines(folder / "memories.rpt"):
+        match = MEMORY_LINE.match(line)
+        if not match:
+            raise ReportError(f"memories.rpt: cannot read '{line}'")
+        if int(match.group(4)) > MACRO_LIMIT_BITS:
+            large.append((match.group(1), int(match.group(2)), int(match.group(3))))
+    return large
+
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("folder", type=Path, help="synthesis output folder")
+    parser.add_argument("units", nargs="+", help="top-level instance names")
+    args = parser.parse_args()
+
+    try:
+        results = read_results(args.folder)
+        period, estimate = read_estimate(args.folder)
+        endpoints = read_endpoints(args.folder)
+        large = read_large_memories(args.folder)
+        paths = {}
+        for unit in args.units:
+            if unit in endpoints:
+                paths[unit] = read_worst_path(args.folder / f"paths_{unit}.rpt")
+    except ReportError as error:
+        print(f"error: {error}")
+        print("FAIL synthesis summary")
+        return 1
+
+    print(f"clock period            {period:10.1f} ps")
+    print(f"cells                   {int(results['cells']):10d}")
+    print(f"registers               {int(results['registers']):10d}")
+    print(f"area                    {float(results['area']):10.1f} um2")
+    print(f"worst setup slack       {float(results['worst slack']):10.1f} ps")
+    print(f"total negative slack    {float(results.get('total negative slack', 0)):10.1f} ps")
+    print(f"slack by layout estimate{estimate:10.1f} ps")
+    print()
+
+    print(f"{'unit':16s} {'endpoints':>9s} {'failing':>7s} {'slack ps':>9s} {'cells':>6s}  worst path")
+    for unit in list(args.units) + sorted(set(endpoints) - set(args.units)):
+        if unit not in endpoints:
+            print(f"{unit:16s} {'-':>9s} {'-':>7s} {'-':>9s} {'-':>6s}  no timed endpoint")
+            continue
+        figures = endpoints[unit]
+        slack, start, end = figures["worst"]
+        levels = paths[unit][3] if unit in paths else "-"
+        print(f"{unit:16s} {figures['count']:9d} {figures['failing']:7d} {slack:9.1f} {levels!s:>6s}  "
+              f"{start} -> {end}")
+
+    if large:
+        print()
+        print(f"arrays over {MACRO_LIMIT_BITS} bits built from registers:")
+        for name, words, width in large:
+            print(f"  {name}: {words} x {width}")
+
+    failing = sum(figures["failing"] for figures in endpoints.values())
+    print()
+    if failing:
+        print(f"FAIL timing: {failing} endpoints miss the clock")
+        return 1
+    print("PASS timing")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

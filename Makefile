@@ -8,6 +8,7 @@ ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 BUILD       := $(ROOT)/build
 JOBS        ?= $(shell nproc)
 
+include $(ROOT)/syn/synth.mk
 include $(ROOT)/tools/tools.mk
 
 # =============================================================================
@@ -121,8 +122,7 @@ test-verilator:
 
 .PHONY: synth model
 synth:
-	@if [ -z "$(SYNTH_CMD)" ]; then echo "synth: not yet set up"; exit 1; fi
-	$(SYNTH_CMD)
+	@$(SYNTH_CMD)
 
 model:
 	@echo "model: not yet set up"; exit 1

@@ -1,0 +1,34 @@
+# =============================================================================
+# synth.mk : libraries and settings for synthesis of alm_top
+# =============================================================================
+
+# FLOW_HOME is the OpenROAD-flow-scripts folder that holds the ASAP7 platform
+PLATFORM_DIR          ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR               ?= $(PLATFORM_DIR)/lib/NLDM
+
+# Slow corner, RVT
+LIB_FILES             =  $(addprefix $(LIB_DIR)/asap7sc7p5t_, \
+                         AO_RVT_SS_nldm_211120.lib.gz \
+                         INVBUF_RVT_SS_nldm_220122.lib.gz \
+                         OA_RVT_SS_nldm_211120.lib.gz \
+                         SEQ_RVT_SS_nldm_220123.lib \
+                         SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# Memory macros, the same set as the simulation models
+ADDITIONAL_LIBS       =  $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(basename $(notdir \
+                         $(shell grep -E '^macros/' $(ROOT)/rtl/alm_sim.f)))))
+
+DONT_USE_CELLS        =  *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Arrays over 4,096 bits outside the RAM wrappers are built from registers
+# rather than refused, so that the whole design can still be timed. The
+# summary lists each of them.
+SYNTH_MEMORY_MAX_BITS =  16384
+
+SYNTH_TOP             =  alm_top
+SYNTH_FILELIST        =  rtl/alm_top.f
+SYNTH_SDC             =  syn/alm_top.sdc
+SYNTH_DIR             =  $(BUILD)/synth
+
+# Top-level instances, for the worst path of each unit
+SYNTH_UNITS           =  $(shell grep -oE '^ *alm_[a-z0-9_]+ +u_[a-z0-9_]+' $(ROOT)/rtl/alm_top.sv | awk '{print $$2}')

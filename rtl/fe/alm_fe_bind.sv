@@ -16,7 +16,9 @@ bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
     .out_data     (sym_out.data),
     .flag_valid   (flag.valid),
     .flag_job     (flag.job),
-    .flag_flags   (flag.flags)
+    .flag_flags   (flag.flags),
+    .seen         (seen),
+    .window_lap   (window_lap)
 );
 
 bind alm_soft_demap alm_soft_demap_sva u_alm_soft_demap_sva (

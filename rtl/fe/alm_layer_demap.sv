@@ -49,6 +49,9 @@ module alm_layer_demap
   sym_beat_t                 re_beat;
   sym_beat_t                 held_beat;
   job_tag_t                  flag_job;
+  logic      [JOB_SLOTS-1:0] seen;
+  logic      [JOB_SLOTS-1:0] window_lap;
+  logic                      job_done;
   logic      [OutCountW-1:0] out_count;
 
   // ---------------------------------------------------------------------------
@@ -60,6 +63,35 @@ module alm_layer_demap
   assign job_n_re       = slots.param[job_slot].n_re;
   assign job_two_layers = slots.param[job_slot].two_layers;
   assign at_last_re     = (re_count == last_re);
+
+  // ---------------------------------------------------------------------------
+  // Jobs seen ahead
+  // ---------------------------------------------------------------------------
+
+  // A rejected job has no data to wait for, so it can retire, and its slot be
+  // freed, before its packet comes up. Every tag of the next eight is marked
+  // when it is seen live, and a marked tag that is no longer live is dropped.
+  // Only a rejected job can retire ahead of its packet.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen <= '0;
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (job_done && (job_slot == SLOT_W'(s))) begin
+          seen[s] <= 1'b0;
+        end else if (slots.ready[s] && (slots.lap[s] == window_lap[s])) begin
+          seen[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lap bit of the tag that slot s holds next, from the current tag on
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      window_lap[s] = (SLOT_W'(s) >= job_slot) ? job[SLOT_W] : !job[SLOT_W];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -79,6 +111,10 @@ module alm_layer_demap
   assign hold_last = (state == S_PASS) && in_take && at_last_re && !s_axis_tlast;
   assign out_push  = ((state == S_PASS) && in_take && !hold_last)
                   || (((state == S_PAD) || (state == S_FLUSH)) && out_ready);
+  assign job_done  = ((state == S_PASS) && in_take && at_last_re && s_axis_tlast)
+                  || ((state == S_PAD) && out_ready && at_last_re)
+                  || ((state == S_FLUSH) && out_ready)
+                  || ((state == S_DROP) && in_take && s_axis_tlast);
 
   // ---------------------------------------------------------------------------
   // Framing
@@ -101,6 +137,8 @@ module alm_layer_demap
           re_count <= '0;
           if (slots.live(job)) begin
             state <= job_rejected ? S_DROP : S_PASS;
+          end else if (seen[job_slot]) begin
+            state <= S_DROP;
           end
         end
         S_PASS: begin

@@ -18,7 +18,9 @@ module alm_layer_demap_sva
     input sym_beat_t                           out_data,
     input logic                                flag_valid,
     input job_tag_t                            flag_job,
-    input status_t                             flag_flags
+    input status_t                             flag_flags,
+    input logic              [  JOB_SLOTS-1:0] seen,
+    input logic              [  JOB_SLOTS-1:0] window_lap
 );
 
   default clocking cb @(posedge clk);
@@ -73,6 +75,24 @@ module alm_layer_demap_sva
     end
   end
 
+  // Whether the job of each slot ahead was rejected, while it was live
+  logic [JOB_SLOTS-1:0] window_live;
+  logic [JOB_SLOTS-1:0] window_rejected;
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      window_live[s] = slots.ready[s] && (slots.lap[s] == window_lap[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (window_live[s]) begin
+        window_rejected[s] <= slots.param[s].param_err || slots.param[s].no_record;
+      end
+    end
+  end
+
   // Flags raised so far for the job of the last flag pulse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -110,6 +130,12 @@ module alm_layer_demap_sva
                                                     == (out_res == slots.param[out_slot].n_re - 1'b1));
   a_out_job_open   : assert property (out_valid && (out_res != '0) |-> out_data.job == open_job);
   a_out_job_order  : assert property (out_valid && (out_res == '0) |-> order_ok[out_data.job]);
+
+  // Only a rejected job may retire before its packet has been taken
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_window
+    a_retired_rejected : assert property (seen[s] && !window_live[s] |-> window_rejected[s]);
+    c_retired_early    : cover property (seen[s] && !window_live[s]);
+  end
 
   // ---------------------------------------------------------------------------
   // Flags

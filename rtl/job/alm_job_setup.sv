@@ -42,11 +42,9 @@ module alm_job_setup
 
   localparam int DividendWidth = 26;
   localparam int DivisorWidth = 15;
-  localparam int WideWidth = 27;
 
   localparam logic [TBS_W-1:0] TbsCrc24Above = TBS_W'(3824);
 
-  typedef logic [WideWidth-1:0] wide_t;
 
   // Lifting sets of TS 38.212 table 5.3.2-1: Zc = a * 2^j
   function automatic logic [3:0] lifting_set(logic [ZC_W-1:0] zc);

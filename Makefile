@@ -117,6 +117,16 @@ test-verilator:
 	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator -j $(JOBS) $(T)
 
 # =============================================================================
+# Mutants
+# =============================================================================
+
+# Only the units listed in ci_units.txt run; a unit joins once its own tests pass
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --units-file dv/mutants/ci_units.txt --sim "$(SIM_CMD)" \
+	  --build $(BUILD)/mutants --results $(BUILD)/mutants/results.tsv -j $(JOBS)
+
+# =============================================================================
 # Synthesis and models
 # =============================================================================
 

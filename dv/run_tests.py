@@ -54,7 +54,14 @@ class Result:
 # Configuration
 
 
-def read_config(path):
+def locate(filelist, rtl_root):
+    """Path of a file list from ROOT; lists under rtl/ come from rtl_root if given."""
+    if rtl_root is None or not filelist.startswith("rtl/"):
+        return filelist
+    return os.path.relpath(rtl_root / filelist[len("rtl/"):], ROOT)
+
+
+def read_config(path, rtl_root=None):
     config = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip()
@@ -69,8 +76,8 @@ def read_config(path):
         if not config.get(key):
             raise ConfigError(f"{path}: {key} is missing")
     for filelist in config["FILELISTS"].split():
-        if not (ROOT / filelist).is_file():
-            raise ConfigError(f"{path}: file list {filelist} does not exist")
+        if not (ROOT / locate(filelist, rtl_root)).is_file():
+            raise ConfigError(f"{path}: file list {locate(filelist, rtl_root)} does not exist")
     return config
 
 
@@ -128,7 +135,7 @@ def read_results(path):
 # Running
 
 
-def run_one(test, command, build_root):
+def run_one(test, command, build_root, rtl_root=None):
     folder = build_root / test.run_name
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
@@ -142,7 +149,7 @@ def run_one(test, command, build_root):
         ALM_TEST_NAME=test.name,
         ALM_TOP=config["TOP"],
         ALM_MODULE=config.get("MODULE") or f"test_{test.name}",
-        ALM_FILELISTS=config["FILELISTS"],
+        ALM_FILELISTS=" ".join(locate(f, rtl_root) for f in config["FILELISTS"].split()),
         ALM_DEFINES=config.get("DEFINES", ""),
         ALM_PARAMS=config.get("PARAMS", ""),
         ALM_SEED=str(test.seed),
@@ -175,11 +182,14 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    parser.add_argument("--rtl-root", type=Path,
+                        help="take the file lists under rtl/ from this copy of rtl/")
     args = parser.parse_args()
+    rtl_root = args.rtl_root.resolve() if args.rtl_root else None
 
     try:
         folders = discover(args.tests)
-        configs = {f: read_config(f / "test.cfg") for f in folders}
+        configs = {f: read_config(f / "test.cfg", rtl_root) for f in folders}
     except ConfigError as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
@@ -204,7 +214,7 @@ def main():
     build_root = Path(args.build)
     passed = failed = known_failed = known_passed = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, command, build_root) for t in tests]
+        futures = [pool.submit(run_one, t, command, build_root, rtl_root) for t in tests]
         for future in futures:
             result = future.result()
             known = result.test.config.get("KNOWN_ISSUE")

@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : plant each mutant in a copy of rtl/ and run its test
+# =============================================================================
+"""Run the mutant table against the tests.
+
+Each row is planted in its own copy of rtl/ under build/mutants/<id>/ and its
+test is run there through dv/run_tests.py. The unmutated copy runs first; a
+test that fails there judges no mutant. A mutant is killed when a test case
+fails, an assertion fails or the cycle watchdog fires. A build error, a
+wall-clock time-out or a run that leaves no results is not a kill.
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = Path(__file__).resolve().parent
+RUNNER = ROOT / "dv" / "run_tests.py"
+COLUMNS = ("id", "file", "line", "old", "new", "unit", "class", "test")
+RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
+STARTED = "cocotb.regression"
+
+
+# -----------------------------------------------------------------------------
+# Tables
+# -----------------------------------------------------------------------------
+
+def read_table(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != len(COLUMNS):
+            raise SystemExit(f"error: {path}:{number}: {len(fields)} fields, {len(COLUMNS)} wanted")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_dispositions(path):
+    """id -> (kind, reason) for waived survivors and open known issues."""
+    found = {}
+    if not path.is_file():
+        return found
+    for line in path.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or fields[1] not in ("waived", "known"):
+            raise SystemExit(f"error: {path}: cannot read '{line}'")
+        found[fields[0]] = (fields[1], fields[2])
+    waived = [i for i, (kind, _) in found.items() if kind == "waived"]
+    if len(waived) > 2:
+        raise SystemExit(f"error: {path}: {len(waived)} waivers, at most 2 are allowed")
+    return found
+
+
+def read_units(path):
+    return [line.split("#", 1)[0].strip() for line in path.read_text().splitlines()
+            if line.split("#", 1)[0].strip()]
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+
+def copy_rtl(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+
+
+def plant(row, folder):
+    """Apply the row's change to the copy; False if the old text is not on its line."""
+    path = folder / row["file"]
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def run_test(test, folder, sim):
+    """Run one test folder against folder/rtl; return (verdict, detail, seconds)."""
+    build = folder / "tests"
+    start = time.monotonic()
+    process = subprocess.run(
+        [sys.executable, str(RUNNER), "--sim", sim, "--build", str(build), "-j", "1",
+         "--rtl-root", str(folder / "rtl"), test],
+        capture_output=True, text=True)
+    seconds = time.monotonic() - start
+    (folder / "run.log").write_text(process.stdout + process.stderr)
+
+    runs = [RUN_LINE.match(line) for line in process.stdout.splitlines()]
+    runs = [match for match in runs if match]
+    if not runs:
+        tail = (process.stdout.strip().splitlines() or ["no output"])[0]
+        return "no result", f"runner printed no result ({tail})", seconds
+
+    verdicts = []
+    for match in runs:
+        status, run_name, detail = match.group(1), match.group(2), match.group(4)
+        if status in ("PASS", "KNOWN PASS"):
+            verdicts.append(("pass", detail))
+            continue
+        log = build / run_name / "sim.log"
+        results = build / run_name / "results.xml"
+        if detail.startswith("time-out"):
+            verdicts.append(("time-out", detail))
+        elif results.is_file():
+            verdicts.append(("fail", detail))
+        elif log.is_file() and STARTED in log.read_text(errors="replace"):
+            verdicts.append(("no result", detail))
+        else:
+            verdicts.append(("build error", detail))
+
+    for verdict in ("fail", "build error", "time-out", "no result"):
+        details = [d for v, d in verdicts if v == verdict]
+        if details:
+            return verdict, details[0], seconds
+    return "pass", verdicts[0][1], seconds
+
+
+def baseline(tests, sim, build):
+    """Run each test on an unmutated copy; return test -> (ok, detail)."""
+    folder = build / "base"
+    copy_rtl(folder)
+    outcome = {}
+    for test in tests:
+        if not (ROOT / "dv" / "tests" / test / "test.cfg").is_file():
+            outcome[test] = (False, "no such test")
+            print(f"{'FAIL':11s} {test:24s} {0.0:7.1f} s  no such test", flush=True)
+            continue
+        verdict, detail, seconds = run_test(test, folder, sim)
+        outcome[test] = (verdict == "pass", f"{verdict}: {detail}")
+        print(f"{'BASE' if verdict == 'pass' else 'FAIL':11s} {test:24s} {seconds:7.1f} s  "
+              f"unmutated {verdict}: {detail}", flush=True)
+    return outcome
+
+
+def run_mutant(row, sim, build, base):
+    folder = build / row["id"]
+    ok, detail = base.get(row["test"], (False, "no such test"))
+    if not ok:
+        return "not run", f"test {row['test']} fails unmutated ({detail})", 0.0
+    copy_rtl(folder)
+    if not plant(row, folder):
+        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
+    verdict, detail, seconds = run_test(row["test"], folder, sim)
+    result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
+    return result, detail, seconds
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="*", help="rows to run (default: those of the units chosen)")
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--units", nargs="*", default=None, help="units to run")
+    parser.add_argument("--units-file", type=Path, help="file of units to run, one a line")
+    parser.add_argument("--dispositions", type=Path, default=HERE / "dispositions.tsv")
+    parser.add_argument("--sim", default=os.environ.get("ALM_SIM_CMD", ""),
+                        help="command that runs one test (default: $ALM_SIM_CMD)")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--results", type=Path, help="results table to write")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    args = parser.parse_args()
+
+    if not args.sim:
+        print("error: no simulator command (set ALM_SIM_CMD or pass --sim)")
+        print("0 passed, 1 failed")
+        return 1
+    if not args.table.is_file():
+        print(f"error: no mutant table {args.table}")
+        print("0 passed, 1 failed")
+        return 1
+
+    rows = read_table(args.table)
+    dispositions = read_dispositions(args.dispositions)
+    units = args.units
+    if args.units_file:
+        units = (units or []) + read_units(args.units_file)
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"error: no such rows: {', '.join(sorted(unknown))}")
+            print("0 passed, 1 failed")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    elif units is not None:
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("no mutant selected")
+        print("0 passed, 0 failed")
+        return 0
+
+    args.build.mkdir(parents=True, exist_ok=True)
+    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build)
+
+    passed = failed = known = 0
+    records = []
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [(row, pool.submit(run_mutant, row, args.sim, args.build, base)) for row in rows]
+        for row, future in futures:
+            result, detail, seconds = future.result()
+            disposition = dispositions.get(row["id"])
+            if result == "killed":
+                status = "PASS"
+                passed += 1
+            elif result == "survived" and disposition:
+                status = "KNOWN"
+                known += 1
+                detail = f"{disposition[0]}: {disposition[1]}"
+            else:
+                status = "FAIL"
+                failed += 1
+            place = f"{row['file']}:{row['line']}"
+            print(f"{status:11s} {row['id']:4s} {result:11s} {row['unit']:6s} {row['class']:8s} "
+                  f"{seconds:7.1f} s  {place}  {detail}", flush=True)
+            records.append((row["id"], row["unit"], row["test"], result, f"{seconds:.0f}", detail))
+
+    if args.results:
+        args.results.parent.mkdir(parents=True, exist_ok=True)
+        with args.results.open("w") as table:
+            table.write("# Results of dv/mutants/run.py on the mutant table\n")
+            table.write("id\tunit\ttest\tresult\tseconds\tdetail\n")
+            for record in records:
+                table.write("\t".join(record) + "\n")
+
+    if known:
+        print(f"known issues: {known} surviving mutants listed in {args.dispositions.name}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

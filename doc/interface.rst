@@ -177,7 +177,8 @@ affected. An aborted job still consumes its packet up to TLAST. Each unit
 samples the mark at its own CB boundaries and treats the job's later CBs as
 skipped: no HARQ prefetch or write-back burst and no payload burst is issued
 for them, bursts already issued complete, and the job's context is
-invalidated (section 6.3). The record carries ``ABORTED`` and the per-CB
+invalidated (section 6.3). The CB splitter samples the mark when the first
+LLRs of a CB pass it, so every LLR of one CB carries the same skip flag. The record carries ``ABORTED`` and the per-CB
 status of the CBs that were decoded before the mark took effect. From the
 first payload burst after the mark, no payload of the job is written.
 
@@ -294,8 +295,11 @@ has been set up.
 
 A packet shorter than N_RE REs is padded with REs of zero LLRs to N_RE, and
 the job is flagged ``INPUT_SHORT``. REs past N_RE are dropped up to TLAST,
-and the job is flagged ``INPUT_LONG``. Note that the block cannot tell a short
-packet from a late one: TLAST ends the packet.
+and the job is flagged ``INPUT_LONG``. The last RE of a long packet is passed
+on only after TLAST has been taken, so the record always carries the flag.
+The packet of a rejected job is dropped whole and raises neither flag. Note
+that the block cannot tell a short packet from a late one, because TLAST ends
+the packet. TREADY is low for at least one cycle after each TLAST.
 
 6. Processing
 =============

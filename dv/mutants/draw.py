@@ -436,21 +436,31 @@ def module_tree(root):
 
 
 def test_of_module(root):
-    """The smallest test whose top reaches each module."""
+    """The smallest unit test whose testbench reaches each module.
+
+    A test folder is rooted at the TOP of its test.cfg, or at the testbench
+    modules in the folder while it has none. Top-level tests are not unit tests
+    and are passed over.
+    """
     definitions, children = module_tree(root)
     reach = {}
-    for config in sorted((ROOT / "dv" / "tests").glob("*/test.cfg")):
-        match = re.search(r"^\s*TOP\s*=\s*(\w+)", config.read_text(), re.M)
-        if not match:
+    for folder in sorted(p for p in (ROOT / "dv" / "tests").iterdir() if p.is_dir()):
+        config = folder / "test.cfg"
+        match = re.search(r"^\s*TOP\s*=\s*(\w+)", config.read_text(), re.M) if config.is_file() else None
+        if match:
+            roots = [match.group(1)]
+        else:
+            roots = [name for name, path in definitions.items() if path.parent == folder]
+        if not roots or "alm_top" in roots:
             continue
         seen = set()
-        stack = [match.group(1)]
+        stack = list(roots)
         while stack:
             module = stack.pop()
             if module not in seen:
                 seen.add(module)
                 stack.extend(children.get(module, ()))
-        reach[config.parent.name] = seen
+        reach[folder.name] = seen
     best = {}
     for test in sorted(reach, key=lambda t: (len(reach[t]), t)):
         for module in reach[test]:

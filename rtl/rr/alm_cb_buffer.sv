@@ -25,32 +25,32 @@ module alm_cb_buffer
   typedef logic [GROUP_LANES-1:0][ACC_W-1:0] bank_word_t;
   typedef logic [GROUP_LANES-1:0][LLR_W-1:0] bank_llr_t;
 
-  phase_t                                            phase        [CB_BUFS];
-  cb_token_t                                         token        [CB_BUFS];
-  logic       [CB_BUFS-1:0]                          released;
-  logic       [CB_BUFS-1:0]                          written_back;
-  logic       [  BUF_W-1:0]                          fill_ptr;
-  logic       [  BUF_W-1:0]                          combine_ptr;
+  phase_t                                                  phase           [CB_BUFS];
+  cb_token_t                                               token           [CB_BUFS];
+  logic       [CB_BUFS-1:0]                                released;
+  logic       [CB_BUFS-1:0]                                written_back;
+  logic       [  BUF_W-1:0]                                fill_ptr;
+  logic       [  BUF_W-1:0]                                combine_ptr;
   logic       [CB_BUFS-1:0][CB_WORDS-1:0][LANE_GROUPS-1:0] word_valid;
 
-  logic                                              ram_ce       [CB_BUFS][LANE_GROUPS];
-  logic                                              ram_we       [CB_BUFS][LANE_GROUPS];
-  logic       [ WORD_W-1:0]                          ram_addr     [CB_BUFS][LANE_GROUPS];
-  bank_word_t                                        ram_wdata    [CB_BUFS][LANE_GROUPS];
-  bank_word_t                                        ram_rdata    [CB_BUFS][LANE_GROUPS];
-  logic                                              read_valid_q [CB_BUFS][LANE_GROUPS];
-  bank_word_t                                        masked       [CB_BUFS][LANE_GROUPS];
+  logic                                                    ram_ce          [CB_BUFS] [LANE_GROUPS];
+  logic                                                    ram_we          [CB_BUFS] [LANE_GROUPS];
+  logic       [ WORD_W-1:0]                                ram_addr        [CB_BUFS] [LANE_GROUPS];
+  bank_word_t                                              ram_wdata       [CB_BUFS] [LANE_GROUPS];
+  bank_word_t                                              ram_rdata       [CB_BUFS] [LANE_GROUPS];
+  logic                                                    read_valid_q    [CB_BUFS] [LANE_GROUPS];
+  bank_word_t                                              masked          [CB_BUFS] [LANE_GROUPS];
 
-  bank_word_t                                        fill_word;
-  logic                                              dec_read;
-  logic       [  BUF_W-1:0]                          dec_read_buffer;
-  logic       [ WORD_W-1:0]                          dec_read_word;
-  logic       [  BUF_W-1:0]                          dec_buffer_q;
-  logic                                              dec_req_q;
-  logic       [  BUF_W-1:0]                          wb_buffer_q;
-  logic       [GROUP_W-1:0]                          wb_group_q;
-  logic                                              wb_req_q;
-  logic                                              wb_accept;
+  bank_word_t                                              fill_word;
+  logic                                                    dec_read;
+  logic       [  BUF_W-1:0]                                dec_read_buffer;
+  logic       [ WORD_W-1:0]                                dec_read_word;
+  logic       [  BUF_W-1:0]                                dec_buffer_q;
+  logic                                                    dec_req_q;
+  logic       [  BUF_W-1:0]                                wb_buffer_q;
+  logic       [GROUP_W-1:0]                                wb_group_q;
+  logic                                                    wb_req_q;
+  logic                                                    wb_accept;
 
   function automatic logic [BUF_W-1:0] next_buffer(logic [BUF_W-1:0] index);
     return (index == BUF_W'(CB_BUFS - 1)) ? '0 : index + 1'b1;

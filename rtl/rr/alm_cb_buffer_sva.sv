@@ -5,34 +5,34 @@
 module alm_cb_buffer_sva
   import alm_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic [CB_BUFS-1:0][1:0]              phase_bits,
-    input logic [BUF_W-1:0]                     fill_ptr,
-    input logic [BUF_W-1:0]                     combine_ptr,
-    input logic                                 fill_free,
-    input logic                                 fill_clear,
-    input logic                                 fill_wr_valid,
-    input logic                                 fill_done,
-    input cb_token_t                            fill_token,
-    input logic                                 rmw_ready,
-    input logic [LANE_GROUPS-1:0]               rmw_rd,
-    input logic [LANE_GROUPS-1:0]               rmw_wr,
-    input logic                                 rmw_done,
-    input logic                                 enter,
-    input cb_token_t                            enter_token,
-    input logic                                 dec_req,
-    input logic [BUF_W-1:0]                     dec_req_buffer,
-    input logic [COL_W-1:0]                     dec_req_column,
-    input logic                                 dec_rsp_valid,
-    input logic                                 release_valid,
-    input logic [BUF_W-1:0]                     release_buffer,
-    input logic                                 wb_rd_valid,
-    input logic                                 wb_rd_ready,
-    input logic [BUF_W-1:0]                     wb_rd_buffer,
-    input logic                                 wb_rsp_valid,
-    input logic                                 wb_done,
-    input logic [BUF_W-1:0]                     wb_buffer
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic      [    CB_BUFS-1:0][1:0] phase_bits,
+    input logic      [      BUF_W-1:0]      fill_ptr,
+    input logic      [      BUF_W-1:0]      combine_ptr,
+    input logic                             fill_free,
+    input logic                             fill_clear,
+    input logic                             fill_wr_valid,
+    input logic                             fill_done,
+    input cb_token_t                        fill_token,
+    input logic                             rmw_ready,
+    input logic      [LANE_GROUPS-1:0]      rmw_rd,
+    input logic      [LANE_GROUPS-1:0]      rmw_wr,
+    input logic                             rmw_done,
+    input logic                             enter,
+    input cb_token_t                        enter_token,
+    input logic                             dec_req,
+    input logic      [      BUF_W-1:0]      dec_req_buffer,
+    input logic      [      COL_W-1:0]      dec_req_column,
+    input logic                             dec_rsp_valid,
+    input logic                             release_valid,
+    input logic      [      BUF_W-1:0]      release_buffer,
+    input logic                             wb_rd_valid,
+    input logic                             wb_rd_ready,
+    input logic      [      BUF_W-1:0]      wb_rd_buffer,
+    input logic                             wb_rsp_valid,
+    input logic                             wb_done,
+    input logic      [      BUF_W-1:0]      wb_buffer
 );
 
   localparam logic [1:0] PhaseFill = 2'd0;
@@ -51,14 +51,14 @@ module alm_cb_buffer_sva
     return current.job == previous.job && current.cb == previous.cb + 1'b1;
   endfunction
 
-  cb_token_t fill_last;
-  logic      fill_seen;
-  cb_token_t enter_last;
-  logic      enter_seen;
-  job_tag_t  order_job [CB_BUFS];
-  logic [CB_W-1:0] order_cb [CB_BUFS];
-  logic [BUF_W-1:0] order_head;
-  logic [BUF_W-1:0] order_tail;
+  cb_token_t             fill_last;
+  logic                  fill_seen;
+  cb_token_t             enter_last;
+  logic                  enter_seen;
+  job_tag_t              order_job  [CB_BUFS];
+  logic      [ CB_W-1:0] order_cb   [CB_BUFS];
+  logic      [BUF_W-1:0] order_head;
+  logic      [BUF_W-1:0] order_tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

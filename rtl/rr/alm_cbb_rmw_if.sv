@@ -8,26 +8,44 @@ interface alm_cbb_rmw_if
 
   // buffer at the combine pointer holds a filled CB; the combiner uses the
   // token's skip bit and its checker the job and CB
-  logic                                                   ready;
+  logic                                                    ready;
   // verilator lint_off UNUSEDSIGNAL
-  cb_token_t                                              token;
+  cb_token_t                                               token;
   // verilator lint_on UNUSEDSIGNAL
 
   // one access per bank and cycle; rdata follows a read by two cycles and
   // reads as zero where the word's valid bit is clear
-  logic      [LANE_GROUPS-1:0]                            rd;
-  logic      [LANE_GROUPS-1:0]                            wr;
-  logic      [LANE_GROUPS-1:0][WORD_W-1:0]                addr;
+  logic      [LANE_GROUPS-1:0]                             rd;
+  logic      [LANE_GROUPS-1:0]                             wr;
+  logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            addr;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] wdata;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] rdata;
 
   // every write of the CB has landed, the buffer moves to DRAIN
-  logic                                                   done;
-  logic                                                   skip;
+  logic                                                    done;
+  logic                                                    skip;
 
-  modport combiner(input ready, input token, output rd, output wr, output addr, output wdata,
-                   input rdata, output done, output skip);
-  modport pool(output ready, output token, input rd, input wr, input addr, input wdata,
-               output rdata, input done, input skip);
+  modport combiner(
+      input ready,
+      input token,
+      output rd,
+      output wr,
+      output addr,
+      output wdata,
+      input rdata,
+      output done,
+      output skip
+  );
+  modport pool(
+      output ready,
+      output token,
+      input rd,
+      input wr,
+      input addr,
+      input wdata,
+      output rdata,
+      input done,
+      input skip
+  );
 
 endinterface

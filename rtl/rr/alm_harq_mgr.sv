@@ -17,14 +17,14 @@ module alm_harq_mgr
           alm_stream_if.source     dec_token
 );
 
-  localparam int LINES_W     = 11;
-  localparam int BEAT_BYTES  = AXI_DATA_W / 8;
+  localparam int LINES_W = 11;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
-  localparam int DATA_DEPTH  = 2 * BURST_BEATS;
-  localparam int COUNT_W     = $clog2(DATA_DEPTH + 1);
-  localparam int WB_SEQ_W    = 6;
-  localparam int B_DEPTH     = 16;
-  localparam int READ_DELAY  = 2;
+  localparam int DATA_DEPTH = 2 * BURST_BEATS;
+  localparam int COUNT_W = $clog2(DATA_DEPTH + 1);
+  localparam int WB_SEQ_W = 6;
+  localparam int B_DEPTH = 16;
+  localparam int READ_DELAY = 2;
 
   typedef enum logic [2:0] {
     FILL_IDLE,
@@ -86,59 +86,59 @@ module alm_harq_mgr
   // Room and occupancy flags that only the bound checker reads; the token
   // queues cannot overflow because only three buffers exist
   // verilator lint_off UNUSEDSIGNAL
-  logic                  r_last_unused;
-  logic                  dec_push_ready;
-  logic                  wb_push_ready;
-  logic                  data_ready;
-  logic                  data_valid;
-  logic [1:0]            fill_flag_count;
-  logic [1:0]            wr_flag_count;
-  logic [2:0]            dec_token_count;
-  logic [2:0]            wb_token_count;
-  logic [2:0]            burst_count;
-  logic [$clog2(B_DEPTH+1)-1:0] resp_count;
+  logic                                r_last_unused;
+  logic                                dec_push_ready;
+  logic                                wb_push_ready;
+  logic                                data_ready;
+  logic                                data_valid;
+  logic        [                  1:0] fill_flag_count;
+  logic        [                  1:0] wr_flag_count;
+  logic        [                  2:0] dec_token_count;
+  logic        [                  2:0] wb_token_count;
+  logic        [                  2:0] burst_count;
+  logic        [$clog2(B_DEPTH+1)-1:0] resp_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // Fill: class, clear and prefetch, one CB ahead of the combiner
   // ===========================================================================
 
-  fill_state_t           fill_state;
-  job_tag_t              fill_tag;
-  logic [SLOT_W-1:0]     fill_slot;
+  fill_state_t                         fill_state;
+  job_tag_t                            fill_tag;
+  logic        [           SLOT_W-1:0] fill_slot;
 
   // Only a few job fields are read here
   // verilator lint_off UNUSEDSIGNAL
-  job_param_t            fill_param;
-  job_param_t            wb_param;
+  job_param_t                          fill_param;
+  job_param_t                          wb_param;
   // verilator lint_on UNUSEDSIGNAL
-  logic [CB_CNT_W-1:0]   fill_cb;
-  logic [CB_CNT_W-1:0]   fill_count;
-  logic                  fill_prefetch;
-  logic                  fill_skip;
-  logic [GROUP_W:0]      fill_groups;
-  logic [LINES_W-1:0]    fill_lines;
-  logic [AXI_ADDR_W-1:0] fill_base;
-  logic [19:0]           fill_stride;
-  logic [LINES_W-1:0]    ar_left;
-  logic [AXI_ADDR_W-1:0] ar_addr;
-  logic [LINES_W-1:0]    r_left;
-  logic [WORD_W-1:0]     r_word;
-  logic [GROUP_W:0]      r_group;
-  logic                  r_error;
-  logic                  r_fire;
-  logic                  r_beat_valid;
-  logic                  r_beat_error;
-  logic [AXI_DATA_W-1:0] r_beat_data;
-  logic                  ar_fire;
-  logic                  fill_job_empty;
+  logic        [         CB_CNT_W-1:0] fill_cb;
+  logic        [         CB_CNT_W-1:0] fill_count;
+  logic                                fill_prefetch;
+  logic                                fill_skip;
+  logic        [            GROUP_W:0] fill_groups;
+  logic        [          LINES_W-1:0] fill_lines;
+  logic        [       AXI_ADDR_W-1:0] fill_base;
+  logic        [                 19:0] fill_stride;
+  logic        [          LINES_W-1:0] ar_left;
+  logic        [       AXI_ADDR_W-1:0] ar_addr;
+  logic        [          LINES_W-1:0] r_left;
+  logic        [           WORD_W-1:0] r_word;
+  logic        [            GROUP_W:0] r_group;
+  logic                                r_error;
+  logic                                r_fire;
+  logic                                r_beat_valid;
+  logic                                r_beat_error;
+  logic        [       AXI_DATA_W-1:0] r_beat_data;
+  logic                                ar_fire;
+  logic                                fill_job_empty;
 
-  logic                  fill_flag_push;
-  flag_event_t           fill_flag_event;
-  logic                  fill_flag_ready;
-  logic                  fill_flag_valid;
-  flag_event_t           fill_flag_head;
-  logic                  fill_flag_pop;
+  logic                                fill_flag_push;
+  flag_event_t                         fill_flag_event;
+  logic                                fill_flag_ready;
+  logic                                fill_flag_valid;
+  flag_event_t                         fill_flag_head;
+  logic                                fill_flag_pop;
 
   assign fill_slot      = tag_slot(fill_tag);
   assign fill_param     = slots.param[fill_slot];
@@ -224,7 +224,7 @@ module alm_harq_mgr
 
   assign fill.clear    = (fill_state == FILL_CLEAR)
                       || ((fill_state == FILL_RECLEAR) && fill_flag_ready);
-  assign fill.done     = (fill_state == FILL_DONE);
+  assign fill.done = (fill_state == FILL_DONE);
 
   always_comb begin
     fill.token         = '0;
@@ -340,9 +340,9 @@ module alm_harq_mgr
   // Drain: decoder tokens and write-back reads
   // ===========================================================================
 
-  logic                  wb_token_valid;
-  logic                  wb_token_pop;
-  cb_token_t             wb_token;
+  logic      wb_token_valid;
+  logic      wb_token_pop;
+  cb_token_t wb_token;
 
 
   alm_fifo #(
@@ -377,47 +377,47 @@ module alm_harq_mgr
       .count    (wb_token_count)
   );
 
-  wb_state_t             wb_state;
-  logic [LINES_W-1:0]    wb_left;
-  logic                  wb_first;
-  logic [COL_W-1:0]      wb_high;
-  logic [AXI_ADDR_W-1:0] wb_softbuf;
-  logic [19:0]           wb_stride;
-  logic [GROUP_W:0]      wb_groups;
-  logic [ZC_W-1:0]       wb_zc;
-  logic [AXI_ADDR_W-1:0] wb_base;
-  logic [AXI_ADDR_W-1:0] wb_addr;
-  logic [WORD_W-1:0]     wb_word;
-  logic [GROUP_W:0]      wb_group;
-  logic [4:0]            wb_burst_left;
-  logic [WB_SEQ_W-1:0]   wb_seq;
-  logic                  wb_job_failed;
-  logic [1:0]            wb_pending;
-  logic                  wb_read_fire;
-  logic                  wb_burst_start;
-  logic                  wb_stop;
+  wb_state_t                   wb_state;
+  logic      [    LINES_W-1:0] wb_left;
+  logic                        wb_first;
+  logic      [      COL_W-1:0] wb_high;
+  logic      [ AXI_ADDR_W-1:0] wb_softbuf;
+  logic      [           19:0] wb_stride;
+  logic      [      GROUP_W:0] wb_groups;
+  logic      [       ZC_W-1:0] wb_zc;
+  logic      [ AXI_ADDR_W-1:0] wb_base;
+  logic      [ AXI_ADDR_W-1:0] wb_addr;
+  logic      [     WORD_W-1:0] wb_word;
+  logic      [      GROUP_W:0] wb_group;
+  logic      [            4:0] wb_burst_left;
+  logic      [   WB_SEQ_W-1:0] wb_seq;
+  logic                        wb_job_failed;
+  logic      [            1:0] wb_pending;
+  logic                        wb_read_fire;
+  logic                        wb_burst_start;
+  logic                        wb_stop;
 
-  logic                  burst_push;
-  logic                  burst_push_ready;
-  burst_t                burst_in;
-  logic                  burst_valid;
-  logic                  burst_pop;
-  burst_t                burst;
+  logic                        burst_push;
+  logic                        burst_push_ready;
+  burst_t                      burst_in;
+  logic                        burst_valid;
+  logic                        burst_pop;
+  burst_t                      burst;
 
-  logic                  data_pop;
-  logic [AXI_DATA_W-1:0] data_in;
-  logic [AXI_DATA_W-1:0] data_out;
-  logic [COUNT_W-1:0]    data_count;
+  logic                        data_pop;
+  logic      [ AXI_DATA_W-1:0] data_in;
+  logic      [ AXI_DATA_W-1:0] data_out;
+  logic      [    COUNT_W-1:0] data_count;
 
-  logic [GROUP_LANES-1:0] lane_mask;
-  logic [GROUP_LANES-1:0] lane_mask_pipe [READ_DELAY];
+  logic      [GROUP_LANES-1:0] lane_mask;
+  logic      [GROUP_LANES-1:0] lane_mask_pipe   [READ_DELAY];
 
-  logic                  kill_armed;
-  logic [WB_SEQ_W-1:0]   kill_seq;
+  logic                        kill_armed;
+  logic      [   WB_SEQ_W-1:0] kill_seq;
 
-  assign wb_param       = slots.param[tag_slot(wb_token.job)];
-  assign wb_read_fire   = drain.rd_valid && drain.rd_ready;
-  assign wb_stop        = kill_armed && (kill_seq == wb_seq);
+  assign wb_param = slots.param[tag_slot(wb_token.job)];
+  assign wb_read_fire = drain.rd_valid && drain.rd_ready;
+  assign wb_stop = kill_armed && (kill_seq == wb_seq);
   assign wb_burst_start = (wb_state == WB_READ) && (wb_burst_left == '0) && (wb_left != '0)
                        && burst_push_ready && !wb_stop;
 
@@ -526,8 +526,8 @@ module alm_harq_mgr
                         && ((COUNT_W + 1)'(data_count) + (COUNT_W + 1)'(wb_pending)
                             < (COUNT_W + 1)'(DATA_DEPTH));
   assign drain.rd_buffer = wb_token.buffer;
-  assign drain.rd_word   = wb_word;
-  assign drain.rd_group  = GROUP_W'(wb_group);
+  assign drain.rd_word = wb_word;
+  assign drain.rd_group = GROUP_W'(wb_group);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -575,14 +575,14 @@ module alm_harq_mgr
 
   // Burst descriptors, and one marker after the last CB of each job
   always_comb begin
-    burst_in        = '0;
-    burst_in.job    = wb_token.job;
-    burst_in.seq    = wb_seq;
-    burst_in.addr   = wb_addr;
-    burst_in.len    = burst_len(wb_left);
+    burst_in = '0;
+    burst_in.job = wb_token.job;
+    burst_in.seq = wb_seq;
+    burst_in.addr = wb_addr;
+    burst_in.len = burst_len(wb_left);
     burst_in.marker = (wb_state == WB_DONE);
     burst_in.failed = wb_job_failed;
-    burst_push      = wb_burst_start || (wb_state == WB_DONE && wb_token.last_cb && burst_push_ready);
+    burst_push = wb_burst_start || (wb_state == WB_DONE && wb_token.last_cb && burst_push_ready);
   end
 
   alm_fifo #(
@@ -605,22 +605,22 @@ module alm_harq_mgr
   // Write channels
   // ===========================================================================
 
-  aw_state_t             aw_state;
-  logic [4:0]            w_left;
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  burst_ready;
-  logic                  burst_killed;
+  aw_state_t       aw_state;
+  logic      [4:0] w_left;
+  logic            aw_fire;
+  logic            w_fire;
+  logic            burst_ready;
+  logic            burst_killed;
 
-  logic                  resp_push;
-  logic                  resp_ready;
-  response_t             resp_in;
-  logic                  resp_valid;
-  logic                  resp_pop;
-  response_t             resp;
+  logic            resp_push;
+  logic            resp_ready;
+  response_t       resp_in;
+  logic            resp_valid;
+  logic            resp_pop;
+  response_t       resp;
 
-  assign aw_fire      = harq_wr.aw_valid && harq_wr.aw_ready;
-  assign w_fire       = harq_wr.w_valid && harq_wr.w_ready;
+  assign aw_fire = harq_wr.aw_valid && harq_wr.aw_ready;
+  assign w_fire = harq_wr.w_valid && harq_wr.w_ready;
   assign burst_ready  = burst_valid && !burst.marker
                      && ((COUNT_W + 1)'(data_count) > (COUNT_W + 1)'(burst.len));
   assign burst_killed = kill_armed && (kill_seq == burst.seq) && !burst.marker;
@@ -682,15 +682,15 @@ module alm_harq_mgr
   // Write responses
   // ===========================================================================
 
-  logic                  wr_flag_push;
-  logic                  wr_flag_ready;
-  flag_event_t           wr_flag_event;
-  logic                  wr_flag_valid;
-  flag_event_t           wr_flag_head;
-  logic                  wr_flag_pop;
-  logic                  job_error;
-  logic                  b_fire;
-  logic                  b_error;
+  logic        wr_flag_push;
+  logic        wr_flag_ready;
+  flag_event_t wr_flag_event;
+  logic        wr_flag_valid;
+  flag_event_t wr_flag_head;
+  logic        wr_flag_pop;
+  logic        job_error;
+  logic        b_fire;
+  logic        b_error;
 
   always_comb begin
     resp_in        = '0;
@@ -750,11 +750,11 @@ module alm_harq_mgr
     harq.wb_failed <= resp.failed || job_error;
   end
 
-  assign wr_flag_push                      = b_error && !job_error;
+  assign wr_flag_push = b_error && !job_error;
   always_comb begin
-    wr_flag_event                          = '0;
-    wr_flag_event.job                      = resp.job;
-    wr_flag_event.flags[FLAG_HARQ_WR]      = 1'b1;
+    wr_flag_event                     = '0;
+    wr_flag_event.job                 = resp.job;
+    wr_flag_event.flags[FLAG_HARQ_WR] = 1'b1;
   end
 
   alm_fifo #(

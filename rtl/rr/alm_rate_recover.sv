@@ -12,12 +12,12 @@ module alm_rate_recover
           alm_cbb_rmw_if.combiner rmw
 );
 
-  localparam int MAX_ROWS    = 8;
+  localparam int MAX_ROWS = 8;
   localparam int ROW_INDEX_W = $clog2(MAX_ROWS);
-  localparam int QUOTIENT_W  = 7;
+  localparam int QUOTIENT_W = 7;
   localparam int SETUP_DEPTH = QUOTIENT_W + 1;
-  localparam int LANE_BITS   = $clog2(GROUP_LANES);
-  localparam int DIVIDEND_W  = NCB_W + 1;
+  localparam int LANE_BITS = $clog2(GROUP_LANES);
+  localparam int DIVIDEND_W = NCB_W + 1;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -88,9 +88,9 @@ module alm_rate_recover
   function automatic flush_t merge(flush_t entry, logic [LANE_BITS-1:0] slot,
                                    logic [LLR_W-1:0] llr);
     flush_t merged;
-    merged             = entry;
-    merged.mask[slot]  = 1'b1;
-    merged.llr[slot]   = llr;
+    merged            = entry;
+    merged.mask[slot] = 1'b1;
+    merged.llr[slot]  = llr;
     return merged;
   endfunction
 
@@ -104,59 +104,59 @@ module alm_rate_recover
     return merge(entry, LANE_BITS'(lane), llr);
   endfunction
 
-  state_t                state;
-  logic                  beat_valid;
-  logic                  beat_ready;
-  logic                  beat_fire;
-  logic [SLOT_W-1:0]     head_slot;
-  logic [1:0]            input_count;
+  state_t                                     state;
+  logic                                       beat_valid;
+  logic                                       beat_ready;
+  logic                                       beat_fire;
+  logic       [     SLOT_W-1:0]               head_slot;
+  logic       [            1:0]               input_count;
 
   // The symbol fields of a beat and most job fields are read only by the
   // bound checker or by other units.
   // verilator lint_off UNUSEDSIGNAL
-  cb_beat_t              beat;
-  job_param_t            head_param;
-  logic [1:0]            row_pushes     [MAX_ROWS];
-  logic                  unused_input_count;
+  cb_beat_t                                   beat;
+  job_param_t                                 head_param;
+  logic       [            1:0]               row_pushes         [   MAX_ROWS];
+  logic                                       unused_input_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // per-CB configuration
-  walk_t                 walk;
-  logic                  skip;
-  logic                  two_symbols;
-  logic [3:0]            qm;
-  logic [NCB_W-1:0]      ncb_free;
-  logic [NCB_W-1:0]      fill_start;
-  logic [K_W-1:0]        filler;
-  logic [ZC_W-1:0]       zc;
-  logic [NCB_W-1:0]      row_offset;
+  walk_t                                      walk;
+  logic                                       skip;
+  logic                                       two_symbols;
+  logic       [            3:0]               qm;
+  logic       [      NCB_W-1:0]               ncb_free;
+  logic       [      NCB_W-1:0]               fill_start;
+  logic       [        K_W-1:0]               filler;
+  logic       [       ZC_W-1:0]               zc;
+  logic       [      NCB_W-1:0]               row_offset;
 
   // setup pipeline
-  logic [ROW_INDEX_W:0]        gen_count;
-  logic [NCB_W-1:0]      gen_q;
-  logic [4:0]            setup_count;
-  logic                  stage_valid    [SETUP_DEPTH];
-  logic [ROW_INDEX_W-1:0]      stage_row      [SETUP_DEPTH];
-  logic [NCB_W-1:0]      stage_q        [SETUP_DEPTH];
-  logic [DIVIDEND_W-1:0] stage_rem      [SETUP_DEPTH];
-  logic [QUOTIENT_W-1:0] stage_quotient [SETUP_DEPTH];
-  logic                  load_valid;
-  logic [ROW_INDEX_W-1:0]      load_row;
-  pos_t                  load_pos;
+  logic       [  ROW_INDEX_W:0]               gen_count;
+  logic       [      NCB_W-1:0]               gen_q;
+  logic       [            4:0]               setup_count;
+  logic                                       stage_valid        [SETUP_DEPTH];
+  logic       [ROW_INDEX_W-1:0]               stage_row          [SETUP_DEPTH];
+  logic       [      NCB_W-1:0]               stage_q            [SETUP_DEPTH];
+  logic       [ DIVIDEND_W-1:0]               stage_rem          [SETUP_DEPTH];
+  logic       [ QUOTIENT_W-1:0]               stage_quotient     [SETUP_DEPTH];
+  logic                                       load_valid;
+  logic       [ROW_INDEX_W-1:0]               load_row;
+  pos_t                                       load_pos;
 
   // rows
-  logic [MAX_ROWS-1:0]   row_active;
-  logic [MAX_ROWS-1:0]   row_ok;
-  logic [MAX_ROWS-1:0]   final_ok;
-  logic [MAX_ROWS-1:0]   row_empty;
-  logic [MAX_ROWS-1:0]   head_valid;
-  flush_t                head           [MAX_ROWS];
-  logic [MAX_ROWS-1:0]   pop;
-  logic                  final_fire;
+  logic       [   MAX_ROWS-1:0]               row_active;
+  logic       [   MAX_ROWS-1:0]               row_ok;
+  logic       [   MAX_ROWS-1:0]               final_ok;
+  logic       [   MAX_ROWS-1:0]               row_empty;
+  logic       [   MAX_ROWS-1:0]               head_valid;
+  flush_t                                     head               [   MAX_ROWS];
+  logic       [   MAX_ROWS-1:0]               pop;
+  logic                                       final_fire;
 
   // banks
-  logic [LANE_GROUPS-1:0][MAX_ROWS-1:0] grant;
-  logic [LANE_GROUPS-1:0]               bank_idle;
+  logic       [LANE_GROUPS-1:0][MAX_ROWS-1:0] grant;
+  logic       [LANE_GROUPS-1:0]               bank_idle;
 
   // ---------------------------------------------------------------------------
   // Input beats
@@ -180,11 +180,11 @@ module alm_rate_recover
 
   assign unused_input_count = ^input_count;
 
-  assign head_slot  = tag_slot(beat.job);
+  assign head_slot = tag_slot(beat.job);
   assign head_param = slots.param[head_slot];
 
   // A skipped CB drains its beats without touching the rows
-  assign beat_fire  = (state == ST_STREAM) && beat_valid && (skip || (&row_ok));
+  assign beat_fire = (state == ST_STREAM) && beat_valid && (skip || (&row_ok));
   assign beat_ready = beat_fire;
   assign final_fire = (state == ST_FINAL) && (&final_ok);
 
@@ -235,19 +235,19 @@ module alm_rate_recover
   // Configuration of the CB at the head
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
-      skip                <= beat.skip || rmw.token.skip || slots.abort[head_slot];
-      two_symbols         <= head_param.two_layers;
-      qm                  <= head_param.qm;
-      ncb_free            <= head_param.ncb_free;
-      fill_start          <= head_param.fill_start;
-      filler              <= head_param.f;
-      zc                  <= head_param.zc;
+      skip <= beat.skip || rmw.token.skip || slots.abort[head_slot];
+      two_symbols <= head_param.two_layers;
+      qm <= head_param.qm;
+      ncb_free <= head_param.ncb_free;
+      fill_start <= head_param.fill_start;
+      filler <= head_param.f;
+      zc <= head_param.zc;
       row_offset          <= (CB_CNT_W'(beat.cb) < head_param.first_e1) ? head_param.row_off0
                                                                          : head_param.row_off1;
-      walk.ncb_last       <= head_param.ncb_free - 1'b1;
-      walk.fill_last      <= head_param.fill_start - 1'b1;
-      walk.fill_edge      <= (head_param.fill_start != '0);
-      walk.zc_last        <= head_param.zc - 1'b1;
+      walk.ncb_last <= head_param.ncb_free - 1'b1;
+      walk.fill_last <= head_param.fill_start - 1'b1;
+      walk.fill_edge <= (head_param.fill_start != '0);
+      walk.zc_last <= head_param.zc - 1'b1;
       walk.jump_word      <= head_param.bg2 ? WORD_W'(SYS_COLS_BG2 - FIRST_COL)
                                             : WORD_W'(SYS_COLS_BG1 - FIRST_COL);
       walk.wrap_word      <= (head_param.fill_start != '0) ? '0
@@ -308,8 +308,8 @@ module alm_rate_recover
 
   always_ff @(posedge clk) begin
     // filler-free to circular-buffer position
-    stage_row[0]      <= gen_count[ROW_INDEX_W-1:0];
-    stage_q[0]        <= gen_q;
+    stage_row[0] <= gen_count[ROW_INDEX_W-1:0];
+    stage_q[0] <= gen_q;
     stage_rem[0]      <= (gen_q < fill_start) ? DIVIDEND_W'(gen_q)
                                               : DIVIDEND_W'(gen_q) + DIVIDEND_W'(filler);
     stage_quotient[0] <= '0;
@@ -322,8 +322,8 @@ module alm_rate_recover
       stage_quotient[s] <= stage_quotient[s-1];
       if (s <= QUOTIENT_W) begin
         if (stage_rem[s-1] >= (DIVIDEND_W'(zc) << (QUOTIENT_W - s))) begin
-          stage_rem[s]                        <= stage_rem[s-1] - (DIVIDEND_W'(zc) << (QUOTIENT_W - s));
-          stage_quotient[s][QUOTIENT_W-s]     <= 1'b1;
+          stage_rem[s]                    <= stage_rem[s-1] - (DIVIDEND_W'(zc) << (QUOTIENT_W - s));
+          stage_quotient[s][QUOTIENT_W-s] <= 1'b1;
         end
       end
     end
@@ -340,53 +340,57 @@ module alm_rate_recover
   // ---------------------------------------------------------------------------
 
   for (genvar k = 0; k < MAX_ROWS; k++) begin : g_row
-    pos_t             current;
-    pos_t             second;
-    pos_t             following;
-    logic [LLR_W-1:0] llr_first;
-    logic [LLR_W-1:0] llr_second;
-    logic             wc_valid;
-    flush_t           wc;
-    flush_t           wc_next;
-    logic             wc_next_valid;
-    logic             in_wc;
-    logic             same_word;
-    logic             flush_wc;
-    logic             flush_solo;
-    flush_t           push_a;
-    flush_t           push_b;
-    logic             push_a_valid;
-    logic             push_b_valid;
-    logic [1:0]       pushes;
-    flush_t           fifo_mem  [2];
-    logic [1:0]       fifo_count;
-    logic             fifo_read;
-    logic             fifo_write;
+    pos_t               current;
+    pos_t               second;
+    pos_t               following;
+    logic   [LLR_W-1:0] llr_first;
+    logic   [LLR_W-1:0] llr_second;
+    logic               wc_valid;
+    flush_t             wc;
+    flush_t             wc_next;
+    logic               wc_next_valid;
+    logic               in_wc;
+    logic               same_word;
+    logic               flush_wc;
+    logic               flush_solo;
+    flush_t             push_a;
+    flush_t             push_b;
+    logic               push_a_valid;
+    logic               push_b_valid;
+    logic   [      1:0] pushes;
+    flush_t             fifo_mem      [2];
+    logic   [      1:0] fifo_count;
+    logic               fifo_read;
+    logic               fifo_write;
 
     // The position after the current one is kept in a register as well, so
     // that the accept decision does not wait for a position step.
-    assign following  = two_symbols ? step(second, walk) : second;
-    assign llr_first  = beat.llr[k];
+    assign following = two_symbols ? step(second, walk) : second;
+    assign llr_first = beat.llr[k];
     assign llr_second = beat.llr[FE_CNT_W'(qm)+FE_CNT_W'(k)];
 
-    assign in_wc      = wc_valid && (wc.word == current.word) && (wc.group == group_of(current.lane));
-    assign same_word  = (second.word == current.word) && (group_of(second.lane) == group_of(current.lane));
+    assign in_wc = wc_valid && (wc.word == current.word) && (wc.group == group_of(current.lane));
+    assign same_word = (second.word == current.word) && (group_of(
+        second.lane
+    ) == group_of(
+        current.lane
+    ));
 
     // Flush decisions for one beat
     always_comb begin
-      flush_wc      = wc_valid && (!in_wc || (two_symbols && !same_word));
-      flush_solo    = two_symbols && !in_wc && !same_word;
-      push_a        = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first) : wc;
-      push_b        = single(current.word, current.lane, llr_first);
-      push_a_valid  = flush_wc || flush_solo;
-      push_b_valid  = flush_wc && flush_solo;
+      flush_wc     = wc_valid && (!in_wc || (two_symbols && !same_word));
+      flush_solo   = two_symbols && !in_wc && !same_word;
+      push_a       = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first) : wc;
+      push_b       = single(current.word, current.lane, llr_first);
+      push_a_valid = flush_wc || flush_solo;
+      push_b_valid = flush_wc && flush_solo;
       if (!flush_wc) begin
         push_a = push_b;
       end
 
       if (!two_symbols) begin
-        wc_next = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first)
-                        : single(current.word, current.lane, llr_first);
+        wc_next = in_wc ? merge(wc, LANE_BITS'(current.lane), llr_first) :
+            single(current.word, current.lane, llr_first);
       end else if (in_wc && same_word) begin
         wc_next = merge(merge(wc, LANE_BITS'(current.lane), llr_first), LANE_BITS'(second.lane),
                         llr_second);
@@ -408,13 +412,13 @@ module alm_rate_recover
       pushes = 2'(push_a_valid) + 2'(push_b_valid);
     end
 
-    assign row_ok[k]       = !row_active[k] || ({1'b0, pushes} + {1'b0, fifo_count} <= 3'd2);
-    assign final_ok[k]     = !wc_valid || (fifo_count != 2'd2);
-    assign row_empty[k]    = (fifo_count == 2'd0);
-    assign head_valid[k]   = (fifo_count != 2'd0);
-    assign fifo_write      = (beat_fire && !skip && row_active[k]) || final_fire;
-    assign fifo_read       = pop[k];
-    assign row_pushes[k]   = fifo_write ? pushes : 2'd0;
+    assign row_ok[k]     = !row_active[k] || ({1'b0, pushes} + {1'b0, fifo_count} <= 3'd2);
+    assign final_ok[k]   = !wc_valid || (fifo_count != 2'd2);
+    assign row_empty[k]  = (fifo_count == 2'd0);
+    assign head_valid[k] = (fifo_count != 2'd0);
+    assign fifo_write    = (beat_fire && !skip && row_active[k]) || final_fire;
+    assign fifo_read     = pop[k];
+    assign row_pushes[k] = fifo_write ? pushes : 2'd0;
 
     // Position and combining register
     always_ff @(posedge clk) begin
@@ -483,19 +487,19 @@ module alm_rate_recover
   // ahead of the writes. A read of a word whose previous update is written in
   // the next cycle takes that update's sum instead of the stale RAM data.
   for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_bank
-    logic [MAX_ROWS-1:0] request;
-    logic                read_slot;
-    logic                issue;
-    bank_op_t            selected;
-    logic                first_valid;
-    bank_op_t            first_op;
-    logic                second_valid;
-    bank_op_t            second_op;
-    logic                forward_valid;
-    logic [WORD_W-1:0]   forward_word;
-    bank_word_t          forward_data;
-    bank_word_t          base;
-    bank_word_t          sum;
+    logic       [MAX_ROWS-1:0] request;
+    logic                      read_slot;
+    logic                      issue;
+    bank_op_t                  selected;
+    logic                      first_valid;
+    bank_op_t                  first_op;
+    logic                      second_valid;
+    bank_op_t                  second_op;
+    logic                      forward_valid;
+    logic       [  WORD_W-1:0] forward_word;
+    bank_word_t                forward_data;
+    bank_word_t                base;
+    bank_word_t                sum;
 
     always_comb begin
       for (int k = 0; k < MAX_ROWS; k++) begin

@@ -7,22 +7,22 @@ module alm_rate_recover_sva
 #(
     parameter int MAX_ROWS = 8
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       in_valid,
-    input logic                       in_ready,
-    input cb_beat_t                   in_beat,
-    input logic                       beat_fire,
-    input cb_beat_t                   beat,
-    input logic                       streaming,
-    input logic                       two_symbols,
-    input logic                       skip,
-    input logic                       rmw_ready,
-    input cb_token_t                  rmw_token,
-    input logic [LANE_GROUPS-1:0]     rmw_rd,
-    input logic [LANE_GROUPS-1:0]     rmw_wr,
-    input logic                       rmw_done,
-    input logic [MAX_ROWS-1:0][1:0]   row_pushes
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             in_valid,
+    input logic                             in_ready,
+    input cb_beat_t                         in_beat,
+    input logic                             beat_fire,
+    input cb_beat_t                         beat,
+    input logic                             streaming,
+    input logic                             two_symbols,
+    input logic                             skip,
+    input logic                             rmw_ready,
+    input cb_token_t                        rmw_token,
+    input logic      [LANE_GROUPS-1:0]      rmw_rd,
+    input logic      [LANE_GROUPS-1:0]      rmw_wr,
+    input logic                             rmw_done,
+    input logic      [   MAX_ROWS-1:0][1:0] row_pushes
 );
 
   default clocking cb @(posedge clk);

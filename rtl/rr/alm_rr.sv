@@ -5,20 +5,20 @@
 module alm_rr
   import alm_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-          alm_slot_if.reader     slots,
-          alm_stream_if.sink     cb_in,
-          alm_harq_if.manager    harq,
-          alm_flag_if.source     flag,
-          alm_axi_rd_if.master   harq_rd,
-          alm_axi_wr_if.master   harq_wr,
-          alm_stream_if.source   dec_token,
-          alm_cbb_col_if.pool    dec_col
+    input logic                clk,
+    input logic                rst_n,
+          alm_slot_if.reader   slots,
+          alm_stream_if.sink   cb_in,
+          alm_harq_if.manager  harq,
+          alm_flag_if.source   flag,
+          alm_axi_rd_if.master harq_rd,
+          alm_axi_wr_if.master harq_wr,
+          alm_stream_if.source dec_token,
+          alm_cbb_col_if.pool  dec_col
 );
 
-  alm_cbb_fill_if  fill ();
-  alm_cbb_rmw_if   rmw ();
+  alm_cbb_fill_if fill ();
+  alm_cbb_rmw_if rmw ();
   alm_cbb_drain_if drain ();
 
   // ---------------------------------------------------------------------------

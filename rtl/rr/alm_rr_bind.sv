@@ -36,23 +36,31 @@ bind alm_cb_buffer alm_cb_buffer_sva u_alm_cb_buffer_sva (
 bind alm_rate_recover alm_rate_recover_sva #(
     .MAX_ROWS(MAX_ROWS)
 ) u_alm_rate_recover_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (cb_in.valid),
-    .in_ready   (cb_in.ready),
-    .in_beat    (cb_in.data),
-    .beat_fire  (beat_fire),
-    .beat       (beat),
-    .streaming  (state == ST_STREAM),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(cb_in.valid),
+    .in_ready(cb_in.ready),
+    .in_beat(cb_in.data),
+    .beat_fire(beat_fire),
+    .beat(beat),
+    .streaming(state == ST_STREAM),
     .two_symbols(two_symbols),
-    .skip       (skip),
-    .rmw_ready  (rmw.ready),
-    .rmw_token  (rmw.token),
-    .rmw_rd     (rmw.rd),
-    .rmw_wr     (rmw.wr),
-    .rmw_done   (rmw.done),
-    .row_pushes ({row_pushes[7], row_pushes[6], row_pushes[5], row_pushes[4],
-                  row_pushes[3], row_pushes[2], row_pushes[1], row_pushes[0]})
+    .skip(skip),
+    .rmw_ready(rmw.ready),
+    .rmw_token(rmw.token),
+    .rmw_rd(rmw.rd),
+    .rmw_wr(rmw.wr),
+    .rmw_done(rmw.done),
+    .row_pushes({
+      row_pushes[7],
+      row_pushes[6],
+      row_pushes[5],
+      row_pushes[4],
+      row_pushes[3],
+      row_pushes[2],
+      row_pushes[1],
+      row_pushes[0]
+    })
 );
 
 bind alm_harq_mgr alm_harq_mgr_sva u_alm_harq_mgr_sva (

@@ -83,103 +83,103 @@ module alm_rr_tb
 #(
     localparam int ParamWidth = $bits(job_param_t)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // slot table
-    input  logic [       JOB_SLOTS-1:0] slot_ready,
-    input  logic [       JOB_SLOTS-1:0] slot_lap,
-    input  logic [       JOB_SLOTS-1:0] slot_abort,
-    input  logic                        param_we,
-    input  logic [          SLOT_W-1:0] param_slot,
-    input  logic [      ParamWidth-1:0] param_data,
+    input logic [ JOB_SLOTS-1:0] slot_ready,
+    input logic [ JOB_SLOTS-1:0] slot_lap,
+    input logic [ JOB_SLOTS-1:0] slot_abort,
+    input logic                  param_we,
+    input logic [    SLOT_W-1:0] param_slot,
+    input logic [ParamWidth-1:0] param_data,
 
     // CB beats
-    input  logic                        cb_valid,
-    output logic                        cb_ready,
-    input  logic [           SEQ_W-1:0] cb_job,
-    input  logic [            CB_W-1:0] cb_cb,
-    input  logic [                 1:0] cb_symbols,
-    input  logic [             E_W-1:0] cb_symbol_index,
-    input  logic [ FE_LLRS*LLR_W-1:0]   cb_llr,
-    input  logic                        cb_first,
-    input  logic                        cb_last,
-    input  logic                        cb_skip,
+    input  logic                     cb_valid,
+    output logic                     cb_ready,
+    input  logic [        SEQ_W-1:0] cb_job,
+    input  logic [         CB_W-1:0] cb_cb,
+    input  logic [              1:0] cb_symbols,
+    input  logic [          E_W-1:0] cb_symbol_index,
+    input  logic [FE_LLRS*LLR_W-1:0] cb_llr,
+    input  logic                     cb_first,
+    input  logic                     cb_last,
+    input  logic                     cb_skip,
 
     // HARQ context table
-    output logic                        harq_fill_req,
-    output logic [           SEQ_W-1:0] harq_fill_job,
-    input  logic                        harq_fill_ack,
-    input  logic                        harq_fill_as_new,
-    input  logic                        harq_fill_lost,
-    output logic                        harq_wb_valid,
-    output logic [           SEQ_W-1:0] harq_wb_job,
-    output logic                        harq_wb_failed,
+    output logic             harq_fill_req,
+    output logic [SEQ_W-1:0] harq_fill_job,
+    input  logic             harq_fill_ack,
+    input  logic             harq_fill_as_new,
+    input  logic             harq_fill_lost,
+    output logic             harq_wb_valid,
+    output logic [SEQ_W-1:0] harq_wb_job,
+    output logic             harq_wb_failed,
 
     // flags
-    output logic                        flag_valid,
-    output logic [           SEQ_W-1:0] flag_job,
-    output logic [        STATUS_W-1:0] flag_flags,
+    output logic                flag_valid,
+    output logic [   SEQ_W-1:0] flag_job,
+    output logic [STATUS_W-1:0] flag_flags,
 
     // AXI4 read
-    output logic [        AXI_ID_W-1:0] m_axi_arid,
-    output logic [      AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [       AXI_LEN_W-1:0] m_axi_arlen,
-    output logic [                 2:0] m_axi_arsize,
-    output logic [                 1:0] m_axi_arburst,
-    output logic [                 3:0] m_axi_arcache,
-    output logic [                 2:0] m_axi_arprot,
-    output logic                        m_axi_arvalid,
-    input  logic                        m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
     // IDs are fixed per requester, so the responses' IDs are not checked
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [        AXI_ID_W-1:0] m_axi_rid,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [      AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [                 1:0] m_axi_rresp,
-    input  logic                        m_axi_rlast,
-    input  logic                        m_axi_rvalid,
-    output logic                        m_axi_rready,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
 
     // AXI4 write
-    output logic [        AXI_ID_W-1:0] m_axi_awid,
-    output logic [      AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [       AXI_LEN_W-1:0] m_axi_awlen,
-    output logic [                 2:0] m_axi_awsize,
-    output logic [                 1:0] m_axi_awburst,
-    output logic [                 3:0] m_axi_awcache,
-    output logic [                 2:0] m_axi_awprot,
-    output logic                        m_axi_awvalid,
-    input  logic                        m_axi_awready,
-    output logic [      AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [      AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                        m_axi_wlast,
-    output logic                        m_axi_wvalid,
-    input  logic                        m_axi_wready,
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [        AXI_ID_W-1:0] m_axi_bid,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic [                 1:0] m_axi_bresp,
-    input  logic                        m_axi_bvalid,
-    output logic                        m_axi_bready,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
 
     // decoder tokens
-    output logic                        dec_token_valid,
-    input  logic                        dec_token_ready,
-    output logic [           SEQ_W-1:0] dec_token_job,
-    output logic [            CB_W-1:0] dec_token_cb,
-    output logic [           BUF_W-1:0] dec_token_buffer,
-    output logic                        dec_token_skip,
-    output logic                        dec_token_last_cb,
+    output logic             dec_token_valid,
+    input  logic             dec_token_ready,
+    output logic [SEQ_W-1:0] dec_token_job,
+    output logic [ CB_W-1:0] dec_token_cb,
+    output logic [BUF_W-1:0] dec_token_buffer,
+    output logic             dec_token_skip,
+    output logic             dec_token_last_cb,
 
     // decoder column reads
-    input  logic                        dec_col_req,
-    input  logic [           BUF_W-1:0] dec_col_buffer,
-    input  logic [           COL_W-1:0] dec_col_column,
-    output logic                        dec_col_rsp_valid,
-    output logic [       P*LLR_W-1:0]   dec_col_rsp_llr,
-    input  logic                        dec_release_valid,
-    input  logic [           BUF_W-1:0] dec_release_buffer
+    input  logic               dec_col_req,
+    input  logic [  BUF_W-1:0] dec_col_buffer,
+    input  logic [  COL_W-1:0] dec_col_column,
+    output logic               dec_col_rsp_valid,
+    output logic [P*LLR_W-1:0] dec_col_rsp_llr,
+    input  logic               dec_release_valid,
+    input  logic [  BUF_W-1:0] dec_release_buffer
 );
 
   alm_slot_if slots ();
@@ -189,11 +189,15 @@ module alm_rr_tb
   alm_axi_wr_if harq_wr ();
   alm_cbb_col_if dec_col ();
 
-  alm_stream_if #(.T(cb_beat_t)) cb_in (
+  alm_stream_if #(
+      .T(cb_beat_t)
+  ) cb_in (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  alm_stream_if #(.T(cb_token_t)) dec_token (
+  alm_stream_if #(
+      .T(cb_token_t)
+  ) dec_token (
       .clk  (clk),
       .rst_n(rst_n)
   );

@@ -6,3 +6,15 @@
 
 // Each waiver is one lint_off line, narrowed by -file and -match where the
 // rule allows, with its reason in the comment line above it.
+
+// The stream interface carries its clock and reset for the bound stream
+// checkers, which Verilator lints separately from the design.
+lint_off -rule UNUSEDSIGNAL -file "*alm_stream_if.sv" -match "*'clk'*"
+lint_off -rule UNUSEDSIGNAL -file "*alm_stream_if.sv" -match "*'rst_n'*"
+
+// tag_slot keeps only the slot bits of a job tag, dropping the lap bit.
+lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'tag'*"
+
+// ABORT is the register's name in the specification; the C++ word clash only
+// matters inside Verilator's own generated model, which handles it.
+lint_off -rule SYMRSVDWORD -file "*alm_slot_if.sv" -match "*'abort'*"

@@ -50,11 +50,9 @@ package alm_pkg;
   localparam int CB_WORDS    = 66;
   localparam int WORD_W      = $clog2(CB_WORDS);
   localparam int FIRST_COL   = 2;
-  localparam int LAST_COL    = 67;
   localparam int SYS_COLS_BG1 = 22;
   localparam int SYS_COLS_BG2 = 10;
   localparam int ROWS_BG1     = 46;
-  localparam int ROWS_BG2     = 42;
   localparam int COLS_BG1     = 68;
   localparam int COLS_BG2     = 52;
   localparam int MAX_DEGREE   = 19;
@@ -88,7 +86,6 @@ package alm_pkg;
   localparam logic [AXI_ID_W-1:0] ID_OUT     = 4'd3;
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // ---------------------------------------------------------------------------
   // Completion status flags (record word 0)

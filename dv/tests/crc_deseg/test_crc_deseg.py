@@ -19,6 +19,11 @@ from tb.watchdog import Watchdog
 CRC_DELAY = 3
 SLOTS = 8
 TAGS = 16
+INPUTS = ("param_we", "param_slot", "param_data", "status_we", "status_slot", "status_data",
+          "slot_ready", "slot_lap", "slot_abort", "slot_wb_done", "col_valid", "col_job",
+          "col_cb", "col_column", "col_bits", "col_last", "done_valid", "done_job", "done_cb",
+          "done_skip", "done_commit", "done_iterations", "done_last_cb", "payload_ready",
+          "status_ready")
 
 
 # =============================================================================
@@ -122,6 +127,7 @@ class Bench:
         self.statuses = {}
         self.errors = []
         self.slot_free = [True] * SLOTS
+        self.tasks = []
 
     async def clock_counter(self):
         while True:
@@ -132,11 +138,7 @@ class Bench:
         dut = self.dut
         start_clock(dut.clk)
         self.watchdog = Watchdog(dut.clk, 400_000).start()
-        for name in ("param_we", "param_slot", "param_data", "status_we", "status_slot",
-                     "status_data", "slot_ready", "slot_lap", "slot_abort", "slot_wb_done",
-                     "col_valid", "col_job", "col_cb", "col_column", "col_bits", "col_last",
-                     "done_valid", "done_job", "done_cb", "done_skip", "done_commit",
-                     "done_iterations", "done_last_cb", "payload_ready", "status_ready"):
+        for name in INPUTS:
             getattr(dut, name).value = 0
         await reset(dut.clk, dut.rst_n)
         cocotb.start_soon(self.clock_counter())
@@ -144,12 +146,32 @@ class Bench:
         cocotb.start_soon(self.payload_monitor())
         cocotb.start_soon(self.status_monitor())
 
+    async def reset_in_traffic(self, cycles=4):
+        """Reset with traffic in flight; the testbench drops that traffic with the block."""
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        self.crc_results.clear()
+        self.payload.clear()
+        self.statuses.clear()
+        self.slot_free = [True] * SLOTS
+        dut.rst_n.value = 1
+
     # slot table
-    async def load(self, job):
+    async def load(self, job, now=False):
+        """Load a slot; with now set, in the current cycle (just after a falling edge)."""
         dut = self.dut
         slot = job.tag % SLOTS
         word = pack_job_param(job_param_fields(job.params), p=self.p)
-        await FallingEdge(dut.clk)
+        if not now:
+            await FallingEdge(dut.clk)
         dut.param_we.value = 1
         dut.param_slot.value = slot
         dut.param_data.value = word
@@ -305,17 +327,18 @@ class Bench:
         if got != job.statuses:
             self.errors.append(f"{name}: CB status {got} expected {job.statuses}")
 
-    async def run(self, jobs, ahead=4):
+    async def run(self, jobs, ahead=4, first_now=False):
         """Jobs in tag order, up to ahead of them loaded at once."""
         pending = deque()
-        for job in jobs:
+        for number, job in enumerate(jobs):
             while len(pending) >= ahead or not self.slot_free[job.tag % SLOTS]:
                 done = pending.popleft()
                 await done[1]
                 await self.complete(done[0])
                 await self.free(done[0])
-            await self.load(job)
+            await self.load(job, now=first_now and number == 0)
             task = cocotb.start_soon(self.run_job(job))
+            self.tasks.append(task)
             pending.append((job, task))
             await task
         while pending:
@@ -396,4 +419,31 @@ async def commit_discard_skip(dut):
         modes = [["pass", "fail", "discard", "skip"][n % 4]]
         jobs.append(plan_job(n % TAGS, bg2, zc, small_tbs(bg2, zc, draw), modes, draw, bench.p))
     await bench.run(jobs, ahead=6)
+    bench.verdict()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with readouts and payload in flight, then jobs from tag 0 loaded in the first cycle."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    draw = np.random.default_rng(bench.draw.getrandbits(32))
+
+    def jobs_from(count):
+        out = []
+        for n in range(count):
+            bg2 = n % 2
+            sizes = [z for z in LIFTING_SIZES if z <= bench.p and small_tbs(bg2, z, draw)]
+            zc = int(draw.choice(sizes))
+            out.append(plan_job(n % TAGS, bg2, zc, small_tbs(bg2, zc, draw), ["pass"], draw, bench.p))
+        return out
+
+    for cycles in (150, 40, 700):
+        first = cocotb.start_soon(bench.run(jobs_from(6)))
+        bench.tasks.append(first)
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        await bench.reset_in_traffic()
+        jobs = jobs_from(5)
+        await bench.run(jobs, first_now=True)
     bench.verdict()

@@ -24,7 +24,7 @@ module alm_crc_power
   // Polynomials
   // ---------------------------------------------------------------------------
 
-  localparam logic [1:0] PolyCrc24b = 2'd0;
+  // Code 0 selects CRC24B
   localparam logic [1:0] PolyCrc24a = 2'd1;
   localparam logic [1:0] PolyCrc16 = 2'd2;
 

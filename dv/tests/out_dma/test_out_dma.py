@@ -22,6 +22,11 @@ OUT_ID = 3
 BEAT = 32
 FILL = 0xA5
 MEMORY_LATENCY = 200
+INPUTS = ("param_we", "param_slot", "param_data", "status_we", "status_slot", "status_data",
+          "slot_ready", "slot_lap", "slot_abort", "slot_wb_done", "payload_valid", "payload_job",
+          "payload_data", "payload_bytes", "payload_last", "status_valid", "status_job",
+          "status_cb", "status_crc_ok", "status_skipped", "status_iterations", "status_last_cb",
+          "status_tb_crc_ok")
 
 
 # =============================================================================
@@ -164,16 +169,13 @@ class Bench:
         self.aw_busy, self.w_busy = aw_busy, w_busy
         self.slot_free = [True] * SLOTS
         self.jobs_by_slot = {}
+        self.tasks = []
 
     async def start(self):
         dut = self.dut
         start_clock(dut.clk)
         self.watchdog = Watchdog(dut.clk, 600_000).start()
-        for name in ("param_we", "param_slot", "param_data", "status_we", "status_slot",
-                     "status_data", "slot_ready", "slot_lap", "slot_abort", "slot_wb_done",
-                     "payload_valid", "payload_job", "payload_data", "payload_bytes",
-                     "payload_last", "status_valid", "status_job", "status_cb", "status_crc_ok",
-                     "status_skipped", "status_iterations", "status_last_cb", "status_tb_crc_ok"):
+        for name in INPUTS:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         cocotb.start_soon(self.clock_counter())
@@ -240,11 +242,36 @@ class Bench:
                 self.retired.append((self.cycle + 1, int(dut.retire_job.value),
                                      int(dut.retire_record_err.value)))
 
+    async def reset_in_traffic(self, task, cycles=4):
+        """Reset the block and the memory with bursts in flight, and forget that traffic.
+
+        Returns just after the falling edge that releases the reset.
+        """
+        task.cancel()
+        for extra in self.tasks:
+            extra.cancel()
+        self.tasks = []
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        self.retired.clear()
+        self.aw_log.clear()
+        self.b_log.clear()
+        self.slot_free = [True] * SLOTS
+        self.jobs_by_slot = {}
+        dut.rst_n.value = 1
+
     # slot table
-    async def load(self, job):
+    async def load(self, job, now=False):
+        """Load a slot; with now set, in the current cycle (just after a falling edge)."""
         dut = self.dut
         slot = job.tag % SLOTS
-        await FallingEdge(dut.clk)
+        if not now:
+            await FallingEdge(dut.clk)
         dut.param_we.value = 1
         dut.param_slot.value = slot
         dut.param_data.value = pack_job_param(job_param_fields(job.params))
@@ -322,18 +349,17 @@ class Bench:
         job.seen["input_done"] = self.cycle
 
     # sequence
-    async def run(self, jobs, ahead=6, busy=0.3):
+    async def run(self, jobs, ahead=6, busy=0.3, first_now=False):
         for job in jobs:
             self.prefill(job)
         active = deque()
-        next_retire = 0
-        for job in jobs:
+        for number, job in enumerate(jobs):
             while not self.slot_free[job.tag % SLOTS] or len(active) >= ahead:
                 await self.wait_retire(active.popleft())
-            await self.load(job)
+            await self.load(job, now=first_now and number == 0)
             active.append(job)
             if job.wb_delay:
-                cocotb.start_soon(self.delayed_wb(job))
+                self.tasks.append(cocotb.start_soon(self.delayed_wb(job)))
             await self.send_job(job, busy)
         while active:
             await self.wait_retire(active.popleft())
@@ -520,3 +546,22 @@ async def rejected_and_recordless_jobs(dut):
     await bench.run(jobs)
     await bench.settle()
     bench.verdict(jobs)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with payload and record bursts in flight, then jobs from tag 0 loaded in the first cycle."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    for round_number, cycles in enumerate((300, 1200, 60)):
+        base = 100 + 20 * round_number
+        early = [make_job(n, bench.np_draw, base + n, tbs=20496) for n in range(4)]
+        task = cocotb.start_soon(bench.run(early))
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        await bench.reset_in_traffic(task)
+        jobs = [make_job(n, bench.np_draw, base + 10 + n) for n in range(5)]
+        await bench.run(jobs, first_now=True)
+        await bench.settle()
+        bench.check(jobs)
+    bench.verdict([])

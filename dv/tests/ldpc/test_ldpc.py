@@ -21,6 +21,10 @@ TAGS = 16
 BUFFERS = 3
 CRC_DELAY = 3
 BUFFER_COLUMNS = 66
+INPUTS = ("slot_load_valid", "slot_load_index", "slot_load_lap", "slot_load_param",
+          "slot_free_valid", "slot_free_index", "slot_abort", "token_valid", "token_job",
+          "token_cb", "token_buffer", "token_skip", "token_last_cb", "col_rsp_valid",
+          "col_rsp_llr", "ro_col_ready", "ro_crc_valid", "ro_crc_pass", "ro_done_ready")
 
 
 # =============================================================================
@@ -134,16 +138,36 @@ class Bench:
         self.tokens_taken = 0
         self.releases = 0
         self.slot_free = [True] * SLOTS
+        self.tasks = []
+
+    async def reset_in_traffic(self, task, cycles=4):
+        """Reset with CBs in flight; the testbench's buffers, readouts and slots are dropped too."""
+        task.cancel()
+        for extra in self.tasks:
+            extra.cancel()
+        self.tasks = []
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        self.responses.clear()
+        self.buffer_busy = [False] * BUFFERS
+        self.next_buffer = 0
+        self.readouts.clear()
+        self.crc_pending.clear()
+        self.dones.clear()
+        self.tokens_taken = self.releases = 0
+        self.slot_free = [True] * SLOTS
+        dut.rst_n.value = 1
 
     async def start(self, watchdog=2_000_000):
         dut = self.dut
         start_clock(dut.clk)
         self.watchdog = Watchdog(dut.clk, watchdog).start()
-        for name in ("slot_load_valid", "slot_load_index", "slot_load_lap", "slot_load_param",
-                     "slot_free_valid", "slot_free_index", "slot_abort", "token_valid",
-                     "token_job", "token_cb", "token_buffer", "token_skip", "token_last_cb",
-                     "col_rsp_valid", "col_rsp_llr", "ro_col_ready", "ro_crc_valid",
-                     "ro_crc_pass", "ro_done_ready"):
+        for name in INPUTS:
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         cocotb.start_soon(self.clock_counter())
@@ -256,10 +280,12 @@ class Bench:
         return bits
 
     # slot table and tokens
-    async def load(self, job):
+    async def load(self, job, now=False):
+        """Load a slot; with now set, in the current cycle (just after a falling edge)."""
         dut = self.dut
         slot = job.tag % SLOTS
-        await FallingEdge(dut.clk)
+        if not now:
+            await FallingEdge(dut.clk)
         dut.slot_load_valid.value = 1
         dut.slot_load_index.value = slot
         dut.slot_load_lap.value = (job.tag // SLOTS) & 1
@@ -378,7 +404,7 @@ class Bench:
             cb.seen["readout"] = ro_edge
             return
 
-    async def run(self, jobs, ahead=3, gap=0.2):
+    async def run(self, jobs, ahead=3, gap=0.2, first_now=False):
         """Offer every CB in order; check decisions as they come."""
         self.active = {}
         order = [cb for job in jobs for cb in job.cbs]
@@ -386,14 +412,15 @@ class Bench:
             if not cb.skip:
                 cb.expected = expected_decode(cb)
         checker = cocotb.start_soon(self.check_all(order))
+        self.tasks.append(checker)
         loaded = deque()
-        for job in jobs:
+        for number, job in enumerate(jobs):
             while not self.slot_free[job.tag % SLOTS] or len(loaded) >= ahead:
                 done_job = loaded.popleft()
                 while "checked" not in done_job.cbs[-1].seen:
                     await FallingEdge(self.dut.clk)
                 await self.free(done_job)
-            await self.load(job)
+            await self.load(job, now=first_now and number == 0)
             loaded.append(job)
             for cb in job.cbs:
                 self.active[(job.tag % TAGS, cb.index)] = cb
@@ -594,4 +621,32 @@ async def cycles_per_iteration(dut):
         dut._log.info("BG%d rows %2d edges %3d: %6.1f cycles per iteration, %5d for one "
                       "iteration with copy-in and readout, %4d without overlap",
                       bg, rows, edges, per_iteration, one, serial)
+    bench.verdict()
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset with CBs decoding and reading out, then jobs from tag 0 loaded in the first cycle."""
+    bench = Bench(dut, 9, ready=1.0)
+    await bench.start()
+    draw = bench.np_draw
+
+    def jobs_from(count, first_tag=0):
+        out = []
+        for n in range(count):
+            bg2 = n % 2
+            zc = int(draw.choice(sizes_up_to(bench.p, bg2)))
+            params = job_params(bg2, zc, tbs_for(bg2, zc, draw), 3, 0, 1, None, bench.p)
+            job = Job(first_tag + n, params)
+            for r in range(2):
+                job.cbs.append(Cb(job, r, random_buffer(params, draw, 40)))
+            out.append(job)
+        return out
+
+    for cycles in (50, 700, 2500):
+        task = cocotb.start_soon(bench.run(jobs_from(4)))
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        await bench.reset_in_traffic(task)
+        await bench.run(jobs_from(3), first_now=True)
     bench.verdict()

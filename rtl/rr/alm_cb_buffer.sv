@@ -178,7 +178,7 @@ module alm_cb_buffer
             if (combine_ptr == BUF_W'(b)) begin
               ram_ce[b][g]   = rmw.rd[g] || rmw.wr[g];
               ram_we[b][g]   = rmw.wr[g];
-              ram_addr[b][g] = rmw.addr[g];
+              ram_addr[b][g] = rmw.wr[g] ? rmw.wr_addr[g] : rmw.rd_addr[g];
             end
           end
           default: begin

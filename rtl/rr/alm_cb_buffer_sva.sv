@@ -97,7 +97,7 @@ module alm_cb_buffer_sva
   a_dec_owner      : assert property (dec_req |-> phase_bits[dec_req_buffer] == PhaseDrain);
   a_dec_read_owner : assert property ($past(dec_req) |-> phase_bits[$past(dec_req_buffer)] == PhaseDrain);
   a_dec_column     : assert property (dec_req |-> dec_req_column >= COL_W'(FIRST_COL)
-                                                  && dec_req_column <= COL_W'(LAST_COL));
+                                                  && dec_req_column < COL_W'(FIRST_COL + CB_WORDS));
   a_wb_owner       : assert property (wb_rd_valid && wb_rd_ready
                                       |-> phase_bits[wb_rd_buffer] == PhaseDrain);
   a_release_owner  : assert property (release_valid |-> phase_bits[release_buffer] == PhaseDrain);

@@ -17,7 +17,8 @@ interface alm_cbb_rmw_if
   // reads as zero where the word's valid bit is clear
   logic      [LANE_GROUPS-1:0]                             rd;
   logic      [LANE_GROUPS-1:0]                             wr;
-  logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            addr;
+  logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            rd_addr;
+  logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            wr_addr;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] wdata;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] rdata;
 
@@ -30,7 +31,8 @@ interface alm_cbb_rmw_if
       input token,
       output rd,
       output wr,
-      output addr,
+      output rd_addr,
+      output wr_addr,
       output wdata,
       input rdata,
       output done,
@@ -41,7 +43,8 @@ interface alm_cbb_rmw_if
       output token,
       input rd,
       input wr,
-      input addr,
+      input rd_addr,
+      input wr_addr,
       input wdata,
       output rdata,
       input done,

@@ -483,14 +483,17 @@ module alm_rate_recover
   // Bank read-modify-write
   // ---------------------------------------------------------------------------
 
-  // A bank reads only in a cycle that no write needs, so the reads run two
-  // ahead of the writes. A read of a word whose previous update is written in
+  // A bank reads only in a cycle that no write needs, so the reads run up to
+  // two ahead of the writes. A read of a word whose previous update is written in
   // the next cycle takes that update's sum instead of the stale RAM data.
   for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_bank
     logic       [MAX_ROWS-1:0] request;
     logic                      read_slot;
     logic                      issue;
+    logic                      take;
     bank_op_t                  selected;
+    logic                      pick_valid;
+    bank_op_t                  pick;
     logic                      first_valid;
     bank_op_t                  first_op;
     logic                      second_valid;
@@ -507,7 +510,7 @@ module alm_rate_recover
       end
     end
 
-    // Lowest row first
+    // Lowest row first, into a pick register that drives the bank address
     always_comb begin
       grant[g] = '0;
       selected = '{word: head[0].word, mask: head[0].mask, llr: head[0].llr};
@@ -518,20 +521,25 @@ module alm_rate_recover
           selected = '{word: head[k].word, mask: head[k].mask, llr: head[k].llr};
         end
       end
-      if (!read_slot) begin
+      if (!take) begin
         grant[g] = '0;
       end
     end
 
     assign read_slot = !second_valid;
-    assign issue     = read_slot && (|request);
+    assign issue     = pick_valid && read_slot;
+    assign take      = !pick_valid || issue;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        pick_valid    <= 1'b0;
         first_valid   <= 1'b0;
         second_valid  <= 1'b0;
         forward_valid <= 1'b0;
       end else begin
+        if (take) begin
+          pick_valid <= |request;
+        end
         first_valid   <= issue;
         second_valid  <= first_valid;
         forward_valid <= second_valid;
@@ -539,7 +547,10 @@ module alm_rate_recover
     end
 
     always_ff @(posedge clk) begin
-      first_op     <= selected;
+      if (take) begin
+        pick <= selected;
+      end
+      first_op     <= pick;
       second_op    <= first_op;
       forward_word <= second_op.word;
       forward_data <= sum;
@@ -552,11 +563,12 @@ module alm_rate_recover
       end
     end
 
-    assign rmw.rd[g]    = issue;
-    assign rmw.wr[g]    = second_valid;
-    assign rmw.addr[g]  = second_valid ? second_op.word : selected.word;
-    assign rmw.wdata[g] = sum;
-    assign bank_idle[g] = !first_valid && !second_valid;
+    assign rmw.rd[g]      = issue;
+    assign rmw.wr[g]      = second_valid;
+    assign rmw.rd_addr[g] = pick.word;
+    assign rmw.wr_addr[g] = second_op.word;
+    assign rmw.wdata[g]   = sum;
+    assign bank_idle[g]   = !pick_valid && !first_valid && !second_valid;
   end
 
   always_comb begin

@@ -1,0 +1,117 @@
+# =============================================================================
+# scenario.py : transport-block jobs and memory layout for top tests
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .frontend import Beat
+from .params import Descriptor, derive
+from .vectors import encode_tb, n_re_for_rate, transmit
+
+# =============================================================================
+# Memory layout
+# =============================================================================
+
+RING_BASE      = 0x0010_0000
+RECORD_BASE    = 0x0020_0000
+RECORD_STRIDE  = 0x400
+PAYLOAD_BASE   = 0x0100_0000
+PAYLOAD_STRIDE = 0x0004_0000
+SOFTBUF_BASE   = 0x1000_0000
+SOFTBUF_STRIDE = 0x0080_0000
+
+
+@dataclass
+class Layout:
+    """Addresses of job n's record, payload and soft buffers.
+
+    Every job gets its own record and payload area, so a stray write of one
+    job lands where no other job's result is checked. Soft buffers are placed
+    by HARQ context.
+    """
+    ring_base: int = RING_BASE
+    record_base: int = RECORD_BASE
+    payload_base: int = PAYLOAD_BASE
+    softbuf_base: int = SOFTBUF_BASE
+    payload_skew: int = 0
+
+    def record(self, job):
+        return self.record_base + job * RECORD_STRIDE
+
+    def payload(self, job):
+        return self.payload_base + job * PAYLOAD_STRIDE + (self.payload_skew * 32 * job) % 4096
+
+    def softbuf(self, ctx):
+        return self.softbuf_base + ctx * SOFTBUF_STRIDE
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+
+@dataclass
+class Job:
+    desc: Descriptor
+    beats: list
+    name: str = ""
+    tb: object = None
+    noiseless: bool = False
+    result: object = None
+    index: int = None
+    number: int = None
+    extra: dict = field(default_factory=dict)
+
+    @property
+    def tdata(self):
+        return [beat.tdata() for beat in self.beats]
+
+    @property
+    def tuser(self):
+        return [beat.tuser() for beat in self.beats]
+
+
+def tb_job(tbs, bg2=0, zc=None, mod=1, layers=1, rv=0, rate=None, n_re=None, snr_db=None,
+           scale=None, noise_layers=None, seed=0, ctx=0, iter_max=8, et_en=0, new_ctx=1,
+           ndi=0, rnti=0x4321, n_id=123, name=""):
+    """One encoded TB as a job; n_re comes from rate when not given."""
+    tb = encode_tb(tbs, bg2=bg2, zc=zc, seed=seed)
+    if n_re is None:
+        n_re = n_re_for_rate(tb, rate if rate is not None else 1 / 3, mod, layers)
+    tx = transmit(tb, n_re, mod=mod, layers=layers, rv=rv, rnti=rnti, n_id=n_id, snr_db=snr_db,
+                  scale=scale, seed=seed + 1, noise_layers=noise_layers, iter_max=iter_max,
+                  et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx)
+    noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
+    return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={2 * mod} "
+               f"NL={layers} RV{rv}", tb=tb, noiseless=noiseless)
+
+
+def raw_job(desc, beats=None, name=""):
+    """A job from a bare descriptor, for example one that must be rejected.
+
+    Without beats the packet carries N_RE random REs (at least one).
+    """
+    if beats is None:
+        rng = np.random.default_rng(desc.n_re * 7 + desc.tbs)
+        count = max(1, desc.n_re)
+        samples = rng.integers(-12000, 12000, (count, 4))
+        beats = [Beat(*map(int, s), 40, 40) for s in samples]
+    return Job(desc, beats, name or "raw")
+
+
+def resize_packet(job, count, seed=0):
+    """Cut the packet to count REs, or pad it with random REs past N_RE."""
+    beats = list(job.beats[:count])
+    rng = np.random.default_rng(seed)
+    while len(beats) < count:
+        i0, q0, i1, q1 = (int(v) for v in rng.integers(-9000, 9000, 4))
+        beats.append(Beat(i0, q0, i1, q1, int(rng.integers(1, 255)), int(rng.integers(1, 255))))
+    job.beats = beats
+    job.noiseless = False
+    return job
+
+
+def params_of(job, p):
+    return derive(job.desc, p=p)

@@ -20,3 +20,6 @@ fe/alm_soft_demap_sva.sv
 fe/alm_descrambler_sva.sv
 fe/alm_cb_split_sva.sv
 fe/alm_fe_bind.sv
+ldpc/alm_ldpc_seq_sva.sv
+ldpc/alm_ldpc_dp_sva.sv
+ldpc/alm_ldpc_bind.sv

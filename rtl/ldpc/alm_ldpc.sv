@@ -17,12 +17,6 @@ module alm_ldpc
     alm_readout_if.decoder readout
 );
 
-  // The pool answers a column request a fixed time later; the sequencer
-  // counts responses and needs only that the latency is at least one cycle.
-  if (DEC_COL_LATENCY < 1) begin : g_latency_check
-    $error("alm_ldpc: DEC_COL_LATENCY must be at least 1");
-  end
-
   logic     [    ZC_W-1:0] zc;
   logic     [OFFSET_W-1:0] ms_offset;
   logic                    read_valid;
@@ -41,7 +35,9 @@ module alm_ldpc
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  alm_ldpc_seq u_seq (
+  alm_ldpc_seq #(
+      .DEC_COL_LATENCY(DEC_COL_LATENCY)
+  ) u_seq (
       .clk               (clk),
       .rst_n             (rst_n),
       .slots             (slots),

@@ -5,7 +5,9 @@
 module alm_ldpc_seq
   import alm_pkg::*;
   import alm_ldpc_pkg::*;
-(
+#(
+    parameter int DEC_COL_LATENCY = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -64,7 +66,13 @@ module alm_ldpc_seq
     ST_DONE
   } state_t;
 
-  state_t                 state;
+  state_t state;
+
+  // The pool answers a column request a fixed time later. Responses are
+  // counted, so only a latency of at least one cycle is needed.
+  if (DEC_COL_LATENCY < 1) begin : g_latency_check
+    $error("alm_ldpc_seq: DEC_COL_LATENCY must be at least 1");
+  end
 
   // ---------------------------------------------------------------------------
   // Token and job parameters

@@ -48,19 +48,26 @@ module alm_ldpc_shift
   // ---------------------------------------------------------------------------
 
   logic [ROT_W-1:0] wrap_amount;
-  logic [P-1:0][WIDTH-1:0] down_level[LEVELS-COARSE+1];
-  logic [P-1:0][WIDTH-1:0] up_level[LEVELS-COARSE+1];
+  logic [P-1:0][WIDTH-1:0] down_coarse;
+  logic [P-1:0][WIDTH-1:0] up_coarse;
 
-  assign wrap_amount   = zc - amount;
+  assign wrap_amount = zc - amount;
 
-  assign down_level[0] = in_data;
-  assign up_level[0]   = in_data;
-
-  for (genvar l = 0; l < LEVELS - COARSE; l++) begin : g_coarse
-    localparam int Bit = LEVELS - 1 - l;
-    assign down_level[l+1] = amount[Bit] ? lanes_down(down_level[l], 1 << Bit) : down_level[l];
-    assign up_level[l+1]   = wrap_amount[Bit] ? lanes_up(up_level[l], 1 << Bit) : up_level[l];
+  for (genvar l = 0; l <= LEVELS - COARSE; l++) begin : g_coarse
+    logic [P-1:0][WIDTH-1:0] down;
+    logic [P-1:0][WIDTH-1:0] up;
+    if (l == 0) begin : g_input
+      assign down = in_data;
+      assign up   = in_data;
+    end else begin : g_level
+      localparam int Bit = LEVELS - l;
+      assign down = amount[Bit] ? lanes_down(g_coarse[l-1].down, 1 << Bit) : g_coarse[l-1].down;
+      assign up   = wrap_amount[Bit] ? lanes_up(g_coarse[l-1].up, 1 << Bit) : g_coarse[l-1].up;
+    end
   end
+
+  assign down_coarse = g_coarse[LEVELS-COARSE].down;
+  assign up_coarse   = g_coarse[LEVELS-COARSE].up;
 
   logic [P-1:0][WIDTH-1:0] down_mid;
   logic [P-1:0][WIDTH-1:0] up_mid;
@@ -71,8 +78,8 @@ module alm_ldpc_shift
 
   always_ff @(posedge clk) begin
     if (enable) begin
-      down_mid  <= down_level[LEVELS-COARSE];
-      up_mid    <= up_level[LEVELS-COARSE];
+      down_mid  <= down_coarse;
+      up_mid    <= up_coarse;
       down_fine <= amount[COARSE-1:0];
       up_fine   <= wrap_amount[COARSE-1:0];
       split_mid <= wrap_amount;
@@ -84,22 +91,25 @@ module alm_ldpc_shift
   // Stage 2: fine shift levels and lane select
   // ---------------------------------------------------------------------------
 
-  logic [P-1:0][WIDTH-1:0] down_fine_level[COARSE+1];
-  logic [P-1:0][WIDTH-1:0] up_fine_level  [COARSE+1];
+  logic [P-1:0][WIDTH-1:0] down_final;
+  logic [P-1:0][WIDTH-1:0] up_final;
   logic [P-1:0][WIDTH-1:0] merged;
 
-  assign down_fine_level[0] = down_mid;
-  assign up_fine_level[0]   = up_mid;
-
-  for (genvar l = 0; l < COARSE; l++) begin : g_fine
-    localparam int Bit = COARSE - 1 - l;
-    assign down_fine_level[l+1] = down_fine[Bit] ? lanes_down(
-        down_fine_level[l], 1 << Bit
-    ) : down_fine_level[l];
-    assign up_fine_level[l+1] = up_fine[Bit] ? lanes_up(
-        up_fine_level[l], 1 << Bit
-    ) : up_fine_level[l];
+  for (genvar l = 0; l <= COARSE; l++) begin : g_fine
+    logic [P-1:0][WIDTH-1:0] down;
+    logic [P-1:0][WIDTH-1:0] up;
+    if (l == 0) begin : g_input
+      assign down = down_mid;
+      assign up   = up_mid;
+    end else begin : g_level
+      localparam int Bit = COARSE - l;
+      assign down = down_fine[Bit] ? lanes_down(g_fine[l-1].down, 1 << Bit) : g_fine[l-1].down;
+      assign up   = up_fine[Bit] ? lanes_up(g_fine[l-1].up, 1 << Bit) : g_fine[l-1].up;
+    end
   end
+
+  assign down_final = g_fine[COARSE].down;
+  assign up_final   = g_fine[COARSE].up;
 
   // Lanes below zc - amount come from the down shift, the rest wrap around
   for (genvar i = 0; i < P; i++) begin : g_lane
@@ -107,9 +117,9 @@ module alm_ldpc_shift
       if (ZC_CMP_W'(i) >= ZC_CMP_W'(zc_mid)) begin
         merged[i] = '0;
       end else if (ZC_CMP_W'(i) < ZC_CMP_W'(split_mid)) begin
-        merged[i] = down_fine_level[COARSE][i];
+        merged[i] = down_final[i];
       end else begin
-        merged[i] = up_fine_level[COARSE][i];
+        merged[i] = up_final[i];
       end
     end
   end

@@ -57,14 +57,17 @@ class Bench:
         self.p = (await self.regs.read_ok(CONFIG)) & 0x3FF
         self.model = top.DecoderModel(p=self.p)
 
-    async def run(self, transmissions, ring_size=16):
-        """Post every job, stream its packet, and compare memory with the model."""
+    async def run(self, transmissions, ring_size=16, contexts=None):
+        """Post every job, stream its packet, and compare memory with the model.
+
+        contexts gives each job's HARQ context; by default every job has its own.
+        """
         regs, memory = self.regs, self.memory
         expected = []
         for index, tx in enumerate(transmissions):
             desc = tx.desc
-            desc.ctx = index % 64
-            desc.softbuf_addr = SOFTBUF + index * 0x10_0000
+            desc.ctx = index % 64 if contexts is None else contexts[index]
+            desc.softbuf_addr = SOFTBUF + desc.ctx * 0x10_0000
             desc.out_addr = OUTPUT + index * 0x1_0000 + 32 * (index % 5)
             desc.record_addr = RECORDS + index * 0x1000
             desc.user_tag = 0x5EED0000 + index
@@ -112,11 +115,15 @@ class Bench:
             got = self.memory.read(desc.record_addr, len(want))
             if got != want:
                 errors.append(f"{name}: record {record.describe_difference(want, got)}")
-            for address, image in result.softbuf_writes:
-                seen = self.memory.read(address, len(image))
-                if seen != image:
-                    diff = int(np.count_nonzero(np.frombuffer(seen, np.int8) != np.frombuffer(image, np.int8)))
-                    errors.append(f"{name}: soft buffer at {address:#x} differs in {diff} bytes")
+        # soft buffers end as the model's memory, later jobs on a context overwriting earlier ones
+        ranges = sorted({(address, len(image)) for result in expected
+                         for address, image in result.softbuf_writes})
+        for address, length in ranges:
+            seen = self.memory.read(address, length)
+            want = self.model.memory.read(address, length)
+            if seen != want:
+                diff = int(np.count_nonzero(np.frombuffer(seen, np.int8) != np.frombuffer(want, np.int8)))
+                errors.append(f"soft buffer at {address:#x} differs in {diff} of {length} bytes")
         return errors
 
 
@@ -183,5 +190,60 @@ async def noisy_transport_blocks(dut):
                                               iter_max=12, et_en=1, new_ctx=1))
     expected = await bench.run(transmissions)
     errors = bench.check(transmissions, expected)
+    bench.watchdog.stop()
+    assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test()
+async def retransmissions_and_corner_cases(dut):
+    """HARQ combining over RVs and a modulation change, NDI toggle on a stale context,
+    limited-buffer k0 wrap, and one layer at zero SINR."""
+    bench = Bench(dut, 3)
+    await bench.start(watchdog=4_000_000)
+    draw = np.random.default_rng(bench.draw.getrandbits(32))
+    seed = lambda: int(draw.integers(1 << 30))
+    jobs, contexts = [], []
+
+    def post(tx, ctx):
+        jobs.append(tx)
+        contexts.append(ctx)
+
+    # TB A on context 5: RV0 at high rate, then RV2 and RV3 (64-QAM), same NDI
+    tb_a = vectors.encode_tb(1000, 0, 64, seed=seed())
+    n_re = vectors.n_re_for_rate(tb_a, 0.85, 2, 1)
+    for rv, mod, new_ctx in ((0, 2, 1), (2, 2, 0), (3, 3, 0)):
+        post(vectors.transmit(tb_a, n_re if mod == 2 else n_re * 2 // 3, mod, 1, rv, snr_db=8.5,
+                              seed=seed(), ndi=0, new_ctx=new_ctx, iter_max=8, et_en=1), 5)
+
+    # TB B on context 5 with NDI toggled: new data over a stale buffer, then RV1
+    tb_b = vectors.encode_tb(600, 0, 48, seed=seed())
+    n_re = vectors.n_re_for_rate(tb_b, 0.7, 2, 2)
+    post(vectors.transmit(tb_b, n_re, 2, 2, 0, snr_db=9.0, seed=seed(), ndi=1, iter_max=6), 5)
+    post(vectors.transmit(tb_b, n_re, 2, 2, 1, snr_db=9.0, seed=seed(), ndi=1, iter_max=6), 5)
+
+    # TB C on context 9: limited buffer, so k0 of RV2 and RV3 wraps the short buffer
+    tb_c = vectors.encode_tb(600, 1, 64, seed=seed())
+    lbrm = 600
+    n_re = vectors.n_re_for_rate(tb_c, 0.5, 1, 1)
+    for rv, new_ctx in ((0, 1), (2, 0), (3, 0)):
+        post(vectors.transmit(tb_c, n_re, 1, 1, rv, snr_db=1.0, seed=seed(), tbs_lbrm=lbrm,
+                              new_ctx=new_ctx, iter_max=8, et_en=1), 9)
+
+    # TB D on context 12: two layers with layer 1 at zero scale
+    tb_d = vectors.encode_tb(368, 1, 40, seed=seed())
+    n_re = vectors.n_re_for_rate(tb_d, 0.2, 2, 2)
+    tx = vectors.transmit(tb_d, n_re, 2, 2, 0, seed=seed(), new_ctx=1, iter_max=4, et_en=1)
+    for beat in tx.beats:
+        beat.scale1 = 0
+    post(tx, 12)
+
+    expected = await bench.run(jobs, contexts=contexts)
+    errors = bench.check(jobs, expected)
+    ncb = expected[-2].params.ncb
+    if not ncb < expected[-2].params.n:
+        errors.append("limited-buffer case does not limit the buffer")
+    retx = [r for r in expected if not (r.status & record.NEW_DATA)]
+    if len(retx) < 5:
+        errors.append(f"only {len(retx)} jobs were combined as retransmissions")
     bench.watchdog.stop()
     assert not errors, "\n".join(errors[:20])

@@ -94,6 +94,7 @@ class Job:
     out_error: bool = False
     record_error: bool = False
     wb_delay: int = 0
+    aborted: bool = False
     expected_record: bytes = b""
     seen: dict = field(default_factory=dict)
 
@@ -145,6 +146,7 @@ def make_rejected_job(tag, draw, index, no_record=False):
 def expected_record(job):
     status = job.slot_status | (record.TB_CRC_OK if job.tb_crc_ok else 0)
     status |= record.OUT_WR_ERR if job.out_error else 0
+    status |= record.ABORTED if job.aborted else 0
     rec = record.Record(status, job.params.desc_index, job.params.desc.tbs,
                         job.params.desc.user_tag, job.statuses)
     return rec.to_bytes()
@@ -284,6 +286,8 @@ class Bench:
         lap = (job.tag // SLOTS) & 1
         dut.slot_lap.value = (int(dut.slot_lap.value) & ~(1 << slot)) | (lap << slot)
         dut.slot_ready.value = int(dut.slot_ready.value) | (1 << slot)
+        abort = int(dut.slot_abort.value) & ~(1 << slot)
+        dut.slot_abort.value = abort | (int(job.aborted) << slot)
         if job.wb_delay == 0:
             dut.slot_wb_done.value = int(dut.slot_wb_done.value) | (1 << slot)
         self.slot_free[slot] = False
@@ -401,7 +405,10 @@ class Bench:
             out = job.params.desc.out_addr
             size = len(job.payload)
             seen = self.ram.read(out, size)
-            if not job.out_error and seen != job.payload:
+            if job.aborted:
+                if [a for _, a, _ in self.aw_log if out <= a < out + size]:
+                    self.errors.append(f"{name}: payload bursts of a job aborted before its first CB")
+            elif not job.out_error and seen != job.payload:
                 first = next(i for i in range(size) if seen[i] != job.payload[i])
                 self.errors.append(f"{name}: payload differs from byte {first}")
             if self.ram.read(out - 64, 64) != bytes([FILL]) * 64 or \
@@ -565,3 +572,20 @@ async def reset_in_traffic(dut):
         await bench.settle()
         bench.check(jobs)
     bench.verdict([])
+
+
+@cocotb.test()
+async def aborted_before_first_cb(dut):
+    """A job marked aborted before its first CB writes no payload and an ABORTED record."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    jobs = [make_job(n, bench.np_draw, 200 + n, tbs=8000) for n in range(5)]
+    for n in (1, 3):
+        job = jobs[n]
+        job.aborted = True
+        job.statuses = [record.CbStatus(0, True, False) for _ in job.statuses]
+        job.tb_crc_ok = False
+        job.payload = bytes(len(job.payload))
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)

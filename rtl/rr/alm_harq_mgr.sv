@@ -396,6 +396,7 @@ module alm_harq_mgr
   logic                        wb_read_fire;
   logic                        wb_burst_start;
   logic                        wb_stop;
+  logic                        wb_skip;
 
   logic                        burst_push;
   logic                        burst_push_ready;
@@ -416,6 +417,10 @@ module alm_harq_mgr
   logic      [   WB_SEQ_W-1:0] kill_seq;
 
   assign wb_param = slots.param[tag_slot(wb_token.job)];
+
+  // The write-back samples the abort mark again at its own CB boundary
+  assign wb_skip = wb_token.skip || slots.abort[tag_slot(wb_token.job)];
+
   assign wb_read_fire = drain.rd_valid && drain.rd_ready;
   assign wb_stop = kill_armed && (kill_seq == wb_seq);
   assign wb_burst_start = (wb_state == WB_READ) && (wb_burst_left == '0) && (wb_left != '0)
@@ -429,8 +434,8 @@ module alm_harq_mgr
       unique case (wb_state)
         WB_IDLE: begin
           if (wb_token_valid) begin
-            wb_state <= wb_token.skip ? WB_DONE : WB_SETUP;
-            if (!wb_token.skip) begin
+            wb_state <= wb_skip ? WB_DONE : WB_SETUP;
+            if (!wb_skip) begin
               wb_seq <= wb_seq + 1'b1;
             end
           end
@@ -467,7 +472,7 @@ module alm_harq_mgr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_job_failed <= 1'b0;
-    end else if (wb_state == WB_IDLE && wb_token_valid && wb_token.skip) begin
+    end else if (wb_state == WB_IDLE && wb_token_valid && wb_skip) begin
       wb_job_failed <= 1'b1;
     end else if (wb_token_pop && wb_token.last_cb) begin
       wb_job_failed <= 1'b0;

@@ -136,13 +136,18 @@ The fields behave as follows:
   is not zero and a job slot is free. ``RING_HEAD`` then advances by one,
   modulo ``RING_SIZE``, when the descriptor's read completes without error.
 * ``RING_TAIL`` may be written at any time. Software must keep it below
-  ``RING_SIZE``. ``RING_BASE_*``, ``RING_SIZE`` and ``RING_HEAD`` may be
-  written only while ``ENABLE`` is clear; a write to ``RING_HEAD`` while
-  ``ENABLE`` is set is ignored.
+  ``RING_SIZE``. Writes to ``RING_BASE_*``, ``RING_SIZE`` and ``RING_HEAD``
+  while ``ENABLE`` is set are ignored. A write to ``RING_HEAD`` is also
+  ignored while a descriptor read is outstanding, so software clears
+  ``ENABLE`` and waits for ``BUSY`` to clear before it moves ``RING_HEAD``.
+* ``CTRL`` is written as a whole, and ``ENABLE`` takes bit 0 of every write.
+  With ``RESUME`` and ``SKIP`` both set, ``SKIP`` acts.
+* An event that sets a ``STATUS`` or ``IRQ_STATUS`` bit in the same cycle as
+  a write of 1 that clears it leaves the bit set.
 * ``STATUS.BUSY`` is set while any job holds a slot or a descriptor read is
   outstanding. ``STATUS.JOBS`` counts the slots in use.
-* ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot when its
-  descriptor has been read, so a write affects only jobs fetched after it.
+* ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot in the cycle
+  after the descriptor's last read beat, so a write affects only jobs fetched after it.
   ``LLR_CLIP`` = 0 gives all-zero LLRs.
 * ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 
@@ -169,8 +174,8 @@ own packets. RESUME or SKIP while ``HALTED`` is clear has no effect.
 3.2 Abort
 ---------
 
-A write to ``ABORT`` marks the jobs that hold slots at the time of the write
-and whose descriptor index equals ``INDEX`` (or every job in a slot when
+A write to ``ABORT`` marks the jobs that hold slots when its write response
+is given and whose descriptor index equals ``INDEX`` (or every job in a slot when
 ``ALL`` is set). A descriptor index that is not in a slot at that time, for
 example a job that has already retired or has not been fetched, is not
 affected. An aborted job still consumes its packet up to TLAST. Each unit
@@ -247,6 +252,7 @@ q0                      k0 when k0 <= fill_start, fill_start when k0 lies
                         among the fillers, otherwise k0 - F
 hw_col                  highest buffer column (2 to 67) that E1 LLRs from q0
                         reach; the column of Ncb - 1 when they wrap
+row_off0, row_off1      (E0 / Qm) mod ncb_free and (E1 / Qm) mod ncb_free
 rows                    max(4, hw_new - 21) for graph 1, max(4, hw_new - 9)
                         for graph 2
 ======================  =====================================================
@@ -259,7 +265,7 @@ it lies in buffer column 2 + floor(p / Zc), lane p mod Zc.
 
 A job is rejected with ``PARAM_ERR`` when any of the following holds:
 MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
-a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; B + C * L is
+a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; K' < 2 * Zc; B + C * L is
 not a multiple of C; C > 128; N_RE = 0; N_RE < C (a CB would get no LLRs);
 Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SOFTBUF_ADDR is not 512-byte aligned;
 OUT_ADDR is not 32-byte aligned. The low eight bits of RECORD_ADDR are
@@ -367,6 +373,9 @@ in its record.
 Software must set NEW_CTX on the first job after it assigns a context to a
 new (RNTI, HARQ process) pair, because NDI alone cannot tell a reused context
 from a retransmission.
+
+A write-back error or abort never clears a context's entry. The entry stays
+valid for classification at setup, and only its readable state changes.
 
 6.4 Rate recovery and combining
 -------------------------------

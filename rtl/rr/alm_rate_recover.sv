@@ -85,6 +85,11 @@ module alm_rate_recover
     return GROUP_W'(lane >> LANE_BITS);
   endfunction
 
+  function automatic logic same_place(logic [WORD_W-1:0] word, logic [ZC_W-1:0] lane,
+                                      logic [WORD_W-1:0] other_word, logic [ZC_W-1:0] other_lane);
+    return (word == other_word) && (group_of(lane) == group_of(other_lane));
+  endfunction
+
   function automatic flush_t merge(flush_t entry, logic [LANE_BITS-1:0] slot,
                                    logic [LLR_W-1:0] llr);
     flush_t merged;
@@ -343,6 +348,10 @@ module alm_rate_recover
     pos_t               current;
     pos_t               second;
     pos_t               following;
+    pos_t               second_next;
+    pos_t               second_setup;
+    logic               match_q;
+    logic               same_q;
     logic   [LLR_W-1:0] llr_first;
     logic   [LLR_W-1:0] llr_second;
     logic               wc_valid;
@@ -363,18 +372,16 @@ module alm_rate_recover
     logic               fifo_read;
     logic               fifo_write;
 
-    // The position after the current one is kept in a register as well, so
-    // that the accept decision does not wait for a position step.
+    // The next position and both word comparisons are kept in registers, so
+    // that the accept decision and the combining multiplexers start from flops.
     assign following = two_symbols ? step(second, walk) : second;
+    assign second_next = step(following, walk);
+    assign second_setup = step(current, walk);
     assign llr_first = beat.llr[k];
     assign llr_second = beat.llr[FE_CNT_W'(qm)+FE_CNT_W'(k)];
 
-    assign in_wc = wc_valid && (wc.word == current.word) && (wc.group == group_of(current.lane));
-    assign same_word = (second.word == current.word) && (group_of(
-        second.lane
-    ) == group_of(
-        current.lane
-    ));
+    assign in_wc = wc_valid && match_q;
+    assign same_word = same_q;
 
     // Flush decisions for one beat
     always_comb begin
@@ -438,12 +445,15 @@ module alm_rate_recover
         current <= following;
       end
       if (state == ST_SETUP) begin
-        second <= step(current, walk);
+        second <= second_setup;
+        same_q <= same_place(current.word, current.lane, second_setup.word, second_setup.lane);
       end else if (beat_fire && !skip) begin
-        second <= step(following, walk);
+        second <= second_next;
+        same_q <= same_place(following.word, following.lane, second_next.word, second_next.lane);
       end
       if (fifo_write) begin
-        wc <= wc_next;
+        wc      <= wc_next;
+        match_q <= (wc_next.word == following.word) && (wc_next.group == group_of(following.lane));
       end
     end
 

@@ -94,6 +94,9 @@ def test_py3gpp_rate_matcher_round_trip(tbs, rate, mod, rv, n_re):
 # Limited buffer, against the model's own TS 38.212 loops
 # =============================================================================
 
+# py3gpp's rate matcher and rate recovery take no limited-buffer size, so these
+# cases are checked against the model's own bit-selection loops only.
+
 def random_job(draw, limited):
     while True:
         bg2 = draw.getrandbits(1)

@@ -173,6 +173,8 @@ class Bench:
         for job in jobs:
             while self.slots.busy(job.number):
                 await FallingEdge(self.dut.clk)
+            # tags repeat every 16 jobs, so the tag is bound to the job at its slot load
+            self.jobs[job.tag] = job
             await self.slots.load(job.number, job.word(no_record=job.number in skipped))
             if job.aborted:
                 self.slots.mark_abort(job.number)

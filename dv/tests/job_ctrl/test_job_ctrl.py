@@ -774,3 +774,38 @@ async def reset_in_traffic(dut):
     failures = await run_batches(bench, [desc], batch_limit=1)
     assert not failures, report(failures)
     assert bench.jobs[-1].harq_retx == 0
+
+
+
+@cocotb.test()
+async def enable_gates_fetch(dut):
+    """No descriptor is fetched while ENABLE is clear; setting it fetches up to the tail."""
+    bench = Bench(dut, 10)
+    await bench.start()
+    await bench.write(RING_BASE_LO, RING_BASE & 0xFFFFFFC0)
+    await bench.write(RING_BASE_HI, RING_BASE >> 32)
+    await bench.write(RING_SIZE, 4)
+    bench.ring_size = 4
+    await bench.write(RING_HEAD, 2)
+    bench.tail = 2
+    descs = [random_descriptor(bench.draw, 1, 72) for _ in range(3)]
+    await bench.post(descs)
+    await ClockCycles(dut.clk, 400)
+    assert int(dut.slots_ready.value) == 0 and not bench.memory.reads, "fetched while disabled"
+    assert await bench.read(RING_TAIL) == 1
+    await bench.write(CTRL, ENABLE)
+    failures = []
+    await bench.wait_slots(3)
+    slots = await bench.ready_slots()
+    assert sorted(slots) == [0, 2, 3], f"descriptor indices {sorted(slots)}"
+    for params in bench.jobs:
+        bench.harq.setup(params, params.desc_index)
+        failures += [(params, w) for w in [compare_slot(params, slots[params.desc_index][2])] if w]
+    assert not failures, report(failures)
+    assert await bench.read(RING_HEAD) == 1
+    await bench.write(CTRL, 0)
+    for index in (2, 3, 0):
+        entry = slots[index]
+        await bench.finish(entry[1], entry[2])
+    await bench.wait_slots(0)
+    assert await bench.read(COMPLETED_COUNT) == 3

@@ -189,7 +189,6 @@ class Bench:
         assert not params.param_err and params.fill_start >= 0, params.errors
         self.harq.setup(params, self.number)
         job = Job(self.number, params, self.draw, **errors)
-        self.jobs[job.tag] = job
         self.order.append(job)
         self.number += 1
         if stored is not None:
@@ -374,6 +373,8 @@ class Bench:
         for job in jobs:
             while self.slots.busy(job.number):
                 await FallingEdge(dut.clk)
+            # tags repeat every 16 jobs, so a job is looked up by tag only while in its slot
+            self.jobs[job.tag] = job
             await self.slots.load(job.number, job.word())
             for cb in range(job.params.c):
                 beats = job.beats(cb)
@@ -676,3 +677,20 @@ async def reset_in_traffic(dut):
     second = bench.add(four_block_descriptor(draw, ctx=41))
     await bench.run([first, second])
     assert first.as_new and not first.lost
+
+
+@cocotb.test()
+async def every_lifting_size(dut):
+    """One first transmission at every lifting size up to P, both graphs in turn."""
+    bench = Bench(dut, 10, memory_stall=0.1, input_gap=0.05, decoder_stall=0.1, latency=60)
+    await bench.start()
+    draw = bench.draw
+    sizes = [z for z in P.LIFTING_SIZES if z <= P_BUILD]
+    jobs = []
+    for index, zc in enumerate(sizes):
+        bg2 = index % 2 if zc > 2 else 0
+        desc = random_job_descriptor(draw, ctx=index % 60, zc=zc, bg2=bg2)
+        desc.n_re = min(desc.n_re, 1200)
+        jobs.append(bench.add(desc))
+    for start in range(0, len(jobs), 6):
+        await bench.run(jobs[start:start + 6])

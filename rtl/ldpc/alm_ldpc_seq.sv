@@ -309,7 +309,7 @@ module alm_ldpc_seq
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || copy_start) begin
+    if (!rst_n || token_take) begin
       issued_iterations <= '0;
       layers_in_flight  <= '0;
     end else begin
@@ -422,17 +422,19 @@ module alm_ldpc_seq
 
   assign ro_all_sent   = (ro_recv_column == sys_cols) && (ro_fifo_count == '0);
 
+  // The CRC result is held through the decision
   always_ff @(posedge clk) begin
     if (state == ST_READOUT || state == ST_CRC) begin
       if (ro_crc_valid) begin
         crc_seen <= 1'b1;
         crc_pass <= ro_crc_pass;
       end
-    end else begin
+    end else if (state != ST_DONE) begin
       crc_seen <= 1'b0;
       crc_pass <= 1'b0;
     end
   end
+
 
   // ---------------------------------------------------------------------------
   // Reads to the datapath

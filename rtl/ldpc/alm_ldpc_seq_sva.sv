@@ -75,12 +75,13 @@ module alm_ldpc_seq_sva
 
   // verilog_format: off
 
-  // Read-after-write hazards
+  // Read-after-write hazards. Up to three layers can be open: one writing,
+  // one waiting for the write port and one that has finished its reads.
   a_no_pending_read   : assert property (edge_read |-> !in_flight[read_column]);
   a_write_was_read    : assert property (write_valid |-> in_flight[write_column]);
   a_readout_drained   : assert property (read_valid && read_readout |-> in_flight == '0);
   a_no_copy_in_decode : assert property (copy_valid |-> !read_valid && in_flight == '0);
-  a_layers_balanced   : assert property (layers_open >= 0 && layers_open <= 2);
+  a_layers_balanced   : assert property (layers_open >= 0 && layers_open <= 3);
 
   // Column reads answered after the stated latency, one for one
   a_rsp_latency       : assert property (col_req |-> ##DEC_COL_LATENCY col_rsp_valid);

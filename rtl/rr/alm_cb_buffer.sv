@@ -232,10 +232,17 @@ module alm_cb_buffer
       if (fill.clear) begin
         word_valid[fill_ptr] <= '0;
       end
+      // Only fills and combiner writes set valid bits; the draining reads
+      // stay out of this logic
       for (int b = 0; b < CB_BUFS; b++) begin
         for (int g = 0; g < LANE_GROUPS; g++) begin
-          if (ram_ce[b][g] && ram_we[b][g] && ram_addr[b][g] < WORD_W'(CB_WORDS)) begin
-            word_valid[b][ram_addr[b][g]][g] <= 1'b1;
+          for (int w = 0; w < CB_WORDS; w++) begin
+            if ((phase[b] == ST_FILL && fill_ptr == BUF_W'(b) && fill.wr_valid
+                 && fill.wr_group == GROUP_W'(g) && fill.wr_word == WORD_W'(w))
+                || (phase[b] == ST_COMBINE && combine_ptr == BUF_W'(b) && rmw.wr[g]
+                    && rmw.wr_addr[g] == WORD_W'(w))) begin
+              word_valid[b][w][g] <= 1'b1;
+            end
           end
         end
       end

@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from alm_model import record
 from alm_model.params import Descriptor
 from alm_model.ratematch import cb_address
-from alm_model.scenario import Layout
+from alm_model.scenario import Layout, predict
 from alm_model.top import DecoderModel
 
 from .axi import AxiMemory, RegisterMaster, StreamSource
@@ -252,9 +252,11 @@ class Block:
         self.memory.write(desc.out_addr, bytes([PAYLOAD_GUARD]) * (desc.tbs // 8 + 64))
 
         self.model.llr_clip, self.model.ms_offset = self.llr_clip, self.ms_offset
-        job.result = self.model.run_job(desc, job.beats, desc_index=job.index)
+        job.result = predict(self.model, desc, job.beats, job.index)
         params = job.result.params
-        if stale and job.result.as_new and not params.param_err:
+        busy = any(other.desc.ctx == desc.ctx and not other.extra.get("retired")
+                   for other in self.jobs)
+        if stale and job.result.as_new and not params.param_err and not busy:
             for cb in range(params.c):
                 self.memory.write(cb_address(params, cb), bytes([SOFTBUF_STALE]) * params.cb_stride)
             job.extra["stale"] = True
@@ -296,6 +298,15 @@ class Block:
         while self.retired < count:
             await self.completions()
         assert self.retired == count, f"COMPLETED_COUNT {self.retired}, expected {count}"
+
+    async def wait_fetched(self, limit=2000):
+        """Poll RING_HEAD until every posted descriptor has been fetched."""
+        for _ in range(limit):
+            if await self.regs.read_ok(RING_HEAD) == self.tail:
+                return
+            for _ in range(10):
+                await RisingEdge(self.dut.clk)
+        raise AssertionError(f"RING_HEAD never reached {self.tail}")
 
     async def check_idle(self):
         status = await self.regs.read_ok(STATUS)
@@ -349,10 +360,15 @@ class Block:
         return errors
 
     def check_all(self, jobs=None):
+        """Check jobs; a soft buffer is checked only for the last job on its context."""
         jobs = self.jobs if jobs is None else jobs
         failures = []
+        last = {}
+        for job in self.jobs:
+            if not job.result.params.param_err:
+                last[job.desc.ctx] = job
         for job in jobs:
-            for error in self.check(job):
+            for error in self.check(job, softbuf=last.get(job.desc.ctx) is job):
                 failures.append(f"job {job.number} ({job.name}): {error}")
         assert not failures, "\n".join(failures)
 

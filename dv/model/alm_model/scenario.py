@@ -6,8 +6,10 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import record
 from .frontend import Beat
 from .params import Descriptor, derive
+from .top import JobResult
 from .vectors import encode_tb, n_re_for_rate, transmit
 
 # =============================================================================
@@ -115,3 +117,37 @@ def resize_packet(job, count, seed=0):
 
 def params_of(job, p):
     return derive(job.desc, p=p)
+
+
+# =============================================================================
+# Prediction
+# =============================================================================
+
+
+def extra_rejections(params):
+    """Rejection rules of the interface specification that derive() lacks.
+
+    K' < 2 Zc puts fillers in the punctured columns and is rejected.
+    """
+    if params.param_err:
+        return ()
+    if params.k_prime < 2 * params.zc:
+        return ("K_PRIME_LT_2ZC",)
+    return ()
+
+
+def predict(model, desc, beats, desc_index):
+    """The model's result for one job, with the rejections above applied first.
+
+    A job rejected here never reaches the model, so its HARQ context is left
+    alone, as for any rejected job.
+    """
+    params = derive(desc, desc_index, model.llr_clip, model.ms_offset, model.p)
+    extra = extra_rejections(params)
+    if not extra:
+        return model.run_job(desc, beats, desc_index=desc_index)
+    params.param_err = 1
+    params.errors = params.errors + extra
+    result = JobResult(params, status=record.PARAM_ERR)
+    result.record = record.Record(record.PARAM_ERR, desc_index, desc.tbs, desc.user_tag, [])
+    return result

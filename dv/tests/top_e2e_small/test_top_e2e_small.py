@@ -105,7 +105,7 @@ async def noisy_bit_exact(dut):
 # =============================================================================
 
 
-def mixed_jobs(seed, count):
+def mixed_jobs(seed, count, ctx_base=0):
     shapes = [
         (8, 1, 3, 1, 1, 0.3), (1368, 0, 64, 4, 2, 0.5), (40, 1, 6, 2, 1, 0.2),
         (1000, 0, 52, 3, 1, 0.6), (600, 1, 64, 1, 2, 0.3), (104, 0, 7, 2, 2, 0.4),
@@ -115,7 +115,7 @@ def mixed_jobs(seed, count):
         tbs, bg2, zc, mod, layers, rate = shapes[number % len(shapes)]
         jobs.append(tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate,
                            snr_db=None if number % 2 else 9.0 + 2 * mod,
-                           iter_max=4, et_en=number % 2, ctx=(number * 5) % 64,
+                           iter_max=4, et_en=number % 2, ctx=(ctx_base + number * 5) % 64,
                            seed=seed + number, rnti=0x2000 + number))
     return jobs
 
@@ -158,6 +158,30 @@ async def short_and_long_packets(dut):
     await block.check_idle()
 
 
+@cocotb.test()
+async def llr_registers_written_in_flight(dut):
+    """LLR_CLIP and MS_OFFSET written while fetched jobs decode apply only to later jobs."""
+    block = Block(dut, P)
+    await block.start(800_000)
+    await block.configure(llr_clip=100, ms_offset=2)
+    first = mixed_jobs(6000, 4)
+    second = mixed_jobs(6100, 4, ctx_base=1)
+    await block.submit(first)
+    await block.wait_fetched()
+    assert block.retired == 0 and await block.regs.read_ok(COMPLETED_COUNT) < len(first), \
+        "the first jobs retired before the registers could be written in flight"
+    await block.set_llr(9, 0)
+    await block.submit(second)
+    await block.wait_completed(len(first) + len(second))
+    block.check_all(first + second)
+    await block.set_llr(0, 1)
+    zero = [tb_job(400, bg2=1, zc=48, mod=2, rate=0.4, iter_max=2, ctx=50, seed=6200)]
+    await block.run(zero)
+    # zero LLRs decide every bit 0, and the all-zero TB passes its own CRC
+    assert zero[0].result.payload == bytes(50), "model: LLR_CLIP = 0 gave a nonzero payload"
+    await block.check_idle()
+
+
 # =============================================================================
 # Parameter errors and zero scale
 # =============================================================================
@@ -181,12 +205,13 @@ async def parameter_errors_then_good_jobs(dut):
         ("ITER_MAX 0", rejected(iter_max=0)),
         ("TBS 0", rejected(tbs=0)),
         ("TBS not bytes", rejected(tbs=404)),
-        ("Zc 17", rejected(zc=17)),
+        ("Zc 17", rejected(zc=17, tbs=120)),
         ("Zc above P", rejected(zc=96, tbs=800)),
         ("F < 0", rejected(zc=20)),
         ("N_RE 0", rejected(n_re=0)),
         ("E1 too large", rejected(tbs=8, zc=3, n_re=1200, mod=4, two_layers=1)),
-        ("Ncb below K - 2Zc", rejected(tbs_lbrm=8)),
+        ("Ncb below K - 2Zc", rejected(tbs_lbrm=255)),
+        ("K' below 2 Zc", rejected(tbs=8, zc=13, n_re=40)),
     ]
     jobs = []
     for number, (name, desc) in enumerate(bad):
@@ -204,6 +229,7 @@ async def parameter_errors_then_good_jobs(dut):
     for job in jobs:
         if job.name in [name for name, _ in bad] or "misaligned" in job.name:
             assert job.result.status == record.PARAM_ERR, f"model: {job.name} not rejected"
+            assert len(job.result.params.errors) == 1, f"{job.name}: {job.result.params.errors}"
     assert jobs[-1].result.status & record.TB_CRC_OK
     await block.check_idle()
 

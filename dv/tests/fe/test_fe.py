@@ -349,3 +349,29 @@ async def reset_in_traffic(dut):
     bench.sink.beats.clear()
     bench.sink.start()
     await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(small_descriptor(bench.draw))])
+
+
+@cocotb.test()
+async def full_rate_at_256qam_on_two_layers(dut):
+    """Without gaps or backpressure the chain takes one RE of 16 LLRs every cycle."""
+    bench = Bench(dut, 9, gap=0.0, stall=0.0)
+    await bench.start()
+    counts = {"taken": 0, "stalled": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axis_tvalid.value):
+                if int(dut.s_axis_tready.value):
+                    counts["taken"] += 1
+                elif counts["taken"]:
+                    counts["stalled"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    job = bench.job(segmented_descriptor(bench.draw, mod=4, two_layers=1, n_re=3000))
+    await bench.run([job])
+    watcher.cancel()
+    dut._log.info("REs taken %d, stall cycles after the first %d", counts["taken"], counts["stalled"])
+    assert counts["taken"] == 3000
+    assert counts["stalled"] == 0, f"{counts['stalled']} stall cycles in a packet of 3000 REs"

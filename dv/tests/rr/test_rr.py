@@ -65,6 +65,7 @@ class Job:
         self.tokens = 0
         self.wb_failed = None
         self.flags = 0
+        self.wb_count = 0
         self.expected = {}
         self.snapshot = {}
         self.before = {}
@@ -175,6 +176,8 @@ class Bench:
             dut._log.warning("internal handshakes high in reset: %s", internal)
         await reset(dut.clk, dut.rst_n, cycles=3)
         self.memory.clear_errors()
+        self.memory.reads.clear()
+        self.memory.writes.clear()
         self.harq.reset()
         self.jobs.clear()
         self.order.clear()
@@ -354,6 +357,7 @@ class Bench:
                 failed = int(dut.harq_wb_failed.value)
                 self.wb_reports.append((int(dut.harq_wb_job.value), failed))
                 if job is not None:
+                    job.wb_count += 1
                     job.wb_failed = failed
                     job.snapshot = {cb: self.memory.read(self.cb_address(job, cb),
                                                          R.writeback_length(job.params, job.params.hw_new))
@@ -362,6 +366,12 @@ class Bench:
                     for kind, ranges in (("read", job.read_ranges), ("write", job.write_ranges)):
                         for item in ranges:
                             getattr(self.memory.errors, kind).remove(item)
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and \
+                    int(dut.m_axi_arid.value) != 1:
+                self.errors.append(f"read burst with ID {int(dut.m_axi_arid.value)}")
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) and \
+                    int(dut.m_axi_awid.value) != 2:
+                self.errors.append(f"write burst with ID {int(dut.m_axi_awid.value)}")
             if int(dut.flag_valid.value):
                 job = self.jobs.get(int(dut.flag_job.value))
                 if job is not None:
@@ -421,10 +431,32 @@ class Bench:
         await ClockCycles(self.dut.clk, 10)
         self.check(jobs)
 
-    def check(self, jobs):
-        errors = list(self.errors)
+    def check_addresses(self, jobs, errors):
+        """Every burst stays inside a CB range that its job may touch."""
+        reads, writes = [], []
         for job in jobs:
             params = job.params
+            for cb in range(params.c):
+                start = self.cb_address(job, cb)
+                writes.append((start, start + R.writeback_length(params, params.hw_new)))
+                if not job.as_new:
+                    reads.append((start, start + R.writeback_length(params, params.hw_old)))
+        for kind, bursts, allowed in (("read", self.memory.reads, reads),
+                                      ("write", [w[:2] for w in self.memory.writes], writes)):
+            for address, beats in bursts:
+                if not any(lo <= address and address + 32 * beats <= hi for lo, hi in allowed):
+                    errors.append(f"{kind} burst at {address:#x} of {beats} beats outside its CBs")
+                    break
+        self.memory.reads.clear()
+        self.memory.writes.clear()
+
+    def check(self, jobs):
+        errors = list(self.errors)
+        self.check_addresses(jobs, errors)
+        for job in jobs:
+            params = job.params
+            if job.wb_count != 1:
+                errors.append(f"job {job.number}: {job.wb_count} write-back reports")
             want_failed = int(bool(job.wr_error_cbs) or job.skip_from is not None)
             if job.wb_failed != want_failed:
                 errors.append(f"job {job.number}: write-back failed flag {job.wb_failed}")

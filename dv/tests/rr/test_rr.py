@@ -122,7 +122,6 @@ class Bench:
         self.wb_reports = []
         self.flag_reports = []
         self.stalls = []
-        self.stall_beats = []
         self.errors = []
         self.slots = SlotTable(dut, write="param_we", index="param_slot", param="param_data")
 
@@ -397,7 +396,7 @@ class Bench:
 
     async def send(self, beats):
         dut = self.dut
-        stalls = 0
+        stalled = []
         for index, beat in enumerate(beats):
             await FallingEdge(dut.clk)
             while self.draw.random() < self.input_gap:
@@ -409,13 +408,12 @@ class Bench:
             await ReadOnly()
             while not int(dut.cb_ready.value):
                 if index > 0:
-                    stalls += 1
-                    self.stall_beats.append(index)
+                    stalled.append(index)
                 await FallingEdge(dut.clk)
                 await ReadOnly()
         await FallingEdge(dut.clk)
         dut.cb_valid.value = 0
-        self.stalls.append((len(beats), stalls))
+        self.stalls.append((len(beats), stalled))
 
     async def run(self, jobs, limit=2_000_000):
         feeder = cocotb.start_soon(self.feed(jobs))
@@ -649,20 +647,22 @@ async def input_stalls_at_largest_lifting_size(dut):
     await bench.start()
     draw = bench.draw
     results = []
-    for e in (9216, 24576):
-        desc = descriptor(draw, tbs=8424 - 24 - 8 * 20, bg2=0, zc=384, mod=4, two_layers=1,
-                          n_re=e // 16, ctx=20 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
+    # E, TBS (one CB, or two CBs for 16000)
+    for e, tbs in ((9216, 8240), (24576, 8240), (9216, 16000)):
+        desc = descriptor(draw, tbs=tbs, bg2=0, zc=384, mod=4, two_layers=1,
+                          n_re=P.derive(descriptor(draw, tbs=tbs, zc=384, n_re=1, mod=4)).c * e // 16,
+                          ctx=20 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
         job = bench.add(desc)
-        assert job.params.e1 == e and job.params.c == 1
+        assert job.params.e0 == job.params.e1 == e
         bench.stalls.clear()
-        bench.stall_beats.clear()
         await bench.run([job])
-        startup = sum(1 for beat in bench.stall_beats if beat < STARTUP_BEATS)
-        results.append((e, bench.stalls[0][0], startup, bench.stalls[0][1] - startup))
+        for cb, (beats, stalled) in enumerate(bench.stalls):
+            startup = sum(1 for beat in stalled if beat < STARTUP_BEATS)
+            results.append((e, job.params.c, cb, beats, startup, len(stalled) - startup))
 
     # A fixed bubble while the CB starts is reported; stalls past it would come from
     # bank contention, which the flush paths must avoid.
-    dut._log.info("E, beats, stall cycles in the first %d beats, stall cycles after: %s",
+    dut._log.info("E, C, CB, beats, stall cycles in the first %d beats, stall cycles after: %s",
                   STARTUP_BEATS, results)
     assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
 

@@ -116,6 +116,11 @@ SIM_CMD_VERILATOR ?= $(ROOT)/dv/cocotb_verilator.sh
 test-verilator:
 	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator -j $(JOBS) $(T)
 
+# Measurements too long for every landing: the folders marked SUITE = perf
+.PHONY: perf
+perf:
+	python3 dv/run_tests.py --sim "$(SIM_CMD)" --build $(BUILD)/perf --suite perf -j $(JOBS) $(T)
+
 # =============================================================================
 # Mutants
 # =============================================================================

@@ -25,7 +25,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
-KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS", "KNOWN_ISSUE"}
+KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS", "KNOWN_ISSUE",
+        "SUITE"}
 DEFAULT_TIMEOUT_S = 600
 
 
@@ -182,6 +183,9 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"), help="build folder")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
+    parser.add_argument("--suite", default="test",
+                        help="run the folders whose SUITE is this (default: test); "
+                             "folders named on the command line run whatever their suite")
     parser.add_argument("--rtl-root", type=Path,
                         help="take the file lists under rtl/ from this copy of rtl/")
     args = parser.parse_args()
@@ -195,6 +199,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    if not args.tests:
+        folders = [f for f in folders if configs[f].get("SUITE", "test") == args.suite]
     tests = [t for f in folders for t in expand(f, configs[f])]
     if args.list:
         for test in tests:

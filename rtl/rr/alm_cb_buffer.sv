@@ -25,32 +25,38 @@ module alm_cb_buffer
   typedef logic [GROUP_LANES-1:0][ACC_W-1:0] bank_word_t;
   typedef logic [GROUP_LANES-1:0][LLR_W-1:0] bank_llr_t;
 
-  phase_t                                                  phase           [CB_BUFS];
-  cb_token_t                                               token           [CB_BUFS];
-  logic       [CB_BUFS-1:0]                                released;
-  logic       [CB_BUFS-1:0]                                written_back;
-  logic       [  BUF_W-1:0]                                fill_ptr;
-  logic       [  BUF_W-1:0]                                combine_ptr;
-  logic       [CB_BUFS-1:0][CB_WORDS-1:0][LANE_GROUPS-1:0] word_valid;
+  phase_t phase[CB_BUFS];
+  cb_token_t token[CB_BUFS];
+  logic [CB_BUFS-1:0] released;
+  logic [CB_BUFS-1:0] written_back;
+  logic [BUF_W-1:0] fill_ptr;
+  logic [BUF_W-1:0] combine_ptr;
+  logic [CB_BUFS-1:0][CB_WORDS-1:0][LANE_GROUPS-1:0] word_valid;
 
-  logic                                                    ram_ce          [CB_BUFS] [LANE_GROUPS];
-  logic                                                    ram_we          [CB_BUFS] [LANE_GROUPS];
-  logic       [ WORD_W-1:0]                                ram_addr        [CB_BUFS] [LANE_GROUPS];
-  bank_word_t                                              ram_wdata       [CB_BUFS] [LANE_GROUPS];
-  bank_word_t                                              ram_rdata       [CB_BUFS] [LANE_GROUPS];
-  logic                                                    read_valid_q    [CB_BUFS] [LANE_GROUPS];
-  bank_word_t                                              masked          [CB_BUFS] [LANE_GROUPS];
+  logic ram_ce[CB_BUFS][LANE_GROUPS];
+  logic ram_we[CB_BUFS][LANE_GROUPS];
+  logic [WORD_W-1:0] ram_addr[CB_BUFS][LANE_GROUPS];
+  bank_word_t ram_wdata[CB_BUFS][LANE_GROUPS];
+  bank_word_t ram_rdata[CB_BUFS][LANE_GROUPS];
+  logic read_valid_q[CB_BUFS][LANE_GROUPS];
+  bank_word_t masked[CB_BUFS][LANE_GROUPS];
 
-  bank_word_t                                              fill_word;
-  logic                                                    dec_read;
-  logic       [  BUF_W-1:0]                                dec_read_buffer;
-  logic       [ WORD_W-1:0]                                dec_read_word;
-  logic       [  BUF_W-1:0]                                dec_buffer_q;
-  logic                                                    dec_req_q;
-  logic       [  BUF_W-1:0]                                wb_buffer_q;
-  logic       [GROUP_W-1:0]                                wb_group_q;
-  logic                                                    wb_req_q;
-  logic                                                    wb_accept;
+  bank_word_t fill_word;
+  phase_t fill_phase;
+  phase_t combine_phase;
+  cb_token_t combine_token;
+  bank_word_t combine_data[LANE_GROUPS];
+  bank_word_t dec_data[LANE_GROUPS];
+  bank_word_t wb_data;
+  logic dec_read;
+  logic [BUF_W-1:0] dec_read_buffer;
+  logic [WORD_W-1:0] dec_read_word;
+  logic [BUF_W-1:0] dec_buffer_q;
+  logic dec_req_q;
+  logic [BUF_W-1:0] wb_buffer_q;
+  logic [GROUP_W-1:0] wb_group_q;
+  logic wb_req_q;
+  logic wb_accept;
 
   function automatic logic [BUF_W-1:0] next_buffer(logic [BUF_W-1:0] index);
     return (index == BUF_W'(CB_BUFS - 1)) ? '0 : index + 1'b1;
@@ -69,10 +75,38 @@ module alm_cb_buffer
   // Phase of each buffer
   // ---------------------------------------------------------------------------
 
-  assign fill.free   = (phase[fill_ptr] == ST_FILL);
+  // Buffer selections; the pointers never reach CB_BUFS
+  always_comb begin
+    fill_phase    = ST_DRAIN;
+    combine_phase = ST_DRAIN;
+    combine_token = token[0];
+    combine_data  = masked[0];
+    dec_data      = masked[0];
+    wb_data       = masked[0][0];
+    for (int b = 0; b < CB_BUFS; b++) begin
+      if (fill_ptr == BUF_W'(b)) begin
+        fill_phase = phase[b];
+      end
+      if (combine_ptr == BUF_W'(b)) begin
+        combine_phase = phase[b];
+        combine_token = token[b];
+        combine_data  = masked[b];
+      end
+      if (dec_buffer_q == BUF_W'(b)) begin
+        dec_data = masked[b];
+      end
+      for (int g = 0; g < LANE_GROUPS; g++) begin
+        if (wb_buffer_q == BUF_W'(b) && wb_group_q == GROUP_W'(g)) begin
+          wb_data = masked[b][g];
+        end
+      end
+    end
+  end
+
+  assign fill.free   = (fill_phase == ST_FILL);
   assign fill.buffer = fill_ptr;
-  assign rmw.ready   = (phase[combine_ptr] == ST_COMBINE);
-  assign rmw.token   = token[combine_ptr];
+  assign rmw.ready   = (combine_phase == ST_COMBINE);
+  assign rmw.token   = combine_token;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,9 +156,9 @@ module alm_cb_buffer
       token[fill_ptr].buffer <= fill_ptr;
     end
     if (rmw.done && rmw.ready) begin
-      token[combine_ptr].skip <= token[combine_ptr].skip || rmw.skip;
-      drain.token             <= token[combine_ptr];
-      drain.token.skip        <= token[combine_ptr].skip || rmw.skip;
+      token[combine_ptr].skip <= combine_token.skip || rmw.skip;
+      drain.token             <= combine_token;
+      drain.token.skip        <= combine_token.skip || rmw.skip;
     end
   end
 
@@ -256,7 +290,7 @@ module alm_cb_buffer
   // Combiner: the combine pointer cannot move while its reads are in flight
   always_ff @(posedge clk) begin
     for (int g = 0; g < LANE_GROUPS; g++) begin
-      rmw.rdata[g] <= masked[combine_ptr][g];
+      rmw.rdata[g] <= combine_data[g];
     end
   end
 
@@ -276,7 +310,7 @@ module alm_cb_buffer
     for (int g = 0; g < LANE_GROUPS; g++) begin
       for (int i = 0; i < GROUP_LANES; i++) begin
         if (g * GROUP_LANES + i < P) begin
-          dec_col.rsp_llr[g*GROUP_LANES+i] <= saturate(masked[dec_buffer_q][g][i]);
+          dec_col.rsp_llr[g*GROUP_LANES+i] <= saturate(dec_data[g][i]);
         end
       end
     end
@@ -297,7 +331,7 @@ module alm_cb_buffer
     wb_buffer_q <= drain.rd_buffer;
     wb_group_q  <= drain.rd_group;
     for (int i = 0; i < GROUP_LANES; i++) begin
-      drain.rsp_llr[i] <= saturate(masked[wb_buffer_q][wb_group_q][i]);
+      drain.rsp_llr[i] <= saturate(wb_data[i]);
     end
   end
 

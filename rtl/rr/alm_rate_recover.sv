@@ -18,6 +18,7 @@ module alm_rate_recover
   localparam int SETUP_DEPTH = QUOTIENT_W + 1;
   localparam int LANE_BITS = $clog2(GROUP_LANES);
   localparam int DIVIDEND_W = NCB_W + 1;
+  localparam int LLR_INDEX_W = $clog2(FE_LLRS);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -378,7 +379,7 @@ module alm_rate_recover
     assign second_next = step(following, walk);
     assign second_setup = step(current, walk);
     assign llr_first = beat.llr[k];
-    assign llr_second = beat.llr[FE_CNT_W'(qm)+FE_CNT_W'(k)];
+    assign llr_second = beat.llr[LLR_INDEX_W'(qm)+LLR_INDEX_W'(k)];
 
     assign in_wc = wc_valid && match_q;
     assign same_word = same_q;

@@ -139,8 +139,9 @@ mutants:
 synth:
 	@$(SYNTH_CMD)
 
+# The reference model's own checks against py3gpp and hand-worked values
 model:
-	@echo "model: not yet set up"; exit 1
+	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests
 
 # =============================================================================
 # Housekeeping

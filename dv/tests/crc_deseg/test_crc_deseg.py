@@ -136,7 +136,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        start_clock(dut.clk)
+        start_clock(dut.clk, reset_n=dut.rst_n)
         self.watchdog = Watchdog(dut.clk, 400_000).start()
         for name in INPUTS:
             getattr(dut, name).value = 0

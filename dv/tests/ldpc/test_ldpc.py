@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from alm_model import basegraph, crc, ldpc, vectors
 from alm_model.basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param, rows_for
-from tb.clock_reset import start_clock
+from tb.clock_reset import reset, start_clock
 from tb.seeds import param, rng
 from tb.watchdog import Watchdog
 
@@ -165,15 +165,12 @@ class Bench:
 
     async def start(self, watchdog=2_000_000):
         dut = self.dut
-        start_clock(dut.clk)
+        start_clock(dut.clk, reset_n=dut.rst_n)
         self.watchdog = Watchdog(dut.clk, watchdog).start()
         for name in INPUTS:
             getattr(dut, name).value = 0
-        dut.rst_n.value = 0
         cocotb.start_soon(self.clock_counter())
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await reset(dut.clk, dut.rst_n)
         cocotb.start_soon(self.column_server())
         cocotb.start_soon(self.readout_monitor())
         cocotb.start_soon(self.done_monitor())

@@ -12,7 +12,7 @@ from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 
 from alm_model import record
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
-from tb.clock_reset import start_clock
+from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.watchdog import Watchdog
 
@@ -175,18 +175,15 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        start_clock(dut.clk)
+        start_clock(dut.clk, reset_n=dut.rst_n)
         self.watchdog = Watchdog(dut.clk, 600_000).start()
         for name in INPUTS:
             getattr(dut, name).value = 0
-        dut.rst_n.value = 0
         cocotb.start_soon(self.clock_counter())
         self.ram = LatencyRam(self, self.latency)
         self.ram.aw_channel.set_pause_generator(pause_generator(self.draw, self.aw_busy))
         self.ram.w_channel.set_pause_generator(pause_generator(self.draw, self.w_busy))
-        for _ in range(5):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await reset(dut.clk, dut.rst_n, cycles=5)
         cocotb.start_soon(self.axi_monitor())
         cocotb.start_soon(self.retire_monitor())
 

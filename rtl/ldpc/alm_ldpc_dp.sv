@@ -2,12 +2,6 @@
 // alm_ldpc_dp.sv : LDPC datapath, memories, shifter and check lanes
 // =============================================================================
 
-// Stages after a read issue (cycle 0): the posterior word leaves the RAM in
-// cycle 1, the shifter delivers it in check order in cycle 3, where Q is
-// formed and the minima are tracked, and the Q word is written in cycle 4.
-// The last edge of a layer forms the new message in cycle 4 and starts the
-// write phase, which reads Q, adds the new message and writes the posterior
-// two cycles later, one edge per cycle.
 module alm_ldpc_dp
   import alm_pkg::*;
   import alm_ldpc_pkg::*;
@@ -152,6 +146,11 @@ module alm_ldpc_dp
   // ---------------------------------------------------------------------------
   // Write phase sequencing
   // ---------------------------------------------------------------------------
+
+  // Nothing after the read issue stalls. The last edge of a layer forms the
+  // new message four cycles after its issue and starts the write phase, which
+  // reads Q, adds the message and writes the posterior two cycles later, one
+  // edge per cycle. The sequencer's hazard rules count on these fixed delays.
 
   logic             form;
   logic             phase_active;

@@ -96,22 +96,21 @@ module alm_ldpc_seq
   assign token_take      = dec_token.valid && dec_token.ready;
   assign token_slot      = dec_token.data.job[SLOT_W-1:0];
   assign token_skip      = dec_token.data.skip || slots.abort[token_slot];
+  assign last_col        = sys_cols - 1'b1 + COL_W'(rows);
 
   always_ff @(posedge clk) begin
     if (token_take) begin
-      token <= dec_token.data;
-      bg2 <= slots.param[token_slot].bg2;
-      zc <= slots.param[token_slot].zc;
-      i_ls <= slots.param[token_slot].i_ls;
-      k_prime <= slots.param[token_slot].k_prime;
-      hw_new <= slots.param[token_slot].hw_new;
-      rows <= slots.param[token_slot].rows;
-      iter_max <= slots.param[token_slot].iter_max;
-      et_en <= slots.param[token_slot].et_en;
+      token     <= dec_token.data;
+      bg2       <= slots.param[token_slot].bg2;
+      zc        <= slots.param[token_slot].zc;
+      i_ls      <= slots.param[token_slot].i_ls;
+      k_prime   <= slots.param[token_slot].k_prime;
+      hw_new    <= slots.param[token_slot].hw_new;
+      rows      <= slots.param[token_slot].rows;
+      iter_max  <= slots.param[token_slot].iter_max;
+      et_en     <= slots.param[token_slot].et_en;
       ms_offset <= slots.param[token_slot].ms_offset;
-      sys_cols <= slots.param[token_slot].bg2 ? COL_W'(SYS_COLS_BG2) : COL_W'(SYS_COLS_BG1);
-      last_col  <= (slots.param[token_slot].bg2 ? COL_W'(SYS_COLS_BG2 - 1) : COL_W'(SYS_COLS_BG1 - 1))
-                 + COL_W'(slots.param[token_slot].rows);
+      sys_cols  <= slots.param[token_slot].bg2 ? COL_W'(SYS_COLS_BG2) : COL_W'(SYS_COLS_BG1);
     end
   end
 
@@ -301,7 +300,7 @@ module alm_ldpc_seq
   end
 
   always_ff @(posedge clk) begin
-    if (copy_start) begin
+    if (!rst_n || copy_start) begin
       bank <= 1'b0;
     end else if (issue && head_first) begin
       bank <= !bank;
@@ -333,7 +332,7 @@ module alm_ldpc_seq
   logic iteration_clean;
 
   always_ff @(posedge clk) begin
-    if (issue && head_first && head_row == '0) begin
+    if (!rst_n || (issue && head_first && head_row == '0)) begin
       iteration_clean <= 1'b1;
     end else if (layer_done) begin
       iteration_clean <= iteration_clean && layer_parity_ok && !layer_sign_changed;
@@ -424,7 +423,10 @@ module alm_ldpc_seq
 
   // The CRC result is held through the decision
   always_ff @(posedge clk) begin
-    if (state == ST_READOUT || state == ST_CRC) begin
+    if (!rst_n) begin
+      crc_seen <= 1'b0;
+      crc_pass <= 1'b0;
+    end else if (state == ST_READOUT || state == ST_CRC) begin
       if (ro_crc_valid) begin
         crc_seen <= 1'b1;
         crc_pass <= ro_crc_pass;

@@ -47,7 +47,18 @@ ldpc                decoder against the bit-exact model, cycles per iteration
 crc_deseg           CB CRC at every lifting size, TB CRC, payload packing
 out_dma             payload bursts, strobes, 4 KB splits, records, errors
 top_regs            register access through the top, first cycle after reset
+top_e2e_small       top level at P = 64: noiseless TBs of both graphs at
+                    every modulation, RV and layer count, noisy TBs, jobs
+                    in flight with AXI and stream backpressure, short and
+                    long packets, parameter errors, zero scale, register
+                    writes in flight, reset in mid-traffic
+top_e2e_large       top level at P = 384: TBs of two and three CBs with two
+                    E sizes, noisy multi-CB TBs, segmentation rejections
+top_throughput      decoded payload rate at Zc = 384 against the targets
 ==================  =========================================================
+
+Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
+per-landing budget and run under ``make perf`` instead of ``make test``.
 
 3. Directed cases
 =================
@@ -58,18 +69,18 @@ that carries each. A case whose test is not yet written is marked so.
 =================================================  ==========================
 Case                                               Test
 =================================================  ==========================
-Smallest lifting sizes with fillers on graph 2     rr, ldpc
+Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
 Limited buffer with k0 wrapping                    rr
 Retransmission changing the modulation order       not yet written (top)
 NDI toggle on a context holding stale data         not yet written (top)
-One layer at zero SINR (scale 0)                   fe
-N_RE < C rejected, followed by a good job          job_ctrl
+One layer at zero SINR (scale 0)                   fe, top_e2e_small
+N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl
 Descriptor read error, RESUME and SKIP             job_ctrl
 Payload at an address 256 bytes below 4 KB         out_dma
 Write-back error with a queued retransmission      not yet written (top)
 Abort at random cycles, later jobs bit-exact       not yet written (top)
-Reset in mid-traffic, access in the first cycle    top_regs (access only)
+Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==========================
 
 4. Cover points

@@ -480,12 +480,15 @@ module alm_rate_recover
       end
     end
 
+    // Free slots take the candidate flushes every cycle, and only the count
+    // and pointer follow the accept decision. This keeps the wide accept
+    // fan-out off the queue storage.
     always_ff @(posedge clk) begin
-      if (fifo_write && push_a_valid) begin
-        fifo_mem[fifo_write_ptr] <= push_a;
-      end
-      if (fifo_write && push_b_valid) begin
+      if (fifo_count == 2'd0) begin
+        fifo_mem[fifo_write_ptr]  <= push_a;
         fifo_mem[!fifo_write_ptr] <= push_b;
+      end else if (fifo_count == 2'd1) begin
+        fifo_mem[fifo_write_ptr] <= push_a;
       end
     end
   end

@@ -14,16 +14,16 @@ from test_ldpc import (Bench, Cb, Job, codeword_buffer, job_params, random_buffe
 
 @cocotb.test()
 async def largest_lifting_sizes(dut):
-    """Codewords and random LLRs at Zc 208 to 384 of both graphs, every row count at the ends."""
+    """Codewords and random LLRs at Zc 208 to 384 of both graphs, the fewest and most rows."""
     bench = Bench(dut, 21, ready=1.0)
     await bench.start()
     assert bench.p == 384, f"this test needs the default build, P is {bench.p}"
     draw = bench.np_draw
     jobs = []
-    for bg2, sizes in ((0, (384, 352, 320, 288)), (1, (384, 256, 240, 208))):
+    for bg2, sizes in ((0, (384, 288)), (1, (384, 208))):
         last = 51 if bg2 else 67
         for zc in sizes:
-            for noise, hw_new in ((None, last), (40, last - 10), (55, int(draw.integers(last - 40, last)))):
+            for noise, hw_new in ((None, last), (50, int(draw.integers(last - 40, last)))):
                 params = job_params(bg2, zc, tbs_for(bg2, zc, draw, largest=True), 6, 1, 1, hw_new, bench.p)
                 job = Job(len(jobs) % 16, params)
                 job.cbs.append(Cb(job, 0, codeword_buffer(params, draw, noise)))

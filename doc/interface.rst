@@ -395,7 +395,8 @@ elsewhere. The combined value is saturated to [-127, 127].
 A context's soft buffer holds CB r at ``SOFTBUF_ADDR + r * CB_STRIDE``. Line
 (c, g), for buffer column c and lane group g (lanes 32 g to 32 g + 31), is at
 offset ((c - 2) * G + g) * 32 within it, with G = ceil(Zc / 32), one signed
-byte per lane. Lanes at or above Zc and filler positions hold zero. CB_STRIDE
+byte per lane. Lanes at or above Zc, filler positions and positions at or
+above Ncb in the last column never receive an LLR and are written as zero. CB_STRIDE
 is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
 multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
 in address order, in bursts of 16 beats and a shorter last burst. A

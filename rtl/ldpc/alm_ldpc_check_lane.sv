@@ -41,8 +41,10 @@ module alm_ldpc_check_lane
 
   function automatic logic signed [R_W-1:0] expand(check_msg_t word, logic [POS_W-1:0] position);
     logic [C2V_W-1:0] magnitude;
+    logic negative;
     magnitude = (word.index == position) ? word.mag2 : word.mag1;
-    return word.negative[position] ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
+    negative  = (position < POS_W'(MAX_DEGREE)) ? word.negative[position] : 1'b0;
+    return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
   endfunction
 
   function automatic logic [C2V_W-1:0] offset_magnitude(logic [MAG_W-1:0] minimum,

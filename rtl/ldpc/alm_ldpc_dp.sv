@@ -205,6 +205,11 @@ module alm_ldpc_dp
     end
   end
 
+  function automatic logic [COL_W-1:0] layer_column(logic [COL_W-1:0] columns[Q_WORDS],
+                                                    logic [Q_ADDR_W-1:0] address);
+    return (address < Q_ADDR_W'(Q_WORDS)) ? columns[address] : '0;
+  endfunction
+
   assign fetch_valid    = form || phase_active;
   assign fetch_position = form ? '0 : phase_position;
   assign fetch_bank     = form ? stage_op[4].bank : phase_bank;
@@ -223,7 +228,7 @@ module alm_ldpc_dp
     update_first    <= (fetch_position == '0);
     update_last     <= form ? (stage_op[4].position == '0) : (phase_position == phase_last);
     update_position <= fetch_position;
-    update_column   <= layer_columns[q_address(fetch_bank, fetch_position)];
+    update_column   <= layer_column(layer_columns, q_address(fetch_bank, fetch_position));
     update_row      <= form ? stage_op[4].row : phase_row;
     store_last      <= update_last;
     store_column    <= update_column;

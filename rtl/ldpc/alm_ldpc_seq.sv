@@ -245,18 +245,31 @@ module alm_ldpc_seq
   logic [CHECK_WRITE_LATENCY-1:0] check_write_pipe;
   logic [              POS_W-1:0] write_slot;
   logic                           bank;
+  logic                           head_pending;
   logic                           issue;
   logic                           issue_last_of_iteration;
   logic [            COUNT_W-1:0] issued_iterations;
   logic [           FLIGHT_W-1:0] layers_in_flight;
   logic                           drained;
 
+  // Column reads guarded against indices past the last column
+  function automatic logic column_pending(logic [COLUMNS-1:0] bits, logic [COL_W-1:0] column);
+    return (column < COL_W'(COLUMNS)) ? bits[column] : 1'b0;
+  endfunction
+
+  function automatic logic [ROT_W-1:0] column_rotation(logic [ROT_W-1:0] table_in[COLUMNS],
+                                                       logic [COL_W-1:0] column);
+    return (column < COL_W'(COLUMNS)) ? table_in[column] : '0;
+  endfunction
+
   // A layer's first read also reads its check message, which must not meet a
   // message write on the single port. Its last read must leave the previous
   // layer's write phase room to finish, because write phases never overlap.
+  assign head_pending = column_pending(pending, head_column);
+
   assign issue = (state == ST_DECODE) && head_valid
                && (COUNT_W'(head_iteration) == issued_iterations)
-               && !pending[head_column]
+               && !head_pending
                && !(head_first && check_write_pipe[CHECK_WRITE_LATENCY-1])
                && !(head_last && write_slot != '0);
 
@@ -391,7 +404,7 @@ module alm_ldpc_seq
     end
   end
 
-  assign ro_rotation = rotation[ro_issue_column];
+  assign ro_rotation = column_rotation(rotation, ro_issue_column);
 
   assign ro_fifo_in.column = ro_recv_column[4:0];
   assign ro_fifo_in.last = (ro_recv_column == sys_cols - 1'b1);
@@ -445,7 +458,7 @@ module alm_ldpc_seq
   logic [ROT_W-1:0] edge_rotation;
   logic [  ROT_W:0] rotation_difference;
 
-  assign rotation_difference = {1'b0, head_shift} - {1'b0, rotation[head_column]};
+  assign rotation_difference = {1'b0, head_shift} - {1'b0, column_rotation(rotation, head_column)};
   assign edge_rotation       = rotation_difference[ROT_W] ? rotation_difference[ROT_W-1:0] + zc
                                                           : rotation_difference[ROT_W-1:0];
 

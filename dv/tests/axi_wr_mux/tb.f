@@ -1,0 +1,1 @@
+alm_axi_wr_mux_tb.sv

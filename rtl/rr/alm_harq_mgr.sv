@@ -219,7 +219,7 @@ module alm_harq_mgr
     end
   end
 
-  assign harq.fill_req = (fill_state == FILL_CLASS) && fill_flag_ready;
+  assign harq.fill_req = (fill_state == FILL_CLASS) && fill_flag_ready && rst_n;
   assign harq.fill_job = fill_tag;
 
   assign fill.clear    = (fill_state == FILL_CLEAR)
@@ -258,7 +258,7 @@ module alm_harq_mgr
 
   assign harq_rd.ar_addr = ar_addr;
   assign harq_rd.ar_len  = burst_len(ar_left);
-  assign harq_rd.r_ready = (fill_state == FILL_READ);
+  assign harq_rd.r_ready = (fill_state == FILL_READ) && rst_n;
 
   // Read beats are registered before they fan out to the buffer banks
   always_ff @(posedge clk) begin
@@ -341,6 +341,7 @@ module alm_harq_mgr
   // ===========================================================================
 
   logic      wb_token_valid;
+  logic      dec_token_valid;
   logic      wb_token_pop;
   cb_token_t wb_token;
 
@@ -355,11 +356,13 @@ module alm_harq_mgr
       .in_valid (drain.enter),
       .in_ready (dec_push_ready),
       .in_data  (drain.token),
-      .out_valid(dec_token.valid),
+      .out_valid(dec_token_valid),
       .out_ready(dec_token.ready),
       .out_data (dec_token.data),
       .count    (dec_token_count)
   );
+
+  assign dec_token.valid = dec_token_valid && rst_n;
 
   alm_fifo #(
       .WIDTH       ($bits(cb_token_t)),
@@ -676,8 +679,8 @@ module alm_harq_mgr
     end
   end
 
-  assign harq_wr.aw_valid = (aw_state == AW_ADDR);
-  assign harq_wr.w_valid  = (aw_state == AW_DATA);
+  assign harq_wr.aw_valid = (aw_state == AW_ADDR) && rst_n;
+  assign harq_wr.w_valid  = (aw_state == AW_DATA) && rst_n;
   assign harq_wr.w_data   = data_out;
   assign harq_wr.w_strb   = '1;
   assign harq_wr.w_last   = (w_left == 5'd1);
@@ -722,7 +725,7 @@ module alm_harq_mgr
       .count    (resp_count)
   );
 
-  assign harq_wr.b_ready = resp_valid && !resp.marker && wr_flag_ready;
+  assign harq_wr.b_ready = resp_valid && !resp.marker && wr_flag_ready && rst_n;
   assign b_fire          = harq_wr.b_valid && harq_wr.b_ready;
   assign b_error         = b_fire && (harq_wr.b_resp != RESP_OKAY);
   assign resp_pop        = b_fire || (resp_valid && resp.marker);
@@ -784,7 +787,7 @@ module alm_harq_mgr
 
   assign fill_flag_pop = fill_flag_valid;
   assign wr_flag_pop   = wr_flag_valid && !fill_flag_valid;
-  assign flag.valid    = fill_flag_valid || wr_flag_valid;
+  assign flag.valid    = (fill_flag_valid || wr_flag_valid) && rst_n;
   assign flag.job      = fill_flag_valid ? fill_flag_head.job : wr_flag_head.job;
   assign flag.flags    = fill_flag_valid ? fill_flag_head.flags : wr_flag_head.flags;
 

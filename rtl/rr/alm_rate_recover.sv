@@ -116,6 +116,7 @@ module alm_rate_recover
   logic                                       beat_fire;
   logic       [     SLOT_W-1:0]               head_slot;
   logic       [            1:0]               input_count;
+  logic                                       input_ready;
 
   // The symbol fields of a beat and most job fields are read only by the
   // bound checker or by other units.
@@ -176,7 +177,7 @@ module alm_rate_recover
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cb_in.valid),
-      .in_ready (cb_in.ready),
+      .in_ready (input_ready),
       .in_data  (cb_in.data),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
@@ -185,6 +186,9 @@ module alm_rate_recover
   );
 
   assign unused_input_count = ^input_count;
+
+  // No beat is taken while the unit is in reset
+  assign cb_in.ready = input_ready && rst_n;
 
   assign head_slot = tag_slot(beat.job);
   assign head_param = slots.param[head_slot];
@@ -292,7 +296,9 @@ module alm_rate_recover
 
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
-      gen_q <= head_param.q0;
+      // q0 equals ncb_free when k0 falls among fillers that end the buffer
+      gen_q <= (head_param.q0 >= head_param.ncb_free) ? head_param.q0 - head_param.ncb_free
+                                                      : head_param.q0;
     end else if (state == ST_SETUP) begin
       gen_q <= ((gen_q + row_offset) >= ncb_free) ? gen_q + row_offset - ncb_free
                                                   : gen_q + row_offset;

@@ -1,0 +1,1 @@
+alm_axi_rd_mux_tb.sv

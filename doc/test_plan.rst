@@ -54,6 +54,9 @@ top_e2e_small       top level at P = 64: noiseless TBs of both graphs at
                     writes in flight, reset in mid-traffic
 top_e2e_large       top level at P = 384: TBs of two and three CBs with two
                     E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
+                    random TB shapes, noise, decoder settings, ring sizes,
+                    memory latency and backpressure, on fixed seeds
 top_throughput      decoded payload rate at Zc = 384 against the targets
 ==================  =========================================================
 

@@ -1,6 +1,9 @@
 # =============================================================================
-# test_top_e2e_random.py : random first transmissions at P = 64
+# test_top_e2e_random.py : random first transmissions in a reduced build
 # =============================================================================
+
+import os
+import re
 
 import cocotb
 
@@ -10,7 +13,7 @@ from alm_model.scenario import tb_job
 from tb.driver import Block
 from tb.seeds import rng
 
-P = 64
+P = int((re.findall(r"ALM_P=(\d+)", os.environ.get("ALM_DEFINES", "")) or ["384"])[0])
 JOBS = 30
 
 
@@ -18,7 +21,10 @@ def random_job(draw, number):
     """A TB that the block accepts, with random shape, noise and decoder settings."""
     while True:
         bg2 = draw.random() < 0.5
-        zc = draw.choice([z for z in LIFTING_SIZES if z <= P])
+        sizes = [z for z in LIFTING_SIZES if z <= P]
+        if P > 64 and draw.random() < 0.3:
+            sizes = [z for z in sizes if z > 64]
+        zc = draw.choice(sizes)
         k = (10 if bg2 else 22) * zc
         top = min(k - 16, 3824)
         if top < 8:
@@ -57,6 +63,8 @@ async def random_first_transmissions(dut):
         chunk = [random_job(draw, len(jobs) + n) for n in range(JOBS // 3)]
         await block.run(chunk, ahead=draw.randint(1, 8))
         jobs += chunk
+    sizes = sorted({(2 if job.desc.bg2 else 1, job.desc.zc) for job in jobs})
+    dut._log.info("graphs and lifting sizes: %s", sizes)
     passed = sum(bool(job.result.tb_crc_ok) for job in jobs)
     dut._log.info("model: %d of %d random TBs pass their TB CRC", passed, len(jobs))
     await block.check_idle()

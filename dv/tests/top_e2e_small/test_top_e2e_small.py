@@ -273,6 +273,7 @@ async def reset_in_mid_traffic(dut):
         await cocotb.triggers.RisingEdge(dut.clk)
     assert block.monitor.beats > 0, "no input was taken before the reset"
     value = await block.reset(first_read=ID)
+    writes_before = len(block.memory.writes)
     assert value == ID_VALUE, f"ID read {value:#x} in the first cycle after reset"
     assert await block.regs.read_ok(COMPLETED_COUNT) == 0, "COMPLETED_COUNT survived the reset"
 
@@ -282,4 +283,12 @@ async def reset_in_mid_traffic(dut):
     await block.run(after)
     for job in after:
         assert job.result.status & record.TB_CRC_OK and job.result.status & record.NEW_DATA
+
+    # the discarded jobs write neither a record nor payload after the reset
+    areas = [(job.desc.record_addr & ~0xFF, 256) for job in busy]
+    areas += [(job.desc.out_addr, job.desc.tbs // 8) for job in busy]
+    for address, length, _ in block.memory.writes[writes_before:]:
+        for start, size in areas:
+            assert not (address < start + size and start < address + 32 * length), \
+                f"write to {address:#x} after the reset lands in a discarded job's output"
     await block.check_idle()

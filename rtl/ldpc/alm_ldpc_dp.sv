@@ -104,29 +104,32 @@ module alm_ldpc_dp
   // Read pipeline control
   // ---------------------------------------------------------------------------
 
-  logic     [4:1] stage_valid;
-  read_op_t       stage_op    [4:1];
+  // Reads reach the memories from a register, because the posterior address
+  // and enable fan out to every macro tile.
+  logic     [4:0] stage_valid;
+  read_op_t       stage_op    [5];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[3:1], read_valid};
+      stage_valid <= {stage_valid[3:0], read_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_op[1] <= read_op;
+    stage_op[0] <= read_op;
+    stage_op[1] <= stage_op[0];
     stage_op[2] <= stage_op[1];
     stage_op[3] <= stage_op[2];
     stage_op[4] <= stage_op[3];
   end
 
-  assign post_re    = read_valid;
-  assign post_raddr = read_op.column;
+  assign post_re    = stage_valid[0];
+  assign post_raddr = stage_op[0].column;
 
   // ---------------------------------------------------------------------------
-  // Shifter, cycles 1 to 3
+  // Shifter, stages 1 to 3
   // ---------------------------------------------------------------------------
 
   logic [P-1:0][APP_W-1:0] aligned;
@@ -148,7 +151,7 @@ module alm_ldpc_dp
   // ---------------------------------------------------------------------------
 
   // Nothing after the read issue stalls. The last edge of a layer forms the
-  // new message four cycles after its issue and starts the write phase, which
+  // new message five cycles after its issue and starts the write phase, which
   // reads Q, adds the message and writes the posterior two cycles later, one
   // edge per cycle. The sequencer's hazard rules count on these fixed delays.
 
@@ -251,11 +254,11 @@ module alm_ldpc_dp
   logic check_read;
   logic check_write;
 
-  assign check_read  = read_valid && read_op.first && !read_op.readout;
+  assign check_read  = stage_valid[0] && stage_op[0].first && !stage_op[0].readout;
   assign check_write = update_valid && update_first;
   assign check_ce    = check_read || check_write;
   assign check_we    = check_write;
-  assign check_addr  = check_write ? update_row : read_op.row;
+  assign check_addr  = check_write ? update_row : stage_op[0].row;
 
   // ---------------------------------------------------------------------------
   // Check lanes
@@ -341,8 +344,10 @@ module alm_ldpc_dp
   assign post_waddr = copy_stage_valid ? copy_stage_op.column : store_column;
   assign post_wdata = copy_stage_valid ? copy_word : lane_posterior_new;
 
-  assign write_valid  = store_valid;
-  assign write_column = store_column;
+  // Writes are announced a cycle early. A read issued in the cycle of the
+  // write reaches the memory one cycle after it.
+  assign write_valid  = update_valid;
+  assign write_column = update_column;
 
   // ---------------------------------------------------------------------------
   // Layer results

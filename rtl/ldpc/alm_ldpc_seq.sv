@@ -464,19 +464,21 @@ module alm_ldpc_seq
 
   assign read_valid = issue || ro_issue;
 
+  // Readout and decoding never overlap, so the state picks the source
   always_comb begin
     read_op                 = '0;
-    read_op.readout         = ro_issue;
-    read_op.column          = ro_issue ? ro_issue_column : head_column;
+    read_op.readout         = (state == ST_READOUT);
     read_op.position        = head_position;
     read_op.row             = head_row;
     read_op.first           = head_first;
     read_op.last            = head_last;
     read_op.first_iteration = (head_iteration == '0);
     read_op.bank            = head_first ? !bank : bank;
-    if (ro_issue) begin
+    if (state == ST_READOUT) begin
+      read_op.column = ro_issue_column;
       read_op.rotate = (ro_rotation == '0) ? '0 : zc - ro_rotation;
     end else begin
+      read_op.column = head_column;
       read_op.rotate = edge_rotation;
     end
   end

@@ -21,6 +21,7 @@ TAGS = 16
 BUFFERS = 3
 CRC_DELAY = 3
 BUFFER_COLUMNS = 66
+SIGN_RULE_SEED = 30
 INPUTS = ("slot_load_valid", "slot_load_index", "slot_load_lap", "slot_load_param",
           "slot_free_valid", "slot_free_index", "slot_abort", "token_valid", "token_job",
           "token_cb", "token_buffer", "token_skip", "token_last_cb", "col_rsp_valid",
@@ -646,4 +647,44 @@ async def reset_in_traffic(dut):
             await FallingEdge(dut.clk)
         await bench.reset_in_traffic(task)
         await bench.run(jobs_from(3), first_now=True)
+    bench.verdict()
+
+
+def sign_rule_case(bench, draw, limit=2000):
+    """A noisy codeword whose posterior flips a sign and flips it back within one iteration.
+
+    There, a check of every write and a comparison of the hard decisions at the
+    start and end of the iteration stop at different iterations.
+    """
+    for _ in range(limit):
+        bg2 = int(draw.integers(0, 2))
+        zc = int(draw.choice([z for z in (16, 24, 32, 48, 64) if z <= bench.p]))
+        params = job_params(bg2, zc, tbs_for(bg2, zc, draw), 12, 1, 1, None, bench.p)
+        job = Job(0, params)
+        cb = Cb(job, 0, codeword_buffer(params, draw, float(draw.choice([40, 50, 55]))))
+        job.cbs.append(cb)
+        result = expected_decode(cb)
+        bg = 2 if bg2 else 1
+        start = ldpc.initial_posterior(np.vstack([np.zeros((2, zc), np.int64), cb.buffer])[:basegraph.GRAPH_COLUMNS[bg]],
+                                       bg, zc, params.k_prime, params.hw_new)
+        previous = (start < 0).astype(np.uint8)
+        for step in result.trace:
+            quiet = np.array_equal(step.hard, previous)
+            previous = step.hard
+            if step.unsatisfied == 0 and quiet != (step.sign_changes == 0):
+                return job
+    return None
+
+
+@cocotb.test()
+async def sign_change_within_an_iteration(dut):
+    """Early termination checks every posterior write for a sign change, not only the iteration's ends."""
+    bench = Bench(dut, 10)
+    await bench.start()
+
+    # Such cases are rare (about one codeword in 300); this seed reaches one
+    # within 60 draws, so the search stays short.
+    job = sign_rule_case(bench, np.random.default_rng(SIGN_RULE_SEED), limit=60)
+    assert job is not None, "no case separates the two sign-change rules"
+    await bench.run([job])
     bench.verdict()

@@ -39,12 +39,14 @@ module alm_ldpc_check_lane
   // Message expansion
   // ---------------------------------------------------------------------------
 
+  function automatic logic pick_sign(logic [MAX_DEGREE-1:0] negative, logic [POS_W-1:0] position);
+    return (position < POS_W'(MAX_DEGREE)) ? negative[position] : 1'b0;
+  endfunction
+
   function automatic logic signed [R_W-1:0] expand(check_msg_t word, logic [POS_W-1:0] position);
-    logic [C2V_W-1:0] magnitude;
-    logic negative;
-    magnitude = (word.index == position) ? word.mag2 : word.mag1;
-    negative  = (position < POS_W'(MAX_DEGREE)) ? word.negative[position] : 1'b0;
-    return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
+    logic signed [R_W-1:0] magnitude;
+    magnitude = (word.index == position) ? R_W'(word.mag2) : R_W'(word.mag1);
+    return pick_sign(word.negative, position) ? -magnitude : magnitude;
   endfunction
 
   function automatic logic [C2V_W-1:0] offset_magnitude(logic [MAG_W-1:0] minimum,
@@ -139,24 +141,38 @@ module alm_ldpc_check_lane
   // Posterior update
   // ---------------------------------------------------------------------------
 
-  logic signed [Q_W-1:0] q_stored;
-  logic old_negative;
-  logic signed [Q_W:0] sum;
-  logic [APP_W-1:0] saturated;
+  logic signed [  Q_W-1:0] q_stored;
+  logic                    old_negative;
+  logic        [C2V_W-1:0] new_magnitude;
+  logic                    new_negative;
+  logic signed [    Q_W:0] sum_up;
+  logic signed [    Q_W:0] sum_down;
+  logic        [APP_W-1:0] saturated_up;
+  logic        [APP_W-1:0] saturated_down;
+  logic        [APP_W-1:0] saturated;
+  logic signed [    Q_W:0] magnitude_wide;
 
-  assign q_stored     = $signed(q_read[Q_W-1:0]);
-  assign old_negative = q_read[Q_W];
-  assign sum          = (Q_W + 1)'(q_stored) + (Q_W + 1)'(expand(new_word, update_position));
-
-  always_comb begin
-    if (sum > (Q_W + 1)'(APP_MAX)) begin
-      saturated = APP_MAX;
-    end else if (sum < -(Q_W + 1)'(APP_MAX)) begin
-      saturated = -APP_MAX;
-    end else begin
-      saturated = sum[APP_W-1:0];
+  function automatic logic [APP_W-1:0] saturate(logic signed [Q_W:0] value);
+    if (value > (Q_W + 1)'(APP_MAX)) begin
+      return APP_MAX;
+    end else if (value < -(Q_W + 1)'(APP_MAX)) begin
+      return -APP_MAX;
     end
-  end
+    return value[APP_W-1:0];
+  endfunction
+
+  // Both signs of the message are added at once and the sign bit selects the
+  // result, which keeps the position decode off the adder path.
+  assign q_stored       = $signed(q_read[Q_W-1:0]);
+  assign old_negative   = q_read[Q_W];
+  assign new_magnitude  = (new_word.index == update_position) ? new_word.mag2 : new_word.mag1;
+  assign new_negative   = pick_sign(new_word.negative, update_position);
+  assign magnitude_wide = (Q_W + 1)'(new_magnitude);
+  assign sum_up         = (Q_W + 1)'(q_stored) + magnitude_wide;
+  assign sum_down       = (Q_W + 1)'(q_stored) - magnitude_wide;
+  assign saturated_up   = saturate(sum_up);
+  assign saturated_down = saturate(sum_down);
+  assign saturated      = new_negative ? saturated_down : saturated_up;
 
   always_ff @(posedge clk) begin
     if (update_valid) begin

@@ -72,12 +72,13 @@ def make_burst(draw, base, error_rate, gap_rate):
 class Requester:
     """Raises AW only for a buffered burst and offers its data from then on.
 
-    Up to two bursts can have their AW raised ahead of the W data, as a
-    requester with a two-burst buffer would.
+    A requester with a buffer of several bursts can have that many AWs raised
+    ahead of the W data.
     """
 
-    def __init__(self, name, dut, draw, b_busy):
+    def __init__(self, name, dut, draw, b_busy, depth):
         self.name = name
+        self.depth = depth
         self.id = REQUESTERS[name]["id"]
         self.dut = dut
         self.draw = draw
@@ -102,7 +103,7 @@ class Requester:
         return bool(self.pending or self.aw or self.w_queue or self.b_queue)
 
     def drive(self):
-        if self.aw is None and self.pending and len(self.w_queue) < 2:
+        if self.aw is None and self.pending and len(self.w_queue) < self.depth:
             if self.wait < self.pending[0].gap:
                 self.wait += 1
             else:
@@ -215,10 +216,10 @@ class Memory:
 
 
 class Bench:
-    def __init__(self, dut, salt, aw_busy=0.3, w_busy=0.3, b_busy=0.3, latency=(0, 40)):
+    def __init__(self, dut, salt, aw_busy=0.3, w_busy=0.3, b_busy=0.3, latency=(0, 40), depth=2):
         self.dut = dut
         self.draw = rng(salt)
-        self.requesters = [Requester(name, dut, rng(salt + 1 + n), b_busy)
+        self.requesters = [Requester(name, dut, rng(salt + 1 + n), b_busy, depth)
                            for n, name in enumerate(REQUESTERS)]
         self.by_id = {r.id: r for r in self.requesters}
         self.memory = Memory(dut, rng(salt + 10), aw_busy, w_busy, latency)
@@ -390,13 +391,14 @@ class Bench:
             head = memory.bursts[0]
             if self.in_burst and not w_valid:
                 self.fail(f"WVALID dropped inside the burst at {head.address:#x}")
-            if w_valid and head.first_w < 0:
-                head.first_w = self.cycle
-                start = max(head.cycle, self.last_w_end)
-                self.max_w_start = max(self.max_w_start, self.cycle - start)
-            elif head.first_w < 0 and self.cycle - max(head.cycle, self.last_w_end) > W_START_BOUND:
-                self.fail(f"no WVALID {W_START_BOUND} cycles after AW at {head.address:#x}")
-                head.first_w = self.cycle
+            if head.first_w < 0:
+                waited = self.cycle - max(head.cycle, self.last_w_end)
+                if waited > W_START_BOUND:
+                    self.fail(f"no WVALID within {W_START_BOUND} cycles of the AW at "
+                              f"{head.address:#x}")
+                if w_valid or waited > W_START_BOUND:
+                    head.first_w = self.cycle
+                    self.max_w_start = max(self.max_w_start, waited)
         if w_valid and memory.w_ready:
             head = memory.bursts[0]
             last = int(dut.m_axi_wlast.value)
@@ -486,7 +488,7 @@ async def random_traffic(dut):
 @cocotb.test()
 async def both_busy(dut):
     """Back-to-back bursts on both requesters: fairness and W hand-over."""
-    bench = Bench(dut, salt=2, aw_busy=0.1, w_busy=0.1, b_busy=0.1, latency=(0, 8))
+    bench = Bench(dut, salt=2, aw_busy=0.1, w_busy=0.1, b_busy=0.1, latency=(0, 8), depth=4)
     await bench.start()
     bench.load(120, error_rate=0.05, gap_rate=0.0)
     await bench.run()

@@ -225,7 +225,6 @@ class Bench:
         self.memory = Memory(dut, rng(salt + 10), aw_busy, w_busy, latency)
         self.errors = []
         self.cycle = 0
-        self.in_reset = False
         self.clear_counters()
 
     def clear_counters(self):
@@ -260,7 +259,6 @@ class Bench:
 
     async def reset(self, cycles):
         """Reset the block, the requesters and the memory together."""
-        self.in_reset = True
         self.dut.rst_n.value = 0
         for requester in self.requesters:
             requester.clear()
@@ -274,7 +272,6 @@ class Bench:
             self.check_reset_outputs()
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        self.in_reset = False
 
     def check_reset_outputs(self):
         dut = self.dut
@@ -285,7 +282,7 @@ class Bench:
             if str(getattr(dut, name).value) != "0":
                 self.fail(f"{name} is {getattr(dut, name).value} in reset")
 
-    async def run(self, cycles=None, until_idle=True):
+    async def run(self, cycles=None):
         """Run cycles, or until every requester is done when cycles is None."""
         count = 0
         while True:

@@ -1,4 +1,7 @@
 common/alm_pkg.sv
+ldpc/alm_ldpc_table_pkg.sv
+ldpc/alm_ldpc_pkg.sv
+out/alm_out_pkg.sv
 common/alm_stream_if.sv
 common/alm_slot_if.sv
 common/alm_flag_if.sv

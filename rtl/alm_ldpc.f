@@ -1,5 +1,3 @@
-ldpc/alm_ldpc_table_pkg.sv
-ldpc/alm_ldpc_pkg.sv
 ldpc/alm_ldpc_tables.sv
 ldpc/alm_ldpc_fetch.sv
 ldpc/alm_ldpc_shift.sv

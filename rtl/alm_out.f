@@ -1,4 +1,3 @@
-out/alm_out_pkg.sv
 out/alm_crc_check.sv
 out/alm_deseg_unpack.sv
 out/alm_deseg_pack.sv

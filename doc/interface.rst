@@ -426,7 +426,10 @@ where s is the edge's shift. The arithmetic is given below.
   ET_EN set, after each iteration in which no posterior changed sign and the
   hard decisions satisfy every scheduled row, the CB CRC is checked; when it
   passes the CB ends with that iteration count. A CB that reaches ITER_MAX
-  ends there.
+  ends there. A sign change is counted at every posterior write, compared
+  with the value it replaces. Note that columns 0 and 1 start at zero, so a
+  noiseless CB whose first bits include a 1 stops after two iterations, not
+  one.
 
 The CB CRC is CRC24B over bits 0 to K' - 1 of the CB (the TB CRC when
 C = 1), with remainder zero as the pass condition.

@@ -133,17 +133,23 @@ module alm_ldpc_dp
   // ---------------------------------------------------------------------------
 
   logic [P-1:0][APP_W-1:0] aligned;
+  logic [ROT_W-1:0] wrap_amount;
+
+  always_ff @(posedge clk) begin
+    wrap_amount <= zc - stage_op[0].rotate;
+  end
 
   alm_ldpc_shift #(
       .WIDTH(APP_W)
   ) u_shift (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (1'b1),
-      .zc      (zc),
-      .amount  (stage_op[1].rotate),
-      .in_data (post_rdata),
-      .out_data(aligned)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enable     (1'b1),
+      .zc         (zc),
+      .amount     (stage_op[1].rotate),
+      .wrap_amount(wrap_amount),
+      .in_data    (post_rdata),
+      .out_data   (aligned)
   );
 
   // ---------------------------------------------------------------------------

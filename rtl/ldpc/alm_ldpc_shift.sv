@@ -4,7 +4,8 @@
 
 // Lane i of the output takes lane (i + amount) mod zc of the input, and lanes
 // at or above zc are zero. Two barrel shifts, one down by amount and one up
-// by zc - amount, are split over two register stages and merged per lane.
+// by wrap_amount (zc - amount, from the caller's register), are split over two
+// register stages and merged per lane.
 module alm_ldpc_shift
   import alm_pkg::*;
   import alm_ldpc_pkg::*;
@@ -16,6 +17,7 @@ module alm_ldpc_shift
     input  logic                        enable,
     input  logic [ ZC_W-1:0]            zc,
     input  logic [ROT_W-1:0]            amount,
+    input  logic [ROT_W-1:0]            wrap_amount,
     input  logic [    P-1:0][WIDTH-1:0] in_data,
     output logic [    P-1:0][WIDTH-1:0] out_data
 );
@@ -47,11 +49,9 @@ module alm_ldpc_shift
   // Stage 1: coarse shift levels
   // ---------------------------------------------------------------------------
 
-  logic [ROT_W-1:0] wrap_amount;
   logic [P-1:0][WIDTH-1:0] down_coarse;
   logic [P-1:0][WIDTH-1:0] up_coarse;
 
-  assign wrap_amount = zc - amount;
 
   for (genvar l = 0; l <= LEVELS - COARSE; l++) begin : g_coarse
     logic [P-1:0][WIDTH-1:0] down;

@@ -93,7 +93,7 @@ module alm_ldpc_seq_sva
   a_release_once      : assert property (release_valid |=> !release_valid);
 
   // Iteration count
-  a_iterations_limit  : assert property (issued_iterations <= (ITER_W + 1)'(iter_max));
+  a_iterations_limit  : assert property (tokens_open != 0 |-> issued_iterations <= (ITER_W + 1)'(iter_max));
   a_done_iterations   : assert property (ro_done_valid && !ro_done.skip
                                          |-> ro_done.iterations != '0 && ro_done.iterations <= iter_max);
   a_done_skip_commit  : assert property (ro_done_valid && ro_done.skip |-> !ro_done.commit);

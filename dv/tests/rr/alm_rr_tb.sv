@@ -73,7 +73,7 @@
 //   dec_col_req          in   1        read one column
 //   dec_col_buffer       in   2        buffer
 //   dec_col_column       in   7        column, 2 to 67
-//   dec_col_rsp_valid    out  1        two cycles after dec_col_req
+//   dec_col_rsp_valid    out  1        three cycles after dec_col_req
 //   dec_col_rsp_llr      out  W        lane n in bits 8n+7:8n, saturated
 //   dec_release_valid    in   1        decoder is done with a buffer
 //   dec_release_buffer   in   2        that buffer

@@ -249,7 +249,8 @@ fill_start              K' - 2 * Zc (first filler position in the circular
                         buffer)
 ncb_free                Ncb - F
 q0                      k0 when k0 <= fill_start, fill_start when k0 lies
-                        among the fillers, otherwise k0 - F
+                        among the fillers, otherwise k0 - F, taken modulo
+                        ncb_free
 hw_col                  highest buffer column (2 to 67) that E1 LLRs from q0
                         reach; the column of Ncb - 1 when they wrap
 row_off0, row_off1      (E0 / Qm) mod ncb_free and (E1 / Qm) mod ncb_free
@@ -399,7 +400,10 @@ byte per lane. Lanes at or above Zc, filler positions and positions at or
 above Ncb in the last column never receive an LLR and are written as zero. CB_STRIDE
 is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
 multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
-in address order, in bursts of 16 beats and a shorter last burst. A
+in address order, in bursts of 16 beats and a shorter last burst. After a
+write-back error response the CB's later bursts are not issued, bursts issued
+before the response complete, and the job's later CBs are still written
+back. A prefetch error affects only its own CB. A
 retransmission reads columns 2 to hw_old.
 
 6.6 LDPC decoding

@@ -6,7 +6,9 @@ interface alm_cbb_col_if
   import alm_pkg::*;
 ();
 
-  // one column of all lanes, saturated to LLR_W, fixed latency, never refused
+  // One column of all lanes, saturated to LLR_W, never refused. rsp_valid
+  // follows req by three cycles. Only a buffer named by a taken, unreleased
+  // token may be read, and release_valid comes after its last rsp_valid.
   logic                        req;
   logic [BUF_W-1:0]            req_buffer;
   logic [COL_W-1:0]            req_column;

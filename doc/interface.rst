@@ -416,7 +416,8 @@ where s is the edge's shift. The arithmetic is given below.
 
 * Posterior P, APP_W = 10 bits, saturated to [-511, 511]. Initially P is the
   combined LLR for buffer columns 2 to hw_new, zero for columns 0 and 1 and
-  above hw_new, and 511 for filler bits (codeword bits K' to K - 1).
+  above hw_new, and 511 for filler bits (codeword bits K' to K - 1) in every
+  column.
 * Check messages R start at zero. For each scheduled row m in order 0 to
   rows - 1, for each edge n of the row: Q_n = P_n - R_mn (exact). With
   min1 the smallest |Q| of the row, min2 the second smallest (equal to min1
@@ -430,8 +431,10 @@ where s is the edge's shift. The arithmetic is given below.
   ET_EN set, after each iteration in which no posterior changed sign and the
   hard decisions satisfy every scheduled row, the CB CRC is checked; when it
   passes the CB ends with that iteration count. A CB that reaches ITER_MAX
-  ends there. A sign change is counted at every posterior write, compared
-  with the value it replaces. Note that columns 0 and 1 start at zero, so a
+  ends there. A posterior changed sign when any write during the iteration
+  gives a hard decision different from the value that layer read. With no
+  sign change, a row is satisfied when the parity of its written hard
+  decisions is zero. Note that columns 0 and 1 start at zero, so a
   noiseless CB whose first bits include a 1 stops after two iterations, not
   one.
 

@@ -21,12 +21,19 @@ TB_COUNT = int(os.environ.get("ALM_PERF_TBS", "4"))
 # 256-QAM on two layers: E = 9,392 (rate 0.90) and 25,344 (rate 1/3) per CB
 N_RE = {"high": 9392 * 8 // 16, "low": 25344 * 8 // 16}
 
+# The SNRs lie across the decoding threshold. A CB that does not converge
+# leaves a payload that depends on every row of all eight iterations, which a
+# noiseless TB would not show.
+SNR_DB = {"high": (24.2, 24.6, 25.0, 25.4), "low": (10.8, 11.1, 11.4, 11.7)}
+
 measured = {}
 
 
 def throughput_jobs(rate):
+    snrs = SNR_DB[rate]
     return [tb_job(TBS, bg2=0, zc=384, mod=4, layers=2, n_re=N_RE[rate], iter_max=8, et_en=0,
-                   ctx=number, seed=7000 + number, rnti=0x3000 + number, n_id=number * 11)
+                   snr_db=snrs[number % len(snrs)], ctx=number, seed=7000 + number,
+                   rnti=0x3000 + number, n_id=number * 11)
             for number in range(TB_COUNT)]
 
 
@@ -39,6 +46,8 @@ async def measure(dut, rate):
         assert job.tb.c == 8
     await block.run(jobs, ahead=TB_COUNT)
     await block.check_idle()
+    passes = [cb.crc_ok for job in jobs for cb in job.result.cbs]
+    dut._log.info("model: %d of %d CBs pass their CRC", sum(passes), len(passes))
 
     monitor = block.monitor
     last_record = jobs[-1].desc.record_addr & ~0xFF

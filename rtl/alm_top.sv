@@ -269,7 +269,9 @@ module alm_top
   // LDPC decoder
   // ---------------------------------------------------------------------------
 
-  alm_ldpc u_ldpc (
+  alm_ldpc #(
+      .DEC_COL_LATENCY(COL_READ_LATENCY)
+  ) u_ldpc (
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),

@@ -57,6 +57,7 @@ package alm_pkg;
   localparam int COLS_BG2     = 52;
   localparam int MAX_DEGREE   = 19;
   localparam int CRC_W        = 24;
+  localparam int COL_READ_LATENCY = 3;
 
   // ---------------------------------------------------------------------------
   // Ports

@@ -93,13 +93,14 @@ def plant(row, folder):
     return True
 
 
-def run_test(test, folder, sim):
-    """Run one test folder against folder/rtl; return (verdict, detail, seconds)."""
+def run_test(test, rtl, folder, sim):
+    """Run one test folder against the copy rtl; return (verdict, detail, seconds)."""
+    folder.mkdir(parents=True, exist_ok=True)
     build = folder / "tests"
     start = time.monotonic()
     process = subprocess.run(
         [sys.executable, str(RUNNER), "--sim", sim, "--build", str(build), "-j", "1",
-         "--rtl-root", str(folder / "rtl"), test],
+         "--rtl-root", str(rtl), test],
         capture_output=True, text=True)
     seconds = time.monotonic() - start
     (folder / "run.log").write_text(process.stdout + process.stderr)
@@ -134,20 +135,20 @@ def run_test(test, folder, sim):
     return "pass", verdicts[0][1], seconds
 
 
-def baseline(tests, sim, build):
+def baseline(tests, sim, build, jobs):
     """Run each test on an unmutated copy; return test -> (ok, detail)."""
     folder = build / "base"
     copy_rtl(folder)
-    outcome = {}
+    known = [t for t in tests if (ROOT / "dv" / "tests" / t / "test.cfg").is_file()]
+    outcome = {t: (False, "no such test") for t in tests if t not in known}
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = [(test, pool.submit(run_test, test, folder / "rtl", folder / test, sim)) for test in known]
+        for test, future in futures:
+            verdict, detail, seconds = future.result()
+            outcome[test] = (verdict == "pass", f"{verdict}: {detail}")
     for test in tests:
-        if not (ROOT / "dv" / "tests" / test / "test.cfg").is_file():
-            outcome[test] = (False, "no such test")
-            print(f"{'FAIL':11s} {test:24s} {0.0:7.1f} s  no such test", flush=True)
-            continue
-        verdict, detail, seconds = run_test(test, folder, sim)
-        outcome[test] = (verdict == "pass", f"{verdict}: {detail}")
-        print(f"{'BASE' if verdict == 'pass' else 'FAIL':11s} {test:24s} {seconds:7.1f} s  "
-              f"unmutated {verdict}: {detail}", flush=True)
+        ok, detail = outcome[test]
+        print(f"{'BASE' if ok else 'FAIL':11s} {test:24s} unmutated {detail}", flush=True)
     return outcome
 
 
@@ -159,7 +160,7 @@ def run_mutant(row, sim, build, base):
     copy_rtl(folder)
     if not plant(row, folder):
         return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
-    verdict, detail, seconds = run_test(row["test"], folder, sim)
+    verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim)
     result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
     return result, detail, seconds
 
@@ -211,7 +212,7 @@ def main():
         return 0
 
     args.build.mkdir(parents=True, exist_ok=True)
-    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build)
+    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build, args.jobs)
 
     passed = failed = known = 0
     records = []

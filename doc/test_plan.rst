@@ -95,3 +95,25 @@ every RV with and without limited buffer; repetition (E larger than
 Ncb - F); a CB boundary inside an output beat; each record flag set at least
 once; a scoreboard stall in the decoder; a HARQ fill that waits for an
 earlier job's write-back; every AXI error case of the error table.
+
+5. Measurements
+===============
+
+The payload rate is measured by ``make perf`` at P = 384 on base graph 1
+with Zc = 384, for four TBs of eight CBs (TBS 67,368) in 256-QAM on two
+layers, with eight fixed iterations, a 200-cycle memory latency on reads and
+writes, and input at one beat per cycle. The SNR of each TB lies near the
+decoding threshold, and payloads and records are compared bit-exact with the
+model. The rate is the payload bits over the cycles from the first input
+beat to the last record's write response, at 320 MHz. The results are given
+in the next table.
+
+=========  ========  ========  =========  =========
+Code rate  E per CB  Cycles    Rate       Target
+=========  ========  ========  =========  =========
+0.90       9,392     34,199    2.52 Gb/s  2.0 Gb/s
+1/3        25,344    120,252   0.72 Gb/s  0.4 Gb/s
+=========  ========  ========  =========  =========
+
+The run takes about 20 minutes of simulation, which is why it is kept out of
+``make test``.

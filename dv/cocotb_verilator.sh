@@ -6,7 +6,7 @@
 # Same interface as the project's simulator command (see dv/run_tests.py):
 # settings arrive in ALM_* variables and results.xml is left in the current
 # folder. With ALM_COVERAGE=1 the model counts line and branch coverage into
-# coverage.dat.
+# coverage.dat, and ALM_COVERAGE_TOGGLE=1 adds toggle coverage.
 
 set -euo pipefail
 
@@ -28,7 +28,7 @@ for param in ${ALM_PARAMS:-}; do
 done
 if [ "${ALM_COVERAGE:-0}" = 1 ]; then
   args+=(--coverage-line --coverage-user)
-  args+=(--coverage-toggle)
+  [ "${ALM_COVERAGE_TOGGLE:-0}" = 1 ] && args+=(--coverage-toggle)
 fi
 
 # Build

@@ -4,8 +4,9 @@
 # =============================================================================
 """Run the cocotb tests under Verilator with coverage and report the RTL's share.
 
-Every test folder runs except those named in dv/coverage_skips.txt, each with
-its reason. Only passing runs are merged. Line and branch figures are taken
+Every test folder of the test suite runs except those named in
+dv/coverage_skips.txt, each with its reason, and a folder of another suite must
+be named there too. Only passing runs are merged. Line and branch figures are taken
 from the merged Verilator data for the shipped RTL files, after the exclusions
 in dv/coverage_waivers.txt, and the target is 90 % of each in total.
 """
@@ -21,7 +22,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_results  # noqa: E402
+from run_tests import ConfigError, read_config, read_results  # noqa: E402
 
 RUNNER = ROOT / "dv" / "run_tests.py"
 SIM = ROOT / "dv" / "cocotb_verilator.sh"
@@ -285,10 +286,22 @@ def main():
         print(f"error: skipped tests that do not exist: {', '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
-    names = [name for name in folders if name not in skips]
+    try:
+        suites = {name: read_config(ROOT / "dv" / "tests" / name / "test.cfg").get("SUITE", "test")
+                  for name in folders}
+    except ConfigError as error:
+        print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    names = [name for name in folders if name not in skips and suites[name] == "test"]
     print("not run under Verilator:")
     for name in sorted(skips):
         print(f"  {name:24s} {skips[name]}")
+    for name in folders:
+        if name not in names and name not in skips:
+            print(f"FAIL        {name:32s} suite {suites[name]} is not run and the test is not listed "
+                  f"in {SKIPS.name}")
+            failed += 1
 
     # Runs
     if args.report_only:

@@ -122,7 +122,6 @@ class JobParams:
     ms_offset: int = 1
     param_err: int = 0
     errors: tuple = ()
-    gaps: tuple = ()
     no_record: int = 0
     i_ls: int = 0
     c: int = 0
@@ -244,9 +243,7 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     out.fill_start = out.k_prime - 2 * zc
     out.ncb_free = out.ncb - out.f
     if out.fill_start < 0:
-        # A lifting size above K' / 2 puts fillers in the punctured columns; no
-        # rejection rule covers it and the position rules do not apply.
-        out.gaps = ("FILLERS_PUNCTURED",)
+        errors.append("FILLERS_PUNCTURED")
     if out.ncb < out.k - 2 * zc:
         errors.append("NCB")
     if out.k0 <= out.fill_start:
@@ -255,6 +252,8 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
         out.q0 = out.fill_start
     else:
         out.q0 = out.k0 - out.f
+    if out.ncb_free > 0:
+        out.q0 %= out.ncb_free
 
     # CB sizes
     if desc.n_re == 0:
@@ -449,7 +448,7 @@ def job_param_fields(params):
         "user_tag": d.user_tag, "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
     }
     for f in fields(JobParams):
-        if f.name in ("desc", "errors", "gaps", "desc_index", "llr_clip", "ms_offset", "n", "k",
+        if f.name in ("desc", "errors", "desc_index", "llr_clip", "ms_offset", "n", "k",
                       "l_cb", "l_tb"):
             continue
         value = getattr(params, f.name)

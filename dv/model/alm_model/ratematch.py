@@ -19,8 +19,8 @@ def deinterleave(llrs, qm):
 
 
 def filler_free_positions(params, e):
-    if params.gaps:
-        raise ValueError(f"position rules undefined for this job: {params.gaps}")
+    if params.fill_start < 0:
+        raise ValueError("fillers in the punctured columns: the job is rejected")
     q = (params.q0 + np.arange(e, dtype=np.int64)) % params.ncb_free
     return np.where(q < params.fill_start, q, q + params.f)
 

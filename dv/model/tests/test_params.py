@@ -236,9 +236,8 @@ def test_job_param_pack_round_trip():
     assert back["crc_azc"] == P.matrix_to_int(job.crc_azc)
 
 
-def test_fillers_in_punctured_columns_are_flagged():
-    # K' = 216 below 2 Zc = 768: accepted by every rule, but fill_start is negative
+def test_fillers_in_punctured_columns_are_rejected():
+    # K' = 216 below 2 Zc = 768 puts fillers in the punctured columns
     job = P.derive(descriptor(tbs=200, bg2=1, zc=384, n_re=40))
-    assert job.param_err == 0 and job.fill_start < 0
-    assert job.gaps == ("FILLERS_PUNCTURED",)
-    assert P.derive(descriptor()).gaps == ()
+    assert job.param_err == 1 and "FILLERS_PUNCTURED" in job.errors
+    assert P.derive(descriptor()).param_err == 0

@@ -515,7 +515,8 @@ module alm_job_setup
         if (k0 <= fill_start) begin
           q0 <= k0;
         end else if (k0 < fill_start + NCB_W'(f)) begin
-          q0 <= fill_start;
+          // Fillers that end the buffer put the start at ncb_free, which wraps to 0
+          q0 <= (fill_start == ncb_free) ? '0 : fill_start;
         end else begin
           q0 <= k0 - NCB_W'(f);
         end

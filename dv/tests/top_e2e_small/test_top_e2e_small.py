@@ -207,7 +207,7 @@ async def parameter_errors_then_good_jobs(dut):
         ("MOD 0", rejected(mod=0)),
         ("MOD 5", rejected(mod=5)),
         ("ITER_MAX 0", rejected(iter_max=0)),
-        ("TBS 0", rejected(tbs=0)),
+        ("TBS 0", rejected(tbs=0, zc=8)),
         ("TBS not bytes", rejected(tbs=404)),
         ("Zc 17", rejected(zc=17, tbs=120)),
         ("Zc above P", rejected(zc=96, tbs=800)),

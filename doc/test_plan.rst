@@ -58,6 +58,8 @@ top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
                     random TB shapes, noise, decoder settings, ring sizes,
                     memory latency and backpressure, on fixed seeds
 top_throughput      decoded payload rate at Zc = 384 against the targets
+top_latency         last input beat to last record at Zc = 384, at carrier
+                    pace against the target and at full rate
 ==================  =========================================================
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
@@ -73,16 +75,16 @@ that carries each. A case whose test is not yet written is marked so.
 Case                                               Test
 =================================================  ==========================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
-Limited buffer with k0 wrapping                    rr
-Retransmission changing the modulation order       not yet written (top)
-NDI toggle on a context holding stale data         not yet written (top)
+Limited buffer with k0 wrapping                    rr, top_e2e
+Retransmission changing the modulation order       rr, top_e2e
+NDI toggle on a context holding stale data         rr, top_e2e
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl
 Descriptor read error, RESUME and SKIP             job_ctrl
-Payload at an address 256 bytes below 4 KB         out_dma
-Write-back error with a queued retransmission      not yet written (top)
-Abort at random cycles, later jobs bit-exact       not yet written (top)
+Payload starting 32 to 512 bytes below 4 KB        out_dma
+Write-back error with a queued retransmission      job_ctrl, rr
+Abort in mid-job, later jobs bit-exact             rr, out_dma; top: not yet
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==========================
 

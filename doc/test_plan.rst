@@ -119,3 +119,29 @@ Code rate  E per CB  Cycles    Rate       Target
 
 The run takes about 20 minutes of simulation, which is why it is kept out of
 ``make test``.
+
+The latency is measured by ``make perf`` in the same build, for one TB of
+four CBs (TBS 33,672) in 16-QAM on two layers at rate 1/3 (E = 25,344 per
+CB), with eight fixed iterations, early termination off and a 200-cycle
+memory latency. The SNR is 4.0 dB, near the decoding threshold, where one
+of the four CBs passes its CRC in the model. The payload and record are
+compared bit-exact with the model, including each CB's iteration count. The latency runs from the TB's last input beat to the
+write response of its record. At carrier pace the input carries one RE every
+3.5 cycles, which is the RE rate of one 100 MHz carrier at 30 kHz spacing at
+320 MHz. Only the carrier-pace figure is held to the target. The results are
+given in the next table.
+
+==============  ============  ===============  ============
+Input pace      Input cycles  Latency          Target
+==============  ============  ===============  ============
+carrier pace    44,348        4,289 cycles     8,000 cycles
+full rate       12,751        5,786 cycles     reported only
+==============  ============  ===============  ============
+
+At full rate a CB's input takes about 3,170 cycles in 16-QAM, less than the
+3,760 cycles per CB that the decoder took at rate 1/3 in the throughput run.
+By that estimate the front end is one to two CBs ahead when the last beat
+arrives, not three. The full-rate figure of about 15,000 cycles given in
+Architecture, section 12 assumes the full queue of three CBs, which would
+need a longer TB or 256-QAM input. Neither case was run. The latency run
+takes about 10 minutes.

@@ -6,7 +6,8 @@
 # Same interface as the project's simulator command (see dv/run_tests.py):
 # settings arrive in ALM_* variables and results.xml is left in the current
 # folder. With ALM_COVERAGE=1 the model counts line and branch coverage into
-# coverage.dat, and ALM_COVERAGE_TOGGLE=1 adds toggle coverage.
+# coverage.dat, and ALM_COVERAGE_TOGGLE=1 adds toggle coverage. ALM_BUILD_ONLY=1
+# stops after the build.
 
 set -euo pipefail
 
@@ -31,15 +32,30 @@ if [ "${ALM_COVERAGE:-0}" = 1 ]; then
   [ "${ALM_COVERAGE_TOGGLE:-0}" = 1 ] && args+=(--coverage-toggle)
 fi
 
+# Shared model
+# With ALM_MODEL_CACHE set, runs of the same build share one model folder. The
+# lock is held only while Verilator and make check or refresh it, and an
+# unchanged model is left untouched, so a run already started is not disturbed.
+model_dir=obj_dir
+if [ -n "${ALM_MODEL_CACHE:-}" ]; then
+  key=$(printf '%s\n' "$ALM_TOP" "${args[@]}" | sha1sum | cut -c1-16)
+  model_dir="$ALM_MODEL_CACHE/$ALM_TOP.$key"
+  mkdir -p "$model_dir"
+  exec 9> "$model_dir.lock"
+  flock 9
+fi
+
 # Build
-verilator -cc --exe -Mdir obj_dir --top-module "$ALM_TOP" \
+verilator -cc --exe -Mdir "$model_dir" --top-module "$ALM_TOP" \
   --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --vpi --public-flat-rw --prefix Vtop -o Vtop \
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
   "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \
   || { cat build.log; exit 1; }
-make -s -C obj_dir -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk >> build.log 2>&1 || { cat build.log; exit 1; }
+make -s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk >> build.log 2>&1 || { cat build.log; exit 1; }
+[ -n "${ALM_MODEL_CACHE:-}" ] && exec 9>&-
+[ "${ALM_BUILD_ONLY:-0}" = 1 ] && exit 0
 
 # Run
 export COCOTB_TEST_MODULES="$ALM_MODULE"
@@ -49,4 +65,4 @@ export COCOTB_RANDOM_SEED="${ALM_SEED:-1}"
 export PYGPI_PYTHON_BIN="$python_bin"
 export GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/tests:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
-exec ./obj_dir/Vtop +verilator+seed+"${ALM_SEED:-1}" +verilator+rand+reset+2
+exec "$model_dir/Vtop" +verilator+seed+"${ALM_SEED:-1}" +verilator+rand+reset+2

@@ -18,6 +18,7 @@ import subprocess
 import sys
 import time
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -29,6 +30,7 @@ SIM = ROOT / "dv" / "cocotb_verilator.sh"
 SKIPS = ROOT / "dv" / "coverage_skips.txt"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 TARGET_PERCENT = 90.0
+BUILD_TIMEOUT_S = 1800
 
 RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
 BRANCH_COMMENTS = {"if", "else", "cond_then", "cond_else", "case", "elsif"}
@@ -243,14 +245,49 @@ def format_table(table, total):
 # Main
 # -----------------------------------------------------------------------------
 
-def run_tests(names, build, jobs):
-    env = dict(os.environ, ALM_COVERAGE="1")
+def build_models(names, build, cache, jobs):
+    """Build each distinct model once, ahead of the runs, so no run's time limit includes a build."""
+    builds = {}
+    for name in names:
+        config = read_config(ROOT / "dv" / "tests" / name / "test.cfg")
+        key = tuple(config.get(k, "") for k in ("TOP", "FILELISTS", "DEFINES", "PARAMS"))
+        builds.setdefault(key, (name, config))
+    order = sorted(builds.values(), key=lambda item: item[1]["TOP"] != "alm_top")
+
+    def build_one(item):
+        name, config = item
+        folder = build / "builds" / name
+        folder.mkdir(parents=True, exist_ok=True)
+        env = dict(os.environ, ALM_COVERAGE="1", ALM_MODEL_CACHE=str(cache), ALM_BUILD_ONLY="1",
+                   ALM_BUILD_JOBS="2", ALM_ROOT=str(ROOT),
+                   ALM_TEST_DIR=str(ROOT / "dv" / "tests" / name), ALM_TEST_NAME=name,
+                   ALM_TOP=config["TOP"], ALM_MODULE=config.get("MODULE") or f"test_{name}",
+                   ALM_FILELISTS=config["FILELISTS"], ALM_DEFINES=config.get("DEFINES", ""),
+                   ALM_PARAMS=config.get("PARAMS", ""))
+        start = time.monotonic()
+        try:
+            code = subprocess.run([str(SIM)], cwd=folder, env=env, stdout=subprocess.DEVNULL,
+                                  stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            code = "time-out"
+        seconds = time.monotonic() - start
+        status = "built" if code == 0 else f"build failed ({code})"
+        print(f"{status:11s} {name:32s} {seconds:7.1f} s  log: {folder / 'build.log'}", flush=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        list(pool.map(build_one, order))
+
+
+def run_tests(names, build, cache, jobs):
+    env = dict(os.environ, ALM_COVERAGE="1", ALM_MODEL_CACHE=str(cache))
     command = [sys.executable, str(RUNNER), "--sim", str(SIM), "--build", str(build),
                "-j", str(jobs), *names]
     results = {}
     with subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True) as process:
         for line in process.stdout:
+            if re.match(r"^\d+ passed, \d+ failed$", line):
+                line = f"runs: {line}"
             print(line, end="", flush=True)
             match = RUN_LINE.match(line)
             if match:
@@ -260,6 +297,7 @@ def run_tests(names, build, jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("tests", nargs="*", help="test folders to run (default: the test suite)")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "coverage")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--report-only", action="store_true",
@@ -297,8 +335,15 @@ def main():
     print("not run under Verilator:")
     for name in sorted(skips):
         print(f"  {name:24s} {skips[name]}")
+    if args.tests:
+        unknown = sorted(set(args.tests) - set(folders))
+        if unknown:
+            print(f"error: no such test: {', '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+        names = [name for name in args.tests if name not in skips]
     for name in folders:
-        if name not in names and name not in skips:
+        if not args.tests and name not in names and name not in skips:
             print(f"FAIL        {name:32s} suite {suites[name]} is not run and the test is not listed "
                   f"in {SKIPS.name}")
             failed += 1
@@ -312,7 +357,9 @@ def main():
                 results[folder.name] = "PASS" if ok else "FAIL"
                 print(f"{results[folder.name]:11s} {folder.name:32s} (earlier run)")
     else:
-        results = run_tests(names, tests_build, args.jobs)
+        cache = build / "models"
+        build_models(names, build, cache, args.jobs)
+        results = run_tests(names, tests_build, cache, args.jobs)
     ran = {run.split(".")[0] for run in results}
     for name in names:
         if name not in ran:

@@ -435,8 +435,12 @@ def main():
     line_percent = percent(total["lh"], total["lt"])
     branch_percent = percent(total["bh"], total["bt"])
     checks = [("line", line_percent), ("branch", branch_percent)]
+    counted = {"line": total["lt"], "branch": total["bt"]}
     for kind, value in checks:
-        if value >= TARGET_PERCENT:
+        if not counted[kind]:
+            print(f"FAIL        no {kind} points of the shipped RTL were found in the data")
+            failed += 1
+        elif value >= TARGET_PERCENT:
             print(f"PASS        total {kind} coverage {value:.1f}% (target {TARGET_PERCENT:.0f}%)")
             passed += 1
         else:

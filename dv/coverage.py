@@ -429,6 +429,9 @@ def main():
     if missing:
         print(f"shipped files with no coverage data: {', '.join(missing)}")
     print(f"excluded points: {len(waived)} (see {WAIVERS.name})")
+    for name, line, kind, count, reason in waived:
+        if count:
+            print(f"note: excluded {name}:{line} {kind} was hit {count} times, so its reason needs a look")
     print(f"report: {build / 'report.txt'}, annotated sources: {annotated}")
 
     # Targets

@@ -1,0 +1,155 @@
+// =============================================================================
+// alm_axi_rd_mux_formal.sv : proof harness for the AXI read sharing
+// =============================================================================
+
+module alm_axi_rd_mux_formal
+  import alm_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  desc_ar_valid,
+    input logic [AXI_ADDR_W-1:0] desc_ar_addr,
+    input logic [ AXI_LEN_W-1:0] desc_ar_len,
+    input logic                  desc_r_ready,
+    input logic                  harq_ar_valid,
+    input logic [AXI_ADDR_W-1:0] harq_ar_addr,
+    input logic [ AXI_LEN_W-1:0] harq_ar_len,
+    input logic                  harq_r_ready,
+    input logic                  m_axi_arready,
+    input logic [  AXI_ID_W-1:0] m_axi_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [           1:0] m_axi_rresp,
+    input logic                  m_axi_rlast,
+    input logic                  m_axi_rvalid
+);
+
+  localparam int CountWidth = 6;
+
+  alm_axi_rd_if desc ();
+  alm_axi_rd_if harq ();
+
+  logic [  AXI_ID_W-1:0] m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_rready;
+
+  assign desc.ar_valid = desc_ar_valid;
+  assign desc.ar_addr  = desc_ar_addr;
+  assign desc.ar_len   = desc_ar_len;
+  assign desc.r_ready  = desc_r_ready;
+  assign harq.ar_valid = harq_ar_valid;
+  assign harq.ar_addr  = harq_ar_addr;
+  assign harq.ar_len   = harq_ar_len;
+  assign harq.r_ready  = harq_r_ready;
+
+  alm_axi_rd_mux dut (.*);
+
+  // ---------------------------------------------------------------------------
+  // Reset once at the start
+  // ---------------------------------------------------------------------------
+
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  m_reset : assume property (@(posedge clk) rst_n == !first);
+
+  // ---------------------------------------------------------------------------
+  // Reads counted at each requester and on the master side
+  // ---------------------------------------------------------------------------
+
+  logic                  grant_desc;
+  logic                  grant_harq;
+  logic                  done_desc;
+  logic                  done_harq;
+  logic                  sent_desc;
+  logic                  sent_harq;
+  logic                  back_desc;
+  logic                  back_harq;
+  logic                  held_desc;
+  logic                  held_harq;
+  logic                  granted_to_desc;
+  logic [AXI_ADDR_W-1:0] granted_addr;
+  logic [ AXI_LEN_W-1:0] granted_len;
+  logic [CountWidth-1:0] asked_desc;
+  logic [CountWidth-1:0] asked_harq;
+  logic [CountWidth-1:0] flight_desc;
+  logic [CountWidth-1:0] flight_harq;
+
+  assign grant_desc = desc.ar_valid && desc.ar_ready;
+  assign grant_harq = harq.ar_valid && harq.ar_ready;
+  assign done_desc  = desc.r_valid && desc.r_ready && desc.r_last;
+  assign done_harq  = harq.r_valid && harq.r_ready && harq.r_last;
+  assign sent_desc  = m_axi_arvalid && m_axi_arready && (m_axi_arid == ID_DESC);
+  assign sent_harq  = m_axi_arvalid && m_axi_arready && (m_axi_arid == ID_HARQ_RD);
+  assign back_desc  = m_axi_rvalid && m_axi_rready && m_axi_rlast && (m_axi_rid == ID_DESC);
+  assign back_harq  = m_axi_rvalid && m_axi_rready && m_axi_rlast && (m_axi_rid == ID_HARQ_RD);
+  assign held_desc  = m_axi_arvalid && (m_axi_arid == ID_DESC);
+  assign held_harq  = m_axi_arvalid && (m_axi_arid == ID_HARQ_RD);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked_desc  <= '0;
+      asked_harq  <= '0;
+      flight_desc <= '0;
+      flight_harq <= '0;
+    end else begin
+      asked_desc  <= asked_desc + CountWidth'(grant_desc) - CountWidth'(done_desc);
+      asked_harq  <= asked_harq + CountWidth'(grant_harq) - CountWidth'(done_harq);
+      flight_desc <= flight_desc + CountWidth'(sent_desc) - CountWidth'(back_desc);
+      flight_harq <= flight_harq + CountWidth'(sent_harq) - CountWidth'(back_harq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_desc || grant_harq) begin
+      granted_to_desc <= grant_desc;
+      granted_addr    <= grant_desc ? desc.ar_addr : harq.ar_addr;
+      granted_len     <= grant_desc ? desc.ar_len : harq.ar_len;
+    end
+  end
+
+  // The memory answers only reads it was sent, under their own ID
+  m_r_expected : assume property (@(posedge clk) !m_axi_rvalid
+                                  || (m_axi_rid == ID_DESC && flight_desc != '0)
+                                  || (m_axi_rid == ID_HARQ_RD && flight_harq != '0));
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // At most 16 reads outstanding
+  a_reads_capped   : assert property (@(posedge clk) !rst_n
+                                      || (flight_desc + flight_harq) <= CountWidth'(MAX_READS));
+
+  // AR carries the granted request
+  a_single_grant   : assert property (@(posedge clk) !rst_n || !(grant_desc && grant_harq));
+  a_ar_request     : assert property (@(posedge clk) !rst_n || !m_axi_arvalid
+                                      || (m_axi_arid == (granted_to_desc ? ID_DESC : ID_HARQ_RD)
+                                          && m_axi_araddr == granted_addr
+                                          && m_axi_arlen == granted_len));
+
+  // R goes to the requester named by RID
+  a_r_route        : assert property (@(posedge clk) !rst_n || !m_axi_rvalid
+                                      || ({desc.r_valid, harq.r_valid, m_axi_rready}
+                                          == ((m_axi_rid == ID_DESC) ? {2'b10, desc_r_ready}
+                                                                     : {2'b01, harq_r_ready})));
+  a_r_beat         : assert property (@(posedge clk) !rst_n
+                                      || ({desc.r_data, desc.r_resp, desc.r_last}
+                                          == {m_axi_rdata, m_axi_rresp, m_axi_rlast}
+                                          && {harq.r_data, harq.r_resp, harq.r_last}
+                                          == {m_axi_rdata, m_axi_rresp, m_axi_rlast}));
+
+  // Nothing lost or duplicated: every open request of a requester is either
+  // held in the AR register or in flight under its ID
+  a_desc_balance   : assert property (@(posedge clk) !rst_n
+                                      || asked_desc == flight_desc + CountWidth'(held_desc));
+  a_harq_balance   : assert property (@(posedge clk) !rst_n
+                                      || asked_harq == flight_harq + CountWidth'(held_harq));
+
+endmodule

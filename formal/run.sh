@@ -1,0 +1,72 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : run every proof job and summarize the results
+# =============================================================================
+#
+# A job passes only when the solver reports PASS and every assertion of its
+# harness reached the model. A time-out, an error or an undecided result fails.
+
+set -uo pipefail
+
+here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
+build=${1:?usage: run.sh BUILD_DIR}
+limit=${FORMAL_TIMEOUT:-240}
+mkdir -p "$build"
+
+# sby file and task
+jobs=(
+  "alm_axi_wr_mux"
+  "alm_axi_wr_mux_beats"
+  "alm_axi_rd_mux"
+  "alm_fifo registered"
+  "alm_fifo fall_through"
+)
+
+passed=0
+failed=0
+
+for job in "${jobs[@]}"; do
+  read -r file task <<< "$job"
+  name=$file${task:+_$task}
+  dir=$build/$name
+  start=$SECONDS
+
+  if ! command -v sby > /dev/null; then
+    echo "FAIL $name: sby not found"
+    failed=$((failed + 1))
+    continue
+  fi
+
+  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$file.sby" $task) > "$build/$name.log" 2>&1
+  rc=$?
+  seconds=$((SECONDS - start))
+
+  mode=$(awk '/^mode/ {print $2}' "$here/$file.sby")
+  depth=$(awk '/^depth/ {print $2}' "$here/$file.sby")
+  if [ "$mode" = prove ]; then
+    reach="unbounded"
+  else
+    reach="bounded, depth ${depth:-20}"
+  fi
+
+  expected=$(awk '/^# asserts:/ {print $3}' "$here/$file.sby")
+  found=$(grep -c 'FLAVOR "assert"' "$dir/model/design.il" 2> /dev/null || echo 0)
+
+  if [ $rc -eq 124 ]; then
+    echo "FAIL $name: timed out after $limit s"
+    failed=$((failed + 1))
+  elif [ -z "$expected" ] || [ "$found" != "$expected" ]; then
+    echo "FAIL $name: $found of ${expected:-?} assertions reached the model"
+    failed=$((failed + 1))
+  elif [ $rc -eq 0 ] && grep -q "DONE (PASS" "$dir/logfile.txt" 2> /dev/null; then
+    echo "PASS $name: $found assertions, $reach, $seconds s"
+    passed=$((passed + 1))
+  else
+    status=$(grep -o "DONE ([A-Z]*" "$dir/logfile.txt" 2> /dev/null | tr -d '(' | awk '{print $2}')
+    echo "FAIL $name: ${status:-ERROR}, $seconds s, log in $build/$name.log"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

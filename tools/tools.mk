@@ -7,6 +7,9 @@ TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # Simulation
 SIM_CMD           ?= $(abspath $(TOOLS_DIR))/cocotb_sim.sh
 
+# The simulator's mark of a failed concurrent assertion in its log
+SIM_ASSERT_FAIL = [ProcAssertFail]
+
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches
 

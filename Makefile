@@ -142,7 +142,8 @@ formal:
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units-file dv/mutants/ci_units.txt --sim "$(SIM_CMD)" \
-	  --build $(BUILD)/mutants --results $(BUILD)/mutants/results.tsv -j $(JOBS)
+	  --assert-failure "$(SIM_ASSERT_FAIL)" --build $(BUILD)/mutants \
+	  --results $(BUILD)/mutants/results.tsv -j $(JOBS)
 
 # =============================================================================
 # Synthesis and models

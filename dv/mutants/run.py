@@ -9,6 +9,12 @@ test is run there through dv/run_tests.py. The unmutated copy runs first; a
 test that fails there judges no mutant. A mutant is killed when a test case
 fails, an assertion fails or the cycle watchdog fires. A build error, a
 wall-clock time-out or a run that leaves no results is not a kill.
+
+A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
+the mutated module equal to the original in the same run, at the parameters
+of the row's test. A survivor listed as waived (at most two), or a survivor,
+time-out or empty run listed as known, is reported as KNOWN and does not fail
+the run.
 """
 
 import argparse
@@ -48,7 +54,7 @@ def read_table(path):
 
 
 def read_dispositions(path):
-    """id -> (kind, reason) for waived survivors and open known issues."""
+    """id -> (kind, reason) for equivalent, waived and known survivors."""
     found = {}
     if not path.is_file():
         return found
@@ -56,7 +62,7 @@ def read_dispositions(path):
         if line.startswith("#") or not line.strip():
             continue
         fields = line.split("\t")
-        if len(fields) != 3 or fields[1] not in ("waived", "known"):
+        if len(fields) != 3 or fields[1] not in ("equivalent", "waived", "known"):
             raise SystemExit(f"error: {path}: cannot read '{line}'")
         found[fields[0]] = (fields[1], fields[2])
     waived = [i for i, (kind, _) in found.items() if kind == "waived"]
@@ -93,8 +99,12 @@ def plant(row, folder):
     return True
 
 
-def run_test(test, rtl, folder, sim):
-    """Run one test folder against the copy rtl; return (verdict, detail, seconds)."""
+def run_test(test, rtl, folder, sim, assert_failure=None):
+    """Run one test folder against the copy rtl; return (verdict, detail, seconds).
+
+    A run stopped by the wall clock or ended without results still counts as
+    failed if the simulator's log shows a failed assertion before that.
+    """
     folder.mkdir(parents=True, exist_ok=True)
     build = folder / "tests"
     start = time.monotonic()
@@ -119,11 +129,15 @@ def run_test(test, rtl, folder, sim):
             continue
         log = build / run_name / "sim.log"
         results = build / run_name / "results.xml"
-        if detail.startswith("time-out"):
-            verdicts.append(("time-out", detail))
-        elif results.is_file():
+        text = log.read_text(errors="replace") if log.is_file() else ""
+        asserted = bool(assert_failure) and STARTED in text and assert_failure in text
+        if results.is_file() and not detail.startswith("time-out"):
             verdicts.append(("fail", detail))
-        elif log.is_file() and STARTED in log.read_text(errors="replace"):
+        elif asserted:
+            verdicts.append(("fail", f"failed assertion in the simulator log ({detail})"))
+        elif detail.startswith("time-out"):
+            verdicts.append(("time-out", detail))
+        elif STARTED in text:
             verdicts.append(("no result", detail))
         else:
             verdicts.append(("build error", detail))
@@ -135,14 +149,15 @@ def run_test(test, rtl, folder, sim):
     return "pass", verdicts[0][1], seconds
 
 
-def baseline(tests, sim, build, jobs):
+def baseline(tests, sim, build, jobs, assert_failure):
     """Run each test on an unmutated copy; return test -> (ok, detail)."""
     folder = build / "base"
     copy_rtl(folder)
     known = [t for t in tests if (ROOT / "dv" / "tests" / t / "test.cfg").is_file()]
     outcome = {t: (False, "no such test") for t in tests if t not in known}
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = [(test, pool.submit(run_test, test, folder / "rtl", folder / test, sim)) for test in known]
+        futures = [(test, pool.submit(run_test, test, folder / "rtl", folder / test, sim,
+                                            assert_failure)) for test in known]
         for test, future in futures:
             verdict, detail, seconds = future.result()
             outcome[test] = (verdict == "pass", f"{verdict}: {detail}")
@@ -152,7 +167,43 @@ def baseline(tests, sim, build, jobs):
     return outcome
 
 
-def run_mutant(row, sim, build, base):
+def prove_equivalent(row, folder):
+    """Prove the mutated module equal to the original with eqy; (proved, detail)."""
+    source = (ROOT / row["file"]).read_text()
+    match = re.search(r"^\s*module\s+(\w+)", source, re.M)
+    if not match:
+        return False, "no module in the mutated file"
+    top = match.group(1)
+    config = (ROOT / "dv" / "tests" / row["test"] / "test.cfg").read_text()
+    params = []
+    if re.search(rf"^\s*TOP\s*=\s*{top}\s*$", config, re.M):
+        found = re.search(r"^\s*PARAMS\s*=(.*)$", config, re.M)
+        params = found.group(1).split() if found else []
+    lists = ["alm_common.f", "alm_sim.f"]
+    unit_list = f"alm_{row['unit']}.f"
+    if unit_list not in lists and (ROOT / "rtl" / unit_list).is_file():
+        lists.append(unit_list)
+
+    def read(rtl):
+        words = " ".join(f"-F {rtl / name}" for name in lists)
+        words += "".join(f" -G {p}" for p in params)
+        return f"read_slang {words} --top {top}\nprep -top {top}\n"
+
+    folder = folder.resolve()
+    proof = folder / "proof"
+    proof.mkdir(parents=True, exist_ok=True)
+    (proof / "mutant.eqy").write_text(
+        f"[gold]\n{read(ROOT / 'rtl')}\n[gate]\n{read(folder / 'rtl')}\n"
+        "[strategy sat]\nuse sat\ndepth 5\n")
+    process = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=proof,
+                             capture_output=True, text=True)
+    (proof / "eqy.log").write_text(process.stdout + process.stderr)
+    if process.returncode == 0 and "DONE (PASS" in process.stdout:
+        return True, f"eqy proved {top} equal to the original"
+    return False, f"eqy did not prove {top} equal (exit {process.returncode})"
+
+
+def run_mutant(row, sim, build, base, assert_failure):
     folder = build / row["id"]
     ok, detail = base.get(row["test"], (False, "no such test"))
     if not ok:
@@ -160,7 +211,7 @@ def run_mutant(row, sim, build, base):
     copy_rtl(folder)
     if not plant(row, folder):
         return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
-    verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim)
+    verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim, assert_failure)
     result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
     return result, detail, seconds
 
@@ -178,6 +229,8 @@ def main():
     parser.add_argument("--dispositions", type=Path, default=HERE / "dispositions.tsv")
     parser.add_argument("--sim", default=os.environ.get("ALM_SIM_CMD", ""),
                         help="command that runs one test (default: $ALM_SIM_CMD)")
+    parser.add_argument("--assert-failure", metavar="TEXT",
+                        help="text by which the simulator's log marks a failed assertion")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--results", type=Path, help="results table to write")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -212,19 +265,27 @@ def main():
         return 0
 
     args.build.mkdir(parents=True, exist_ok=True)
-    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build, args.jobs)
+    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build, args.jobs,
+                    args.assert_failure)
 
     passed = failed = known = 0
     records = []
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(row, pool.submit(run_mutant, row, args.sim, args.build, base)) for row in rows]
+        futures = [(row, pool.submit(run_mutant, row, args.sim, args.build, base, args.assert_failure))
+                   for row in rows]
         for row, future in futures:
             result, detail, seconds = future.result()
             disposition = dispositions.get(row["id"])
-            if result == "killed":
+            if result == "survived" and disposition and disposition[0] == "equivalent":
+                proved, proof = prove_equivalent(row, args.build / row["id"])
+                result = "equivalent" if proved else "survived"
+                detail = f"{proof}: {disposition[1]}"
+            if result in ("killed", "equivalent"):
                 status = "PASS"
                 passed += 1
-            elif result == "survived" and disposition:
+            elif disposition and (result == "survived" and disposition[0] == "waived"
+                                  or result in ("survived", "time-out", "no result")
+                                  and disposition[0] == "known"):
                 status = "KNOWN"
                 known += 1
                 detail = f"{disposition[0]}: {disposition[1]}"
@@ -245,7 +306,7 @@ def main():
                 table.write("\t".join(record) + "\n")
 
     if known:
-        print(f"known issues: {known} surviving mutants listed in {args.dispositions.name}")
+        print(f"known issues: {known} mutants not killed, waived or listed in {args.dispositions.name}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -153,6 +153,11 @@ mutants:
 synth:
 	@$(SYNTH_CMD)
 
+# Bit-exact decoder against float sum-product decoding at 10% BLER, outside CI
+.PHONY: decoder-gap
+decoder-gap:
+	python3 dv/model/decoder_gap.py --trials 100
+
 # The reference model's own checks against py3gpp and hand-worked values
 model:
 	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests

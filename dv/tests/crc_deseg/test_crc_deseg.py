@@ -94,9 +94,11 @@ def small_tbs(bg2, zc, draw):
     """A random TBS with C = 1 that fits Zc, or None."""
     k = (10 if bg2 else 22) * zc
     top = min(k - 16, 3824) // 8 * 8
-    if top < 8:
+    # K' must reach 2 Zc, or the job is rejected for fillers in the punctured columns
+    low = max(1, -(-(2 * zc - 16) // 8))
+    if top < 8 or low > top // 8:
         return None
-    return int(draw.integers(1, top // 8 + 1)) * 8
+    return int(draw.integers(low, top // 8 + 1)) * 8
 
 
 def multi_cb_tbs(bg2, zc):

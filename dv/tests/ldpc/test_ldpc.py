@@ -21,7 +21,7 @@ TAGS = 16
 BUFFERS = 3
 CRC_DELAY = 3
 BUFFER_COLUMNS = 66
-SIGN_RULE_SEED = 30
+SIGN_RULE_SEED = 22
 INPUTS = ("slot_load_valid", "slot_load_index", "slot_load_lap", "slot_load_param",
           "slot_free_valid", "slot_free_index", "slot_abort", "token_valid", "token_job",
           "token_cb", "token_buffer", "token_skip", "token_last_cb", "col_rsp_valid",
@@ -65,9 +65,11 @@ def job_params(bg2, zc, tbs, iter_max, et_en, ms_offset, hw_new=None, p=64):
 def tbs_for(bg2, zc, draw, largest=False):
     k = (10 if bg2 else 22) * zc
     top = min(k - 16, 3824) // 8 * 8
-    if top < 8:
+    # K' must reach 2 Zc, or the job is rejected for fillers in the punctured columns
+    low = max(1, -(-(2 * zc - 16) // 8))
+    if top < 8 or low > top // 8:
         return None
-    return top if largest else int(draw.integers(1, top // 8 + 1)) * 8
+    return top if largest else int(draw.integers(low, top // 8 + 1)) * 8
 
 
 def expected_decode(cb):

@@ -3,7 +3,7 @@
 # =============================================================================
 
 from collections import deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 import numpy as np
@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 
 from alm_model import record
+from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
@@ -107,12 +108,16 @@ def make_job(tag, draw, index, tbs=None, c=None, out_addr=None, zc=None):
     """A job with random payload and CB results; sizes are consistent with derive()."""
     if tbs is None:
         tbs = int(draw.choice([8, 24, 256, 1000, 3824, 8000, 20496, 25104]))
-    zc = 384 if zc is None else zc
-    desc = Descriptor(tbs=tbs, n_re=4000, bg2=0, mod=2, zc=zc, iter_max=10,
+    desc = Descriptor(tbs=tbs, n_re=4000, bg2=0, mod=2, zc=zc or 384, iter_max=10,
                       out_addr=out_addr if out_addr is not None else
                       0x1_0000_0000 + index * 0x10000 + int(draw.integers(0, 128)) * 32,
                       record_addr=0x2_0000_0000 + index * 0x400 + int(draw.integers(0, 256)),
                       softbuf_addr=0, user_tag=int(draw.integers(0, 2 ** 32)))
+    if zc is None:
+        # smallest lifting size that holds the CB, as the standard picks it, with
+        # fewer REs where a small TB cannot take 4,000
+        desc.n_re, desc.zc = next((n_re, z) for n_re in (4000, 256, 64) for z in LIFTING_SIZES
+                                  if not derive(replace(desc, n_re=n_re, zc=z)).param_err)
     params = derive(desc, desc_index=int(draw.integers(0, 2 ** 16)))
     assert not params.param_err, params.errors
     payload = bytes(draw.integers(0, 256, tbs // 8, dtype=np.uint8))

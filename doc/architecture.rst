@@ -131,7 +131,12 @@ the offset and stored, and the write phase adds them to Q, rotates back and
 writes the posterior. The read phase of one layer overlaps the write phase of
 the previous one, and a one-bit-per-column scoreboard stalls a read of a
 column whose write is still in flight, so results equal the sequential
-layered schedule.
+layered schedule. Up to three layers are open at once (one writing, one
+waiting for the write port, one with its reads done), and write phases never
+overlap. Each Q word also keeps the sign the posterior had when it was read,
+which the early-termination sign-change flag needs. The decoder takes one CB
+at a time, so the copy-in of the next CB does not overlap the CRC check of
+the previous one.
 
 7. Memories
 ===========
@@ -143,7 +148,7 @@ RAM                   Words x bits          Ports    Note
 ====================  ====================  =======  ==================================
 CB buffers            3 x 12 x 66 x 384     1RW      one bank per lane group
 Posterior             68 x 3840             1R1W     10-bit posterior per lane
-Q memory              40 x 4224             1R1W     two layers of Q in flight
+Q memory              40 x 4608             1R1W     Q and the old sign per lane
 Check messages        46 x 14592            1RW      compressed, one word per row
 CB bit buffer         2 x 22 x 384          1R1W     readout to desegmentation
 ====================  ====================  =======  ==================================

@@ -31,4 +31,4 @@ SYNTH_SDC             =  syn/alm_top.sdc
 SYNTH_DIR             =  $(BUILD)/synth
 
 # Top-level instances, for the worst path of each unit
-SYNTH_UNITS           =  $(shell grep -oE '^ *alm_[a-z0-9_]+ +u_[a-z0-9_]+' $(ROOT)/rtl/alm_top.sv | awk '{print $$2}')
+SYNTH_UNITS           =  $(shell awk '$$NF == "\050" && $$(NF-1) ~ /^u_/ {print $$(NF-1)}' $(ROOT)/rtl/alm_top.sv)

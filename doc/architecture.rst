@@ -2,9 +2,9 @@
 .. architecture.rst : block design, units, buffering and budgets
 .. ============================================================================
 
-===================================
+====================================
 Almondsbury-PUSCH block architecture
-===================================
+====================================
 
 1. Design
 =========

@@ -283,16 +283,16 @@ table. Samples are signed 16-bit two's complement, where 8192 (2^13)
 represents amplitude 1.0 of the normalized constellation of TS 38.211
 section 5.1.
 
-=========  ======================================
-Bits       Field
-=========  ======================================
-15:0       layer 0, I
-31:16      layer 0, Q
-47:32      layer 1, I
-63:48      layer 1, Q
-tuser 7:0  layer 0 scale (unsigned)
-tuser 15:8 layer 1 scale (unsigned)
-=========  ======================================
+===========  ======================================
+Bits         Field
+===========  ======================================
+15:0         layer 0, I
+31:16        layer 0, Q
+47:32        layer 1, I
+63:48        layer 1, Q
+tuser 7:0    layer 0 scale (unsigned)
+tuser 15:8   layer 1 scale (unsigned)
+===========  ======================================
 
 One TB is one packet ended by TLAST, and packets arrive in descriptor order.
 With one layer, bits 63:32 and tuser 15:8 are ignored. Codeword symbol
@@ -330,10 +330,14 @@ QPSK       2     5793
 
 For bit b with level sets S0 (b = 0) and S1 (b = 1) the distance term is
 
+.. code-block:: text
+
   D = (min over s in S1 of (x - s)^2  -  min over s in S0 of (x - s)^2) / (4 A)
 
 which is an exact integer because all levels are odd multiples of A. The LLR
 is then
+
+.. code-block:: text
 
   v = D * scale,  LLR = sign(v) * floor((|v| + 2048) / 4096)
 
@@ -420,7 +424,7 @@ where s is the edge's shift. The arithmetic is given below.
   column.
 * Check messages R start at zero. For each scheduled row m in order 0 to
   rows - 1, for each edge n of the row: Q_n = P_n - R_mn (exact). With
-  min1 the smallest |Q| of the row, min2 the second smallest (equal to min1
+  min1 the smallest magnitude of Q in the row, min2 the second smallest (equal to min1
   on a tie) and S the parity of the signs (Q < 0), the new message of edge n
   has magnitude min(max(m_n - MS_OFFSET, 0), 127), with m_n = min2 for the
   edge holding min1 and min1 otherwise, and is negative when S differs from

@@ -168,24 +168,36 @@ def baseline(tests, sim, build, jobs, assert_failure):
 
 
 def prove_equivalent(row, folder):
-    """Prove the mutated module equal to the original with eqy; (proved, detail)."""
+    """Prove the mutated design equal to the original with eqy; (proved, detail).
+
+    The module of the mutated line is compared alone at the parameters of the
+    row's test. A module with interface ports cannot stand alone, so it is
+    compared inside the test's own wrapper instead, without the checkers.
+    """
     source = (ROOT / row["file"]).read_text()
     match = re.search(r"^\s*module\s+(\w+)", source, re.M)
     if not match:
         return False, "no module in the mutated file"
     top = match.group(1)
     config = (ROOT / "dv" / "tests" / row["test"] / "test.cfg").read_text()
-    params = []
-    if re.search(rf"^\s*TOP\s*=\s*{top}\s*$", config, re.M):
-        found = re.search(r"^\s*PARAMS\s*=(.*)$", config, re.M)
-        params = found.group(1).split() if found else []
-    lists = ["alm_common.f", "alm_sim.f"]
-    unit_list = f"alm_{row['unit']}.f"
-    if unit_list not in lists and (ROOT / "rtl" / unit_list).is_file():
-        lists.append(unit_list)
+    test_top = re.search(r"^\s*TOP\s*=\s*(\w+)", config, re.M).group(1)
+    found = re.search(r"^\s*PARAMS\s*=(.*)$", config, re.M)
+    params = found.group(1).split() if found and top == test_top else []
+    header = source[match.start():source.find(");", match.start())]
+    if re.search(r"^\s*\w+_if\.\w+\s", header, re.M):
+        top = test_top
+        lists = [f for f in re.search(r"^\s*FILELISTS\s*=(.*)$", config, re.M).group(1).split()
+                 if not f.endswith("_sva.f")]
+    else:
+        lists = ["rtl/alm_common.f", "rtl/alm_sim.f"]
+        unit_list = f"rtl/alm_{row['unit']}.f"
+        if unit_list not in lists and (ROOT / unit_list).is_file():
+            lists.append(unit_list)
 
     def read(rtl):
-        words = " ".join(f"-F {rtl / name}" for name in lists)
+        paths = [rtl / name[len("rtl/"):] if name.startswith("rtl/") else ROOT / name
+                 for name in lists]
+        words = " ".join(f"-F {path}" for path in paths)
         words += "".join(f" -G {p}" for p in params)
         return f"read_slang {words} --top {top}\nprep -top {top}\n"
 
@@ -195,7 +207,7 @@ def prove_equivalent(row, folder):
     (proof / "mutant.eqy").write_text(
         f"[gold]\n{read(ROOT / 'rtl')}\n[gate]\n{read(folder / 'rtl')}\n"
         "[strategy sat]\nuse sat\ndepth 5\n")
-    process = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=proof,
+    process = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 1), "mutant.eqy"], cwd=proof,
                              capture_output=True, text=True)
     (proof / "eqy.log").write_text(process.stdout + process.stderr)
     if process.returncode == 0 and "DONE (PASS" in process.stdout:

@@ -216,6 +216,8 @@ Word  Bits     Field         Meaning
 7-8   39:0     OUT_ADDR      payload address, 32-byte aligned
 9-10  39:0     RECORD_ADDR   record address, 256-byte aligned
 11    31:0     USER_TAG      copied into the record
+12    23:0     SCR_OFFSET    first bit of the scrambling sequence used,
+                             0 for an ordinary PUSCH codeword
 ====  =======  ============  ==================================================
 
 Addresses are 64-bit little-endian pairs of words; bits 63:40 are ignored.
@@ -349,8 +351,9 @@ zero gives zero LLRs.
 ----------------
 
 LLR n of the codeword (n from 0 to NL * Qm * N_RE - 1, across all CBs) is
-negated when c(n) = 1, with c the sequence of TS 38.211 section 5.2.1 and
-c_init = RNTI * 2^15 + N_ID (section 6.3.1.1).
+negated when c(n + SCR_OFFSET) = 1, with c the sequence of TS 38.211 section
+5.2.1 and c_init = RNTI * 2^15 + N_ID (section 6.3.1.1). SCR_OFFSET may take
+any value from 0 to 2^24 - 1, and an ordinary PUSCH codeword uses 0.
 
 6.3 HARQ classification
 -----------------------

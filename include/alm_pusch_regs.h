@@ -82,7 +82,8 @@ typedef struct {
   uint32_t record_lo;     /* bits 7:0 ignored                                */
   uint32_t record_hi;
   uint32_t user_tag;
-  uint32_t reserved[4];
+  uint32_t scr_offset;    /* [23:0] first scrambling-sequence bit            */
+  uint32_t reserved[3];
 } alm_desc_t;
 
 #define ALM_DESC_N_RE(v)         ((uint32_t)(v) & 0xFFFFu)
@@ -100,6 +101,7 @@ typedef struct {
 
 #define ALM_DESC_RNTI(v)         ((uint32_t)(v) & 0xFFFFu)
 #define ALM_DESC_N_ID(v)         (((uint32_t)(v) & 0x3FFu) << 16)
+#define ALM_DESC_SCR_OFFSET(v)   ((uint32_t)(v) & 0xFFFFFFu)
 
 /* -------------------------------------------------------------------------- */
 /* Completion record                                                          */

@@ -44,6 +44,7 @@ package alm_pkg;
   localparam int E_W         = 20;
   localparam int CLIP_W      = 7;
   localparam int OFFSET_W    = 4;
+  localparam int SCR_OFFSET_W = 24;
   localparam int GROUP_LANES = 32;
   localparam int LANE_GROUPS = (P + GROUP_LANES - 1) / GROUP_LANES;
   localparam int GROUP_W     = (LANE_GROUPS > 1) ? $clog2(LANE_GROUPS) : 1;
@@ -137,6 +138,7 @@ package alm_pkg;
     logic [AXI_ADDR_W-1:0] out_addr;
     logic [AXI_ADDR_W-1:0] record_addr;
     logic [31:0]           user_tag;
+    logic [SCR_OFFSET_W-1:0] scr_offset;
     // registers sampled at setup
     logic [CLIP_W-1:0]     llr_clip;
     logic [OFFSET_W-1:0]   ms_offset;

@@ -165,6 +165,7 @@ module alm_job_setup
         desc.out_addr     <= {word[8][7:0], word[7]};
         desc.record_addr  <= {word[10][7:0], word[9][31:8], 8'd0};
         desc.user_tag     <= word[11];
+        desc.scr_offset   <= word[12][SCR_OFFSET_W-1:0];
         desc.llr_clip     <= desc_llr_clip;
         desc.ms_offset    <= desc_ms_offset;
       end

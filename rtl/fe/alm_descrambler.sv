@@ -2,13 +2,10 @@
 // alm_descrambler.sv : Gold-sequence descrambler with jump-ahead
 // =============================================================================
 
-// START_OFFSET moves every job's sequence on by that many bits, LLR n taking
-// c(n + START_OFFSET). The block uses 0.
 module alm_descrambler
   import alm_pkg::*;
-#(
-    parameter int START_OFFSET = 0
-) (
+  import alm_descrambler_ladder_pkg::*;
+(
     input logic                clk,
     input logic                rst_n,
           alm_slot_if.reader   slots,
@@ -20,31 +17,23 @@ module alm_descrambler
   // Sequence constants
   // ---------------------------------------------------------------------------
 
-  localparam int RegW = 31;
-  localparam int Nc = 1600;
-  localparam int JumpW = $clog2(Nc + START_OFFSET + 1);
-  localparam logic [JumpW-1:0] Jump = JumpW'(Nc + START_OFFSET);
-  localparam int RungsCycle = 4;
-  localparam int LadderRuns = (JumpW + RungsCycle - 1) / RungsCycle;
-  localparam int RunW = $clog2(LadderRuns + 1);
-  localparam int ExtW = RegW + FE_LLRS;
+  // Three rungs per stage rather than four leave room for the wiring of the
+  // XOR trees after layout
+  localparam int RungsStage = 3;
+  localparam int JumpStages = (SCR_OFFSET_W + RungsStage - 1) / RungsStage;
+  localparam int Head = JumpStages;
+  localparam int ExtW = LFSR_W + FE_LLRS;
   localparam int OutDepth = 2;
   localparam int OutCountW = $clog2(OutDepth + 1);
 
-  typedef logic [RegW-1:0] lfsr_t;
-  typedef lfsr_t [RegW-1:0] matrix_t;
+  if (OFFSET_RUNGS != SCR_OFFSET_W) begin : g_ladder_width
+    $error("ladder table has %0d rungs for a %0d-bit offset", OFFSET_RUNGS, SCR_OFFSET_W);
+  end
 
-  // Bit i of a state holds x(n + i). x1 has taps 3 and 0, x2 taps 3, 2, 1, 0.
-  function automatic lfsr_t step(lfsr_t state, bit second);
-    logic feedback;
-    feedback = second ? (state[3] ^ state[2] ^ state[1] ^ state[0]) : (state[3] ^ state[0]);
-    return {feedback, state[RegW-1:1]};
-  endfunction
-
-  function automatic lfsr_t apply(matrix_t columns, lfsr_t state);
+  function automatic lfsr_t apply(lfsr_t columns[LFSR_W], lfsr_t state);
     lfsr_t result;
     result = '0;
-    for (int i = 0; i < RegW; i++) begin
+    for (int i = 0; i < LFSR_W; i++) begin
       if (state[i]) begin
         result = result ^ columns[i];
       end
@@ -52,141 +41,142 @@ module alm_descrambler
     return result;
   endfunction
 
-  typedef matrix_t [JumpW-1:0] ladder_t;
-
-  // Transition matrices raised to 2^r, by repeated squaring
-  function automatic ladder_t ladder(bit second);
-    ladder_t rungs;
-    for (int i = 0; i < RegW; i++) begin
-      rungs[0][i] = step(lfsr_t'(1) << i, second);
-    end
-    for (int r = 1; r < JumpW; r++) begin
-      for (int i = 0; i < RegW; i++) begin
-        rungs[r][i] = apply(rungs[r-1], rungs[r-1][i]);
-      end
-    end
-    return rungs;
-  endfunction
-
-  localparam ladder_t X1Rungs = ladder(1'b0);
-  localparam ladder_t X2Rungs = ladder(1'b1);
-
-  // x1 starts from x1(0) = 1 and is the same for every job
-  function automatic lfsr_t x1_start();
-    lfsr_t state;
-    state = lfsr_t'(1);
-    for (int r = 0; r < JumpW; r++) begin
-      if (Jump[r]) begin
-        state = apply(X1Rungs[r], state);
-      end
-    end
-    return state;
-  endfunction
-
-  localparam lfsr_t X1Start = x1_start();
-
   // x(n) to x(n + 46), then the window that starts at the beat's count
   function automatic lfsr_t advance(lfsr_t state, logic [FE_CNT_W-1:0] count, bit second);
     logic  [ExtW-1:0] extended;
     lfsr_t            result;
-    extended[RegW-1:0] = state;
+    extended[LFSR_W-1:0] = state;
     for (int j = 0; j < FE_LLRS; j++) begin
-      extended[RegW+j] = second ? (extended[j+3] ^ extended[j+2] ^ extended[j+1] ^ extended[j])
-                                : (extended[j+3] ^ extended[j]);
+      extended[LFSR_W+j] = second ? (extended[j+3] ^ extended[j+2] ^ extended[j+1] ^ extended[j])
+                                  : (extended[j+3] ^ extended[j]);
     end
     result = state;
     for (int k = 1; k <= FE_LLRS; k++) begin
       if (count == FE_CNT_W'(k)) begin
-        result = extended[k+:RegW];
+        result = extended[k+:LFSR_W];
       end
     end
     return result;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Jump-ahead of the next job
+  // Jump pipeline
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
-    P_WAIT,
-    P_LADDER,
-    P_HELD
-  } prep_state_t;
+  // Stage 0 loads the next job from its slot with x2 already moved on by Nc,
+  // and each later stage applies RungsStage rungs. A stage holds while the
+  // one after it is full, so the pipeline also queues the jumps of jobs that
+  // are set up early.
 
-  prep_state_t              prep_state;
-  job_tag_t                 prep_job;
-  logic        [  RunW-1:0] prep_run;
-  lfsr_t                    prep_x2;
-  lfsr_t                    ladder_x2;
-  logic        [SLOT_W-1:0] prep_slot;
-  logic                     prep_rejected;
-  logic                     prep_held;
-  logic                     prep_miss;
-  llr_beat_t                in_beat;
-  logic                     at_start;
-  logic                     start_take;
+  job_tag_t                                     issue_job;
+  logic      [    SLOT_W-1:0]                   issue_slot;
+  logic                                         issue_live;
+  logic                                         issue_rejected;
+  logic                                         issue;
+  logic                                         restart;
+  logic      [  JumpStages:0]                   stage_valid;
+  logic      [  JumpStages:0]                   stage_open;
+  job_tag_t  [  JumpStages:0]                   stage_job;
+  logic      [JumpStages-1:0][SCR_OFFSET_W-1:0] stage_offset;
+  lfsr_t     [  JumpStages:1]                   stage_x1;
+  lfsr_t     [  JumpStages:0]                   stage_x2;
+  lfsr_t                                        c_init;
+  llr_beat_t                                    in_beat;
+  logic                                         at_start;
+  logic                                         start_take;
+  logic                                         head_ready;
 
-  assign prep_slot     = tag_slot(prep_job);
-  assign prep_rejected = slots.param[prep_slot].param_err || slots.param[prep_slot].no_record;
+  assign issue_slot     = tag_slot(issue_job);
+  assign issue_live     = slots.live(issue_job);
+  assign issue_rejected = slots.param[issue_slot].param_err || slots.param[issue_slot].no_record;
+  assign issue          = issue_live && !issue_rejected && stage_open[0] && !restart;
+  assign c_init         = {slots.param[issue_slot].rnti, 5'd0, slots.param[issue_slot].n_id};
 
-  // The jump is a build constant, so only the rungs of its set bits remain.
-  // They are spread over several cycles to keep the XOR depth short.
+  // A rejected tag sends no beats and is passed over. When the first beat of
+  // a job waits with nothing in the pipeline, the walk moves straight to that
+  // job's tag, because every tag before it must have been rejected.
+  assign restart        = at_start && llr_in.valid && !(|stage_valid) && (issue_job != in_beat.job);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_job <= '0;
+    end else if (restart) begin
+      issue_job <= in_beat.job;
+    end else if (issue_live && (issue_rejected || stage_open[0])) begin
+      issue_job <= tag_next(issue_job);
+    end
+  end
+
+  // Stage occupancy
   always_comb begin
-    ladder_x2 = prep_x2;
-    for (int r = 0; r < JumpW; r++) begin
-      if (Jump[r] && (prep_run == RunW'(r / RungsCycle))) begin
-        ladder_x2 = apply(X2Rungs[r], ladder_x2);
-      end
+    stage_open[Head] = !stage_valid[Head] || start_take;
+    for (int s = Head - 1; s >= 0; s--) begin
+      stage_open[s] = !stage_valid[s] || stage_open[s+1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prep_state <= P_WAIT;
-      prep_job   <= '0;
-      prep_run   <= '0;
+      stage_valid <= '0;
     end else begin
-      unique case (prep_state)
-        P_WAIT: begin
-          prep_run <= '0;
-          if (slots.live(prep_job)) begin
-            if (prep_rejected) begin
-              prep_job <= tag_next(prep_job);
-            end else begin
-              prep_state <= P_LADDER;
-            end
-          end
+      if (stage_open[0]) begin
+        stage_valid[0] <= issue;
+      end
+      for (int s = 1; s <= Head; s++) begin
+        if (stage_open[s]) begin
+          stage_valid[s] <= stage_valid[s-1];
         end
-        P_LADDER: begin
-          prep_run <= prep_run + 1'b1;
-          if (prep_run == RunW'(LadderRuns - 1)) begin
-            prep_state <= P_HELD;
-          end
-        end
-        P_HELD: begin
-          if (start_take) begin
-            prep_job   <= tag_next(prep_job);
-            prep_state <= P_WAIT;
-          end
-        end
-        default: prep_state <= P_WAIT;
-      endcase
-
-      // The walk can still be on a rejected tag when the next job's first beat
-      // arrives, or that tag can have retired and its slot been reused. Either
-      // way the walk restarts from the tag of the waiting beat.
-      if (prep_miss) begin
-        prep_job   <= in_beat.job;
-        prep_state <= P_WAIT;
       end
     end
   end
 
+  // Load
   always_ff @(posedge clk) begin
-    if (prep_state == P_WAIT) begin
-      prep_x2 <= {slots.param[prep_slot].rnti, 5'd0, slots.param[prep_slot].n_id};
-    end else if (prep_state == P_LADDER) begin
-      prep_x2 <= ladder_x2;
+    if (issue) begin
+      stage_job[0]    <= issue_job;
+      stage_offset[0] <= slots.param[issue_slot].scr_offset;
+      stage_x2[0]     <= apply(X2_START, c_init);
+    end
+  end
+
+  // Ladder
+  for (genvar s = 1; s <= JumpStages; s++) begin : g_stage
+    lfsr_t from_x1;
+    lfsr_t rung_x1;
+    lfsr_t rung_x2;
+
+    // x1 starts the same for every job
+    if (s == 1) begin : g_first
+      assign from_x1 = X1_START;
+    end else begin : g_next
+      assign from_x1 = stage_x1[s-1];
+    end
+
+    always_comb begin
+      rung_x1 = from_x1;
+      rung_x2 = stage_x2[s-1];
+      for (int r = (s - 1) * RungsStage; r < s * RungsStage && r < OFFSET_RUNGS; r++) begin
+        if (stage_offset[s-1][r]) begin
+          rung_x1 = apply(X1_RUNG[r], rung_x1);
+          rung_x2 = apply(X2_RUNG[r], rung_x2);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid[s-1] && stage_open[s]) begin
+        stage_job[s] <= stage_job[s-1];
+        stage_x1[s]  <= rung_x1;
+        stage_x2[s]  <= rung_x2;
+      end
+    end
+
+    if (s < JumpStages) begin : g_offset
+      always_ff @(posedge clk) begin
+        if (stage_valid[s-1] && stage_open[s]) begin
+          stage_offset[s] <= stage_offset[s-1];
+        end
+      end
     end
   end
 
@@ -205,14 +195,13 @@ module alm_descrambler
   logic      [OutCountW-1:0] out_count;
 
   assign in_beat      = llr_in.data;
-  assign prep_held    = (prep_state == P_HELD) && (prep_job == in_beat.job);
-  assign prep_miss    = at_start && llr_in.valid && (prep_job != in_beat.job);
-  assign llr_in.ready = out_ready && (!at_start || prep_held) && rst_n;
+  assign head_ready   = stage_valid[Head] && (stage_job[Head] == in_beat.job);
+  assign llr_in.ready = out_ready && (!at_start || head_ready) && rst_n;
   assign take         = llr_in.valid && llr_in.ready;
   assign start_take   = take && at_start;
 
-  assign x1_now       = at_start ? X1Start : x1;
-  assign x2_now       = at_start ? prep_x2 : x2;
+  assign x1_now       = at_start ? stage_x1[Head] : x1;
+  assign x2_now       = at_start ? stage_x2[Head] : x2;
   assign flip         = x1_now[FE_LLRS-1:0] ^ x2_now[FE_LLRS-1:0];
 
   always_ff @(posedge clk) begin

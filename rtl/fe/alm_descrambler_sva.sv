@@ -1,24 +1,32 @@
 // =============================================================================
-// alm_descrambler_sva.sv : handshake and LLR count checks for the descrambler
+// alm_descrambler_sva.sv : handshake, jump and LLR count checks
 // =============================================================================
 
 module alm_descrambler_sva
   import alm_pkg::*;
-(
-    input logic              clk,
-    input logic              rst_n,
-          alm_slot_if.reader slots,
-    input logic              in_valid,
-    input logic              in_ready,
-    input llr_beat_t         in_data,
-    input logic              out_valid,
-    input logic              out_ready,
-    input llr_beat_t         out_data,
-    input logic              take,
-    input logic              start_take,
-    input llr_beat_t         beat,
-    input job_tag_t          prep_job,
-    input logic              prep_held
+#(
+    parameter int JUMP_STAGES = 8
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+          alm_slot_if.reader                 slots,
+    input logic                              in_valid,
+    input logic                              in_ready,
+    input llr_beat_t                         in_data,
+    input logic                              out_valid,
+    input logic                              out_ready,
+    input llr_beat_t                         out_data,
+    input logic                              take,
+    input logic                              start_take,
+    input llr_beat_t                         beat,
+    input logic                              at_start,
+    input logic                              head_ready,
+    input job_tag_t                          issue_job,
+    input logic                              issue,
+    input logic                              restart,
+    input logic              [JUMP_STAGES:0] stage_valid,
+    input logic              [JUMP_STAGES:0] stage_open,
+    input job_tag_t          [JUMP_STAGES:0] stage_job
 );
 
   default clocking cb @(posedge clk);
@@ -26,6 +34,11 @@ module alm_descrambler_sva
   default disable iff (!rst_n);
 
   localparam int CwW = NRE_W + FE_CNT_W;
+  localparam int Head = JUMP_STAGES;
+
+  // A waiting first beat finds its jump at the head within this many cycles:
+  // a restart of the walk, the issue, and one cycle per stage.
+  localparam int JumpBound = JUMP_STAGES + 2;
 
   logic [  SLOT_W-1:0] in_slot;
   logic [     CwW-1:0] job_llrs;
@@ -72,10 +85,14 @@ module alm_descrambler_sva
   // Jobs and counts
   // ---------------------------------------------------------------------------
 
-  a_start_ready  : assert property (start_take |-> prep_held && (prep_job == in_data.job));
-  a_prep_valid   : assert property (prep_held |-> slots.live(prep_job)
-                                                  && !slots.param[tag_slot(prep_job)].param_err
-                                                  && !slots.param[tag_slot(prep_job)].no_record);
+  a_start_ready  : assert property (start_take |-> head_ready && (stage_job[Head] == in_data.job));
+  a_head_next    : assert property (at_start && in_valid && stage_valid[Head]
+                                    |-> stage_job[Head] == in_data.job);
+  a_head_bound   : assert property (at_start && in_valid |-> ##[0:JumpBound] head_ready);
+  a_issue_live   : assert property (issue |-> slots.live(issue_job)
+                                              && !slots.param[tag_slot(issue_job)].param_err
+                                              && !slots.param[tag_slot(issue_job)].no_record);
+  a_restart_idle : assert property (restart |-> !issue && !(|stage_valid));
   a_beat_count   : assert property (take |-> in_data.count == expected_count);
   a_job_llrs     : assert property (take |-> job_llrs + CwW'(in_data.count) <= expected_llrs);
   a_job_last     : assert property (take |-> in_data.last
@@ -85,7 +102,23 @@ module alm_descrambler_sva
   a_sign_only    : assert property (take |-> sign_only);
 
   c_job_start    : cover property (start_take);
-  c_start_wait   : cover property (in_valid && !prep_held && !in_ready);
+  c_start_wait   : cover property (in_valid && at_start && !head_ready);
+  c_restart      : cover property (restart);
+  c_slots_queued : cover property ($countones(stage_valid) == JOB_SLOTS);
+
+  // ---------------------------------------------------------------------------
+  // Jump pipeline
+  // ---------------------------------------------------------------------------
+
+  for (genvar s = 0; s <= Head; s++) begin : g_stage
+    a_stage_hold : assert property (stage_valid[s] && !stage_open[s]
+                                    |=> stage_valid[s] && $stable(stage_job[s]));
+    a_stage_live : assert property (stage_valid[s] |-> slots.live(stage_job[s]));
+    for (genvar t = s + 1; t <= Head; t++) begin : g_pair
+      a_stage_once : assert property (stage_valid[s] && stage_valid[t]
+                                      |-> stage_job[s] != stage_job[t]);
+    end
+  end
 
   // verilog_format: on
 

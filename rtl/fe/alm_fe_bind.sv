@@ -33,21 +33,29 @@ bind alm_soft_demap alm_soft_demap_sva u_alm_soft_demap_sva (
     .out_data (llr_out.data)
 );
 
-bind alm_descrambler alm_descrambler_sva u_alm_descrambler_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .slots     (slots),
-    .in_valid  (llr_in.valid),
-    .in_ready  (llr_in.ready),
-    .in_data   (llr_in.data),
-    .out_valid (llr_out.valid),
-    .out_ready (llr_out.ready),
-    .out_data  (llr_out.data),
-    .take      (take),
-    .start_take(start_take),
-    .beat      (beat),
-    .prep_job  (prep_job),
-    .prep_held (prep_held)
+bind alm_descrambler alm_descrambler_sva #(
+    .JUMP_STAGES(JumpStages)
+) u_alm_descrambler_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slots      (slots),
+    .in_valid   (llr_in.valid),
+    .in_ready   (llr_in.ready),
+    .in_data    (llr_in.data),
+    .out_valid  (llr_out.valid),
+    .out_ready  (llr_out.ready),
+    .out_data   (llr_out.data),
+    .take       (take),
+    .start_take (start_take),
+    .beat       (beat),
+    .at_start   (at_start),
+    .head_ready (head_ready),
+    .issue_job  (issue_job),
+    .issue      (issue),
+    .restart    (restart),
+    .stage_valid(stage_valid),
+    .stage_open (stage_open),
+    .stage_job  (stage_job)
 );
 
 bind alm_cb_split alm_cb_split_sva u_alm_cb_split_sva (

@@ -32,14 +32,11 @@
 // A job's beats are the codeword LLRs from bit 0 in order, every beat of the
 // job with the same count. Jobs must arrive in tag order, and a tag whose slot
 // has param_err or no_record set must be left out, as the layer demapper
-// does. JOB_PARAM_W is $bits(alm_pkg::job_param_t). START_OFFSET is passed to
-// the descrambler: LLR n of every job is descrambled with c(n + START_OFFSET),
-// and the block itself uses 0.
+// does. JOB_PARAM_W is $bits(alm_pkg::job_param_t).
 module alm_descrambler_tb
   import alm_pkg::*;
 #(
-    parameter  int START_OFFSET = 0,
-    localparam int JOB_PARAM_W  = $bits(job_param_t)
+    localparam int JOB_PARAM_W = $bits(job_param_t)
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -110,9 +107,7 @@ module alm_descrambler_tb
   assign llr_in.data.llr   = in_llr;
   assign llr_in.data.last  = in_last;
 
-  alm_descrambler #(
-      .START_OFFSET(START_OFFSET)
-  ) u_descrambler (
+  alm_descrambler u_descrambler (
       .clk    (clk),
       .rst_n  (rst_n),
       .slots  (slots),

@@ -8,7 +8,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from alm_model import params as P
-from alm_model.frontend import descramble
+from alm_model.frontend import c_init_of, descramble, gold_sequence
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import FlatSink, FlatSource, SlotTable, job_tag
@@ -16,6 +16,36 @@ from tb.watchdog import Watchdog
 
 P_BUILD = 384
 LANES = 16
+OFFSET_MAX = (1 << 24) - 1
+
+# Cycles that a first beat, offered in the first cycle its job's slot is
+# ready, waits for the jump, as the architecture states for the descrambler
+JUMP_CYCLES = 9
+
+
+class Sequences:
+    """The model's Gold sequence of one scrambling identity, from c(0).
+
+    A far offset is a slice of one long sequence, so that the model runs once
+    per identity rather than once per job.
+    """
+
+    def __init__(self):
+        self.cache = {}
+
+    def descramble(self, llrs, rnti, n_id, offset):
+        if offset + len(llrs) < 1 << 16:
+            return descramble(llrs, rnti, n_id, offset)
+        c_init = c_init_of(rnti, n_id)
+        need = offset + len(llrs)
+        if len(self.cache.get(c_init, ())) < need:
+            self.cache[c_init] = gold_sequence(c_init, max(need, OFFSET_MAX + 4096))
+        c = self.cache[c_init][offset:need]
+        llrs = np.asarray(llrs, dtype=np.int64)
+        return np.where(c == 1, -llrs, llrs)
+
+
+SEQUENCES = Sequences()
 
 
 def pack_llrs(values):
@@ -34,18 +64,21 @@ def unpack_llrs(word, count):
 
 
 class Job:
-    def __init__(self, number, desc, draw, rejected=False):
+    def __init__(self, number, desc, draw, rejected=False, offset=0):
         self.number = number
         self.tag = job_tag(number)
         self.params = P.derive(desc, p=P_BUILD)
         assert rejected or not self.params.param_err, self.params.errors
         self.rejected = rejected
+        self.offset = offset
         self.count = desc.layers * desc.qm
         self.llrs = np.array([draw.randint(-127, 127) for _ in range(self.count * desc.n_re)])
-        self.expected = descramble(self.llrs, desc.rnti, desc.n_id)
+        self.expected = SEQUENCES.descramble(self.llrs, desc.rnti, desc.n_id, offset)
 
     def word(self):
-        return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
+        values = P.job_param_fields(self.params)
+        values["scr_offset"] = self.offset
+        return P.pack_job_param(values, P_BUILD)
 
     def beats(self):
         out = []
@@ -84,12 +117,17 @@ class Bench:
         values.update(change)
         return P.Descriptor(**values)
 
-    async def run(self, descs, rejected=()):
-        """Send the jobs in tag order and check every output beat."""
-        jobs = []
+    def jobs(self, descs, rejected=(), offsets=None):
+        out = []
         for position, desc in enumerate(descs):
-            jobs.append(Job(self.number, desc, self.draw, position in rejected))
+            offset = offsets[position] if offsets else 0
+            out.append(Job(self.number, desc, self.draw, position in rejected, offset))
             self.number += 1
+        return out
+
+    async def run(self, descs, rejected=(), offsets=None):
+        """Send the jobs in tag order and check every output beat."""
+        jobs = self.jobs(descs, rejected, offsets)
         self.sink.beats.clear()
         feeder = cocotb.start_soon(self._feed(jobs))
         await self._check(jobs)
@@ -132,7 +170,8 @@ class Bench:
             values = np.array(values)
             wrong = np.flatnonzero(values != job.expected)
             assert not len(wrong), (
-                f"job {job.number} ({job.params.desc.rnti:#x}, {job.params.desc.n_id}), "
+                f"job {job.number} ({job.params.desc.rnti:#x}, {job.params.desc.n_id}, "
+                f"offset {job.offset:#x}), "
                 f"{len(wrong)} LLRs differ, first at {wrong[0]}: expected "
                 f"{job.expected[wrong[0]]}, seen {values[wrong[0]]}")
             self.slots.free(job.number)
@@ -148,7 +187,8 @@ async def random_jobs_with_backpressure(dut):
     descs += [bench.descriptor() for _ in range(16)]
     descs += [bench.descriptor(rnti=0, n_id=0), bench.descriptor(rnti=0xFFFF, n_id=1023),
               bench.descriptor(rnti=0x8000, n_id=1), bench.descriptor(n_re=1)]
-    await bench.run(descs)
+    offsets = [bench.draw.choice((0, bench.draw.randint(1, 50_000))) for _ in descs]
+    await bench.run(descs, offsets=offsets)
 
 
 @cocotb.test()
@@ -164,12 +204,14 @@ async def rejected_tags_are_left_out(dut):
 
 @cocotb.test()
 async def long_job_far_offsets(dut):
-    """A job of 65,535 REs at 256-QAM on two layers runs the sequence past 2^20 bits."""
+    """A job of 65,535 REs at 256-QAM on two layers, from an offset near the top,
+    runs the sequence past 2^24 + 2^20 bits."""
     bench = Bench(dut, 3, gap=0.05, stall=0.05)
     await bench.start()
     long = bench.descriptor(n_re=65535, mod=4, two_layers=1, rnti=0x5A5A, n_id=0x2A5,
                             tbs=100_008, bg2=0, zc=384)
-    await bench.run([long, bench.descriptor(n_re=20)])
+    short = bench.descriptor(n_re=20, rnti=0x5A5A, n_id=0x2A5)
+    await bench.run([long, short], offsets=[OFFSET_MAX - 1000, OFFSET_MAX])
     assert bench.source.sent == 65535 + 20
 
 
@@ -179,11 +221,10 @@ async def full_rate_without_stalls(dut):
     bench = Bench(dut, 4, gap=0.0, stall=0.0)
     await bench.start()
     begin = get_sim_time("ps")
-    await bench.run([bench.descriptor(n_re=2000, mod=4, two_layers=1)])
+    await bench.run([bench.descriptor(n_re=2000, mod=4, two_layers=1)], offsets=[0xABCDEF])
     cycles = (get_sim_time("ps") - begin) // 3125
     assert bench.source.sent == 2000
     assert cycles < 2000 + 40, f"2000 beats took {cycles} cycles"
-
 
 
 @cocotb.test()
@@ -191,7 +232,7 @@ async def reset_in_traffic(dut):
     """A reset in mid-job drops it; the next job after the reset is exact."""
     bench = Bench(dut, 5)
     await bench.start()
-    job = Job(0, bench.descriptor(n_re=300), bench.draw)
+    job = Job(0, bench.descriptor(n_re=300), bench.draw, offset=0x345678)
     await bench.slots.load(0, job.word())
     feeder = cocotb.start_soon(bench.source.send(job.beats()))
     await ClockCycles(dut.clk, 137)
@@ -209,4 +250,118 @@ async def reset_in_traffic(dut):
     bench.number = 0
     bench.sink.beats.clear()
     bench.sink.start()
-    await bench.run([bench.descriptor(n_re=50), bench.descriptor(n_re=70)])
+    await bench.run([bench.descriptor(n_re=50), bench.descriptor(n_re=70)],
+                    offsets=[0x345678, 0x9ABCDE])
+
+
+def range_offsets(draw):
+    """0, 1, small values, both sides of every power of two, the top and random."""
+    offsets = [0, 1, 2, 3] + [draw.randint(4, 100) for _ in range(4)]
+    for k in range(2, 24):
+        offsets += [(1 << k) - 1, 1 << k, (1 << k) + 1]
+    offsets += [OFFSET_MAX - 1, OFFSET_MAX]
+    offsets += [draw.randint(0, OFFSET_MAX) for _ in range(12)]
+    return offsets
+
+
+@cocotb.test()
+async def offsets_over_the_range(dut):
+    """SCR_OFFSET across 0 to 2^24 - 1, short jobs, gaps and backpressure."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    offsets = range_offsets(bench.draw)
+    identities = [(0xFFFF, 1023), (bench.draw.getrandbits(16), bench.draw.getrandbits(10))]
+    descs = []
+    for position in range(len(offsets)):
+        rnti, n_id = identities[position % 2]
+        descs.append(bench.descriptor(n_re=bench.draw.randint(1, 24), rnti=rnti, n_id=n_id))
+    await bench.run(descs, offsets=offsets)
+
+
+class StallCounter:
+    """Counts cycles in which an input beat is offered and not taken."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.stalls = 0
+        self.taken = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await ReadOnly()
+            if int(self.dut.in_valid.value):
+                if int(self.dut.in_ready.value):
+                    self.taken += 1
+                else:
+                    self.stalls += 1
+            await FallingEdge(self.dut.clk)
+
+    def stop(self):
+        self.task.cancel()
+
+
+async def first_beat_wait(bench, job):
+    """Load the job's slot and offer its first beat in the cycle the slot is
+    seen ready; return the cycles the beat waits, after sending the rest."""
+    dut = bench.dut
+    beats = job.beats()
+    await bench.slots.load(job.number, job.word())
+    for name, value in beats[0].items():
+        bench.source.fields[name].value = value
+    dut.in_valid.value = 1
+    waited = 0
+    await ReadOnly()
+    while not int(dut.in_ready.value):
+        waited += 1
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+    await bench.source.send(beats[1:])
+    return waited
+
+
+@cocotb.test()
+async def back_to_back_at_full_rate(dut):
+    """Jobs of one to five beats with their own offsets run at one beat per
+    cycle once they are set up; a job set up as its first beat arrives waits
+    exactly the stated jump time, and one cycle more behind a passed-over tag."""
+    bench = Bench(dut, 7, gap=0.0, stall=0.0)
+    await bench.start()
+    draw = bench.draw
+    identities = [(draw.getrandbits(16), draw.getrandbits(10)) for _ in range(2)]
+    for round_index in range(3):
+        descs = []
+        for _ in range(8):
+            rnti, n_id = draw.choice(identities)
+            descs.append(bench.descriptor(n_re=draw.choice((1, 1, 2, 3, 5)), rnti=rnti, n_id=n_id))
+        offsets = [draw.choice((0, 1, OFFSET_MAX, draw.randint(0, OFFSET_MAX))) for _ in descs]
+        jobs = bench.jobs(descs, offsets=offsets)
+        for job in jobs:
+            await bench.slots.load(job.number, job.word())
+        await ClockCycles(dut.clk, JUMP_CYCLES + 4)
+        counter = StallCounter(dut)
+        beats = [beat for job in jobs for beat in job.beats()]
+        feeder = cocotb.start_soon(bench.source.send(beats))
+        await bench._check(jobs)
+        await feeder
+        counter.stop()
+        assert counter.taken == len(beats), f"round {round_index}: {counter.taken} of {len(beats)}"
+        assert counter.stalls == 0, f"round {round_index}: {counter.stalls} stall cycles"
+
+    rnti, n_id = identities[0]
+    job = bench.jobs([bench.descriptor(n_re=4, rnti=rnti, n_id=n_id)],
+                     offsets=[draw.randint(0, OFFSET_MAX)])[0]
+    checker = cocotb.start_soon(bench._check([job]))
+    waited = await first_beat_wait(bench, job)
+    await checker
+    assert waited == JUMP_CYCLES, f"first beat waited {waited} cycles, {JUMP_CYCLES} stated"
+
+    # The next tag is never made ready, as if its job had been rejected and
+    # retired unseen; the walk moves to the waiting beat's tag.
+    bench.number += 1
+    job = bench.jobs([bench.descriptor(n_re=4, rnti=rnti, n_id=n_id)],
+                     offsets=[draw.randint(0, OFFSET_MAX)])[0]
+    checker = cocotb.start_soon(bench._check([job]))
+    waited = await first_beat_wait(bench, job)
+    await checker
+    assert waited == JUMP_CYCLES + 1, f"first beat waited {waited} cycles behind a passed-over tag"

@@ -137,13 +137,16 @@ class Bench:
         for job in jobs:
             while self.slots.busy(job.number):
                 await FallingEdge(self.dut.clk)
-            word = job.word()
-            if job.rejected and not job.params.param_err:
-                word |= 1 << self._bit("no_record")
-            await self.slots.load(job.number, word)
+            await self.slots.load(job.number, self.slot_word(job))
             if job.rejected:
                 continue
             await self.source.send(job.beats())
+
+    def slot_word(self, job):
+        word = job.word()
+        if job.rejected and not job.params.param_err:
+            word |= 1 << self._bit("no_record")
+        return word
 
     def _bit(self, name):
         layout, _ = P.struct_layout("job_param_t", P_BUILD)
@@ -322,9 +325,10 @@ async def first_beat_wait(bench, job):
 
 @cocotb.test()
 async def back_to_back_at_full_rate(dut):
-    """Jobs of one to five beats with their own offsets run at one beat per
-    cycle once they are set up; a job set up as its first beat arrives waits
-    exactly the stated jump time, and one cycle more behind a passed-over tag."""
+    """Jobs of one to five beats with their own offsets, some rejected, run at
+    one beat per cycle once they are set up; a job set up as its first beat
+    arrives waits exactly the stated jump time, and one cycle more behind a
+    passed-over tag."""
     bench = Bench(dut, 7, gap=0.0, stall=0.0)
     await bench.start()
     draw = bench.draw
@@ -335,12 +339,13 @@ async def back_to_back_at_full_rate(dut):
             rnti, n_id = draw.choice(identities)
             descs.append(bench.descriptor(n_re=draw.choice((1, 1, 2, 3, 5)), rnti=rnti, n_id=n_id))
         offsets = [draw.choice((0, 1, OFFSET_MAX, draw.randint(0, OFFSET_MAX))) for _ in descs]
-        jobs = bench.jobs(descs, offsets=offsets)
+        rejected = {2, 5} if round_index == 1 else set()
+        jobs = bench.jobs(descs, rejected, offsets)
         for job in jobs:
-            await bench.slots.load(job.number, job.word())
+            await bench.slots.load(job.number, bench.slot_word(job))
         await ClockCycles(dut.clk, JUMP_CYCLES + 4)
         counter = StallCounter(dut)
-        beats = [beat for job in jobs for beat in job.beats()]
+        beats = [beat for job in jobs if not job.rejected for beat in job.beats()]
         feeder = cocotb.start_soon(bench.source.send(beats))
         await bench._check(jobs)
         await feeder

@@ -30,6 +30,12 @@ module alm_descrambler
     $error("ladder table has %0d rungs for a %0d-bit offset", OFFSET_RUNGS, SCR_OFFSET_W);
   end
 
+  // Stage 0 never waits, because the stages outnumber the job slots and each
+  // holds a different live job
+  if (JumpStages < JOB_SLOTS) begin : g_ladder_depth
+    $error("%0d jump stages after the load cannot hold %0d jobs", JumpStages, JOB_SLOTS);
+  end
+
   function automatic lfsr_t apply(lfsr_t columns[LFSR_W], lfsr_t state);
     lfsr_t result;
     result = '0;
@@ -75,7 +81,7 @@ module alm_descrambler
   logic                                         issue;
   logic                                         restart;
   logic      [  JumpStages:0]                   stage_valid;
-  logic      [  JumpStages:0]                   stage_open;
+  logic      [  JumpStages:1]                   stage_open;
   job_tag_t  [  JumpStages:0]                   stage_job;
   logic      [JumpStages-1:0][SCR_OFFSET_W-1:0] stage_offset;
   lfsr_t     [  JumpStages:1]                   stage_x1;
@@ -89,7 +95,7 @@ module alm_descrambler
   assign issue_slot     = tag_slot(issue_job);
   assign issue_live     = slots.live(issue_job);
   assign issue_rejected = slots.param[issue_slot].param_err || slots.param[issue_slot].no_record;
-  assign issue          = issue_live && !issue_rejected && stage_open[0] && !restart;
+  assign issue          = issue_live && !issue_rejected && !restart;
   assign c_init         = {slots.param[issue_slot].rnti, 5'd0, slots.param[issue_slot].n_id};
 
   // A rejected tag sends no beats and is passed over. When the first beat of
@@ -102,7 +108,7 @@ module alm_descrambler
       issue_job <= '0;
     end else if (restart) begin
       issue_job <= in_beat.job;
-    end else if (issue_live && (issue_rejected || stage_open[0])) begin
+    end else if (issue_live) begin
       issue_job <= tag_next(issue_job);
     end
   end
@@ -110,7 +116,7 @@ module alm_descrambler
   // Stage occupancy
   always_comb begin
     stage_open[Head] = !stage_valid[Head] || start_take;
-    for (int s = Head - 1; s >= 0; s--) begin
+    for (int s = Head - 1; s >= 1; s--) begin
       stage_open[s] = !stage_valid[s] || stage_open[s+1];
     end
   end
@@ -119,9 +125,7 @@ module alm_descrambler
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      if (stage_open[0]) begin
-        stage_valid[0] <= issue;
-      end
+      stage_valid[0] <= issue;
       for (int s = 1; s <= Head; s++) begin
         if (stage_open[s]) begin
           stage_valid[s] <= stage_valid[s-1];

@@ -25,7 +25,7 @@ module alm_descrambler_sva
     input logic                              issue,
     input logic                              restart,
     input logic              [JUMP_STAGES:0] stage_valid,
-    input logic              [JUMP_STAGES:0] stage_open,
+    input logic              [JUMP_STAGES:1] stage_open,
     input job_tag_t          [JUMP_STAGES:0] stage_job
 );
 
@@ -110,9 +110,14 @@ module alm_descrambler_sva
   // Jump pipeline
   // ---------------------------------------------------------------------------
 
-  for (genvar s = 0; s <= Head; s++) begin : g_stage
+  a_load_moves   : assert property (stage_valid[0] |-> stage_open[1]);
+
+  for (genvar s = 1; s <= Head; s++) begin : g_hold
     a_stage_hold : assert property (stage_valid[s] && !stage_open[s]
                                     |=> stage_valid[s] && $stable(stage_job[s]));
+  end
+
+  for (genvar s = 0; s <= Head; s++) begin : g_stage
     a_stage_live : assert property (stage_valid[s] |-> slots.live(stage_job[s]));
     for (genvar t = s + 1; t <= Head; t++) begin : g_pair
       a_stage_once : assert property (stage_valid[s] && stage_valid[t]

@@ -8,10 +8,14 @@
 // must be qualified by the user.
 //
 // Up to 4,096 bits the array is built from flops. Above that it is tiled from
-// fakeregfile macros, chosen and arranged as in alm_ram_1rw.
+// fakeregfile macros, chosen and arranged as in alm_ram_1rw, and CONTROL_STAGE
+// and TILE_GROUP act as there: with the stage, re, raddr, we and waddr lead
+// wdata by one cycle and read data appears two cycles after re.
 module alm_ram_1r1w #(
     parameter int WORDS = 64,
     parameter int WIDTH = 32,
+    parameter bit CONTROL_STAGE = 1'b0,
+    parameter int TILE_GROUP = 4,
     localparam int AddrWidth = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic                 clk,
@@ -72,6 +76,9 @@ module alm_ram_1r1w #(
   localparam int TileAddrW = $clog2(Depth);
   localparam int RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int WideAddrW = (AddrWidth > TileAddrW) ? AddrWidth : TileAddrW;
+  localparam int Groups = (Columns + TILE_GROUP - 1) / TILE_GROUP;
+  localparam int MuxRows = (Rows > 1) ? (1 << RowW) : 1;
+  localparam bit FullDepth = (WORDS == (1 << AddrWidth));
 
   if (!UseMacros) begin : g_flops
 
@@ -79,17 +86,45 @@ module alm_ram_1r1w #(
     // Behavioral array
     // =========================================================================
 
-    logic [WIDTH-1:0] memory[WORDS];
+    logic                 access_re;
+    logic [AddrWidth-1:0] access_raddr;
+    logic                 access_we;
+    logic [AddrWidth-1:0] access_waddr;
+    logic                 write_in_range;
+    logic [    WIDTH-1:0] memory         [1 << AddrWidth];
+
+    if (CONTROL_STAGE) begin : g_stage
+      always_ff @(posedge clk) begin
+        access_re    <= re;
+        access_raddr <= raddr;
+        access_we    <= we;
+        access_waddr <= waddr;
+      end
+    end else begin : g_direct
+      assign access_re    = re;
+      assign access_raddr = raddr;
+      assign access_we    = we;
+      assign access_waddr = waddr;
+    end
+
+    // The array is padded to a power of two, so that every read is in range.
+    // Writes past the last word are dropped, and a read there gives an
+    // unwritten word (the checker flags such an address).
+    if (FullDepth) begin : g_full_depth
+      assign write_in_range = 1'b1;
+    end else begin : g_part_depth
+      assign write_in_range = ({1'b0, access_waddr} < (AddrWidth + 1)'(WORDS));
+    end
 
     always_ff @(posedge clk) begin
-      if (we) begin
-        memory[waddr] <= wdata;
+      if (access_we && write_in_range) begin
+        memory[access_waddr] <= wdata;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (re) begin
-        rdata <= memory[raddr];
+      if (access_re) begin
+        rdata <= memory[access_raddr];
       end
     end
 
@@ -100,20 +135,15 @@ module alm_ram_1r1w #(
     // =========================================================================
 
     logic [Columns*Width-1:0] write_word;
-    logic [Columns*Width-1:0] read_word    [Rows];
+    logic [Columns*Width-1:0] read_word    [MuxRows];
     logic [    WideAddrW-1:0] wide_raddr;
     logic [    WideAddrW-1:0] wide_waddr;
-    logic [    TileAddrW-1:0] tile_raddr;
-    logic [    TileAddrW-1:0] tile_waddr;
     logic [         RowW-1:0] read_row_now;
     logic [         RowW-1:0] write_row;
-    logic [         RowW-1:0] read_row;
 
     assign write_word = (Columns * Width)'(wdata);
     assign wide_raddr = WideAddrW'(raddr);
     assign wide_waddr = WideAddrW'(waddr);
-    assign tile_raddr = wide_raddr[TileAddrW-1:0];
-    assign tile_waddr = wide_waddr[TileAddrW-1:0];
 
     if (Rows > 1) begin : g_row_select
       assign read_row_now = wide_raddr[AddrWidth-1:TileAddrW];
@@ -123,70 +153,125 @@ module alm_ram_1r1w #(
       assign write_row    = '0;
     end
 
-    // Row of the last read, for the output mux
-    always_ff @(posedge clk) begin
-      if (re) begin
-        read_row <= read_row_now;
+    // Output mux, by the row of the last read
+    if (Rows > 1) begin : g_read_mux
+      logic            access_read;
+      logic [RowW-1:0] access_row;
+      logic [RowW-1:0] read_row;
+
+      if (CONTROL_STAGE) begin : g_read_stage
+        always_ff @(posedge clk) begin
+          access_read <= re;
+          access_row  <= read_row_now;
+        end
+      end else begin : g_read_direct
+        assign access_read = re;
+        assign access_row  = read_row_now;
       end
+
+      always_ff @(posedge clk) begin
+        if (access_read) begin
+          read_row <= access_row;
+        end
+      end
+
+      // Rows past the last tile row repeat it, so every read is in range
+      for (genvar r = Rows; r < MuxRows; r++) begin : g_pad
+        assign read_word[r] = read_word[Rows-1];
+      end
+
+      assign rdata = read_word[read_row][WIDTH-1:0];
+    end else begin : g_read_one_row
+      assign rdata = read_word[0][WIDTH-1:0];
     end
 
-    assign rdata = read_word[read_row][WIDTH-1:0];
-
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      logic row_re;
-      logic row_we;
-      assign row_re = re && (read_row_now == RowW'(r));
-      assign row_we = we && (write_row == RowW'(r));
+      for (genvar g = 0; g < Groups; g++) begin : g_group
+        logic                 tile_re;
+        logic [TileAddrW-1:0] tile_raddr;
+        logic                 tile_we;
+        logic [TileAddrW-1:0] tile_waddr;
 
-      for (genvar c = 0; c < Columns; c++) begin : g_column
-        logic [Width-1:0] tile_wdata;
-        logic [Width-1:0] tile_rdata;
+        // Copies of one register are kept apart, or synthesis would merge
+        // them back into a single driver.
+        if (CONTROL_STAGE) begin : g_stage
+          (* keep *) logic                 stage_re;
+          (* keep *) logic [TileAddrW-1:0] stage_raddr;
+          (* keep *) logic                 stage_we;
+          (* keep *) logic [TileAddrW-1:0] stage_waddr;
 
-        assign tile_wdata                   = write_word[c*Width+:Width];
-        assign read_word[r][c*Width+:Width] = tile_rdata;
+          always_ff @(posedge clk) begin
+            stage_re    <= re && (read_row_now == RowW'(r));
+            stage_raddr <= wide_raddr[TileAddrW-1:0];
+            stage_we    <= we && (write_row == RowW'(r));
+            stage_waddr <= wide_waddr[TileAddrW-1:0];
+          end
 
-        case (Macro)
-          0: begin : g_32x46
-            fakeregfile_32x46 u_macro (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-          1: begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-          default:
-          begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (clk),
-                .wclk     (clk),
-                .ren_in   (row_re),
-                .raddr_in (tile_raddr),
-                .rdata_out(tile_rdata),
-                .wen_in   (row_we),
-                .waddr_in (tile_waddr),
-                .wdata_in (tile_wdata),
-                .wmask_in ('1)
-            );
-          end
-        endcase
+          assign tile_re    = stage_re;
+          assign tile_raddr = stage_raddr;
+          assign tile_we    = stage_we;
+          assign tile_waddr = stage_waddr;
+        end else begin : g_direct
+          assign tile_re    = re && (read_row_now == RowW'(r));
+          assign tile_raddr = wide_raddr[TileAddrW-1:0];
+          assign tile_we    = we && (write_row == RowW'(r));
+          assign tile_waddr = wide_waddr[TileAddrW-1:0];
+        end
+
+        for (
+            genvar c = g * TILE_GROUP;
+            c < (((g + 1) * TILE_GROUP < Columns) ? (g + 1) * TILE_GROUP : Columns);
+            c++
+        ) begin : g_column
+          logic [Width-1:0] tile_wdata;
+          logic [Width-1:0] tile_rdata;
+
+          assign tile_wdata                   = write_word[c*Width+:Width];
+          assign read_word[r][c*Width+:Width] = tile_rdata;
+
+          case (Macro)
+            0: begin : g_32x46
+              fakeregfile_32x46 u_macro (
+                  .rclk     (clk),
+                  .wclk     (clk),
+                  .ren_in   (tile_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (tile_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in ('1)
+              );
+            end
+            1: begin : g_64x64
+              fakeregfile_64x64 u_macro (
+                  .rclk     (clk),
+                  .wclk     (clk),
+                  .ren_in   (tile_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (tile_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in ('1)
+              );
+            end
+            default:
+            begin : g_128x64
+              fakeregfile_128x64 u_macro (
+                  .rclk     (clk),
+                  .wclk     (clk),
+                  .ren_in   (tile_re),
+                  .raddr_in (tile_raddr),
+                  .rdata_out(tile_rdata),
+                  .wen_in   (tile_we),
+                  .waddr_in (tile_waddr),
+                  .wdata_in (tile_wdata),
+                  .wmask_in ('1)
+              );
+            end
+          endcase
+        end
       end
     end
 

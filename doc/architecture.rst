@@ -138,6 +138,13 @@ which the early-termination sign-change flag needs. The decoder takes one CB
 at a time, so the copy-in of the next CB does not overlap the CRC check of
 the previous one.
 
+The enables and addresses of the posterior, Q and check memories fan out to
+57 to 72 macro tiles each. They are therefore registered inside the RAM
+wrappers (the ``CONTROL_STAGE`` parameter), one copy for every four tiles,
+and the datapath computes them a cycle ahead from the same pipeline state.
+Write data still arrives in the cycle of the access, so no latency is added
+and the sequencer's hazard distances are unchanged.
+
 7. Memories
 ===========
 

@@ -38,60 +38,66 @@ module alm_ldpc_dp
   // Memories
   // ---------------------------------------------------------------------------
 
-  logic                                        post_re;
-  logic       [ POST_ADDR_W-1:0]               post_raddr;
+  // The memories register their enables and addresses in copies next to the
+  // macro tiles, so the *_next controls below are those of the following
+  // cycle. Write data is given in the cycle of the access.
+  logic                                        post_re_next;
+  logic       [ POST_ADDR_W-1:0]               post_raddr_next;
   logic       [           P-1:0][   APP_W-1:0] post_rdata;
-  logic                                        post_we;
-  logic       [ POST_ADDR_W-1:0]               post_waddr;
+  logic                                        post_we_next;
+  logic       [ POST_ADDR_W-1:0]               post_waddr_next;
   logic       [           P-1:0][   APP_W-1:0] post_wdata;
 
-  logic                                        q_re;
-  logic       [    Q_ADDR_W-1:0]               q_raddr;
+  logic                                        q_re_next;
+  logic       [    Q_ADDR_W-1:0]               q_raddr_next;
   logic       [           P-1:0][Q_LANE_W-1:0] q_rdata;
-  logic                                        q_we;
-  logic       [    Q_ADDR_W-1:0]               q_waddr;
+  logic                                        q_we_next;
+  logic       [    Q_ADDR_W-1:0]               q_waddr_next;
   logic       [           P-1:0][Q_LANE_W-1:0] q_wdata;
 
-  logic                                        check_ce;
-  logic                                        check_we;
-  logic       [CHECK_ADDR_W-1:0]               check_addr;
+  logic                                        check_ce_next;
+  logic                                        check_we_next;
+  logic       [CHECK_ADDR_W-1:0]               check_addr_next;
   check_msg_t [           P-1:0]               check_rdata;
   check_msg_t [           P-1:0]               check_wdata;
 
   alm_ram_1r1w #(
-      .WIDTH(P * APP_W),
-      .WORDS(POST_WORDS)
+      .WIDTH        (P * APP_W),
+      .WORDS        (POST_WORDS),
+      .CONTROL_STAGE(1'b1)
   ) u_posterior (
       .clk  (clk),
-      .re   (post_re),
-      .raddr(post_raddr),
+      .re   (post_re_next),
+      .raddr(post_raddr_next),
       .rdata(post_rdata),
-      .we   (post_we),
-      .waddr(post_waddr),
+      .we   (post_we_next),
+      .waddr(post_waddr_next),
       .wdata(post_wdata)
   );
 
   alm_ram_1r1w #(
-      .WIDTH(P * Q_LANE_W),
-      .WORDS(Q_WORDS)
+      .WIDTH        (P * Q_LANE_W),
+      .WORDS        (Q_WORDS),
+      .CONTROL_STAGE(1'b1)
   ) u_q (
       .clk  (clk),
-      .re   (q_re),
-      .raddr(q_raddr),
+      .re   (q_re_next),
+      .raddr(q_raddr_next),
       .rdata(q_rdata),
-      .we   (q_we),
-      .waddr(q_waddr),
+      .we   (q_we_next),
+      .waddr(q_waddr_next),
       .wdata(q_wdata)
   );
 
   alm_ram_1rw #(
-      .WIDTH(P * MSG_W),
-      .WORDS(CHECK_WORDS)
+      .WIDTH        (P * MSG_W),
+      .WORDS        (CHECK_WORDS),
+      .CONTROL_STAGE(1'b1)
   ) u_check (
       .clk  (clk),
-      .ce   (check_ce),
-      .we   (check_we),
-      .addr (check_addr),
+      .ce   (check_ce_next),
+      .we   (check_we_next),
+      .addr (check_addr_next),
       .wdata(check_wdata),
       .rdata(check_rdata)
   );
@@ -104,8 +110,6 @@ module alm_ldpc_dp
   // Read pipeline control
   // ---------------------------------------------------------------------------
 
-  // Reads reach the memories from a register, because the posterior address
-  // and enable fan out to every macro tile.
   logic     [4:0] stage_valid;
   read_op_t       stage_op    [5];
 
@@ -125,8 +129,8 @@ module alm_ldpc_dp
     stage_op[4] <= stage_op[3];
   end
 
-  assign post_re    = stage_valid[0];
-  assign post_raddr = stage_op[0].column;
+  assign post_re_next    = rst_n && read_valid;
+  assign post_raddr_next = read_op.column;
 
   // ---------------------------------------------------------------------------
   // Shifter, stages 1 to 3
@@ -162,49 +166,66 @@ module alm_ldpc_dp
   // edge per cycle. The sequencer's hazard rules count on these fixed delays.
 
   logic             form;
+  logic             form_next;
   logic             phase_active;
   logic [POS_W-1:0] phase_position;
   logic [POS_W-1:0] phase_last;
   logic             phase_bank;
   logic [ROW_W-1:0] phase_row;
-  logic [COL_W-1:0] layer_columns   [Q_WORDS];
+  logic             phase_active_next;
+  logic [POS_W-1:0] phase_position_next;
+  logic [POS_W-1:0] phase_last_next;
+  logic             phase_bank_next;
+  logic [ROW_W-1:0] phase_row_next;
+  logic [COL_W-1:0] layer_columns       [Q_WORDS];
 
   logic             fetch_valid;
   logic [POS_W-1:0] fetch_position;
   logic             fetch_bank;
+  logic [ROW_W-1:0] fetch_row;
+  logic             fetch_valid_next;
+  logic [POS_W-1:0] fetch_position_next;
+  logic             fetch_bank_next;
 
   logic             update_valid;
   logic             update_first;
   logic             update_last;
   logic [POS_W-1:0] update_position;
   logic [COL_W-1:0] update_column;
-  logic [ROW_W-1:0] update_row;
 
   logic             store_valid;
   logic             store_last;
-  logic [COL_W-1:0] store_column;
 
-  assign form = stage_valid[4] && !stage_op[4].readout && stage_op[4].last;
+  assign form      = stage_valid[4] && !stage_op[4].readout && stage_op[4].last;
+  assign form_next = rst_n && stage_valid[3] && !stage_op[3].readout && stage_op[3].last;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    phase_active_next   = phase_active;
+    phase_position_next = phase_position;
+    phase_last_next     = phase_last;
+    phase_bank_next     = phase_bank;
+    phase_row_next      = phase_row;
+    if (form) begin
+      phase_active_next   = (stage_op[4].position != '0);
+      phase_position_next = POS_W'(1);
+      phase_last_next     = stage_op[4].position;
+      phase_bank_next     = stage_op[4].bank;
+      phase_row_next      = stage_op[4].row;
+    end else if (phase_active) begin
+      phase_active_next   = (phase_position != phase_last);
+      phase_position_next = phase_position + 1'b1;
+    end
     if (!rst_n) begin
-      phase_active <= 1'b0;
-    end else if (form) begin
-      phase_active <= (stage_op[4].position != '0);
-    end else if (phase_active && phase_position == phase_last) begin
-      phase_active <= 1'b0;
+      phase_active_next = 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (form) begin
-      phase_position <= POS_W'(1);
-      phase_last     <= stage_op[4].position;
-      phase_bank     <= stage_op[4].bank;
-      phase_row      <= stage_op[4].row;
-    end else if (phase_active) begin
-      phase_position <= phase_position + 1'b1;
-    end
+    phase_active   <= phase_active_next;
+    phase_position <= phase_position_next;
+    phase_last     <= phase_last_next;
+    phase_bank     <= phase_bank_next;
+    phase_row      <= phase_row_next;
   end
 
   // Columns of the layers in flight, by Q address
@@ -219,9 +240,14 @@ module alm_ldpc_dp
     return (address < Q_ADDR_W'(Q_WORDS)) ? columns[address] : '0;
   endfunction
 
-  assign fetch_valid    = form || phase_active;
-  assign fetch_position = form ? '0 : phase_position;
-  assign fetch_bank     = form ? stage_op[4].bank : phase_bank;
+  assign fetch_valid         = form || phase_active;
+  assign fetch_position      = form ? '0 : phase_position;
+  assign fetch_bank          = form ? stage_op[4].bank : phase_bank;
+  assign fetch_row           = form ? stage_op[4].row : phase_row;
+
+  assign fetch_valid_next    = form_next || phase_active_next;
+  assign fetch_position_next = form_next ? '0 : phase_position_next;
+  assign fetch_bank_next     = form_next ? stage_op[3].bank : phase_bank_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,33 +264,31 @@ module alm_ldpc_dp
     update_last     <= form ? (stage_op[4].position == '0) : (phase_position == phase_last);
     update_position <= fetch_position;
     update_column   <= layer_column(layer_columns, q_address(fetch_bank, fetch_position));
-    update_row      <= form ? stage_op[4].row : phase_row;
     store_last      <= update_last;
-    store_column    <= update_column;
   end
 
   // ---------------------------------------------------------------------------
   // Q memory
   // ---------------------------------------------------------------------------
 
-  assign q_we    = stage_valid[4] && !stage_op[4].readout;
-  assign q_waddr = q_address(stage_op[4].bank, stage_op[4].position);
-  assign q_re    = fetch_valid;
-  assign q_raddr = q_address(fetch_bank, fetch_position);
+  assign q_we_next    = rst_n && stage_valid[3] && !stage_op[3].readout;
+  assign q_waddr_next = q_address(stage_op[3].bank, stage_op[3].position);
+  assign q_re_next    = fetch_valid_next;
+  assign q_raddr_next = q_address(fetch_bank_next, fetch_position_next);
 
   // ---------------------------------------------------------------------------
   // Check memory
   // ---------------------------------------------------------------------------
 
   // The sequencer keeps a layer's first read off the cycle of a message write
-  logic check_read;
-  logic check_write;
+  logic check_read_next;
+  logic check_write_next;
 
-  assign check_read  = stage_valid[0] && stage_op[0].first && !stage_op[0].readout;
-  assign check_write = update_valid && update_first;
-  assign check_ce    = check_read || check_write;
-  assign check_we    = check_write;
-  assign check_addr  = check_write ? update_row : stage_op[0].row;
+  assign check_read_next  = rst_n && read_valid && read_op.first && !read_op.readout;
+  assign check_write_next = rst_n && fetch_valid && (fetch_position == '0);
+  assign check_ce_next    = check_read_next || check_write_next;
+  assign check_we_next    = check_write_next;
+  assign check_addr_next  = check_write_next ? fetch_row : read_op.row;
 
   // ---------------------------------------------------------------------------
   // Check lanes
@@ -307,10 +331,11 @@ module alm_ldpc_dp
   // Copy-in
   // ---------------------------------------------------------------------------
 
-  logic                        copy_stage_valid;
-  copy_op_t                    copy_stage_op;
-  logic     [P-1:0][LLR_W-1:0] copy_stage_llr;
-  logic     [P-1:0][APP_W-1:0] copy_word;
+  logic                           copy_stage_valid;
+  logic                           copy_stage_zero;
+  logic [ZC_CMP_W-1:0]            copy_stage_fill_from;
+  logic [       P-1:0][LLR_W-1:0] copy_stage_llr;
+  logic [       P-1:0][APP_W-1:0] copy_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,8 +347,9 @@ module alm_ldpc_dp
 
   always_ff @(posedge clk) begin
     if (copy_valid) begin
-      copy_stage_op  <= copy_op;
-      copy_stage_llr <= copy_llr;
+      copy_stage_zero      <= copy_op.zero;
+      copy_stage_fill_from <= copy_op.fill_from;
+      copy_stage_llr       <= copy_llr;
     end
   end
 
@@ -332,9 +358,9 @@ module alm_ldpc_dp
     always_comb begin
       if (!lane_active[i]) begin
         copy_word[i] = '0;
-      end else if (ZC_CMP_W'(i) >= copy_stage_op.fill_from) begin
+      end else if (ZC_CMP_W'(i) >= copy_stage_fill_from) begin
         copy_word[i] = APP_MAX;
-      end else if (copy_stage_op.zero) begin
+      end else if (copy_stage_zero) begin
         copy_word[i] = '0;
       end else begin
         copy_word[i] = APP_W'($signed(copy_stage_llr[i]));
@@ -346,14 +372,14 @@ module alm_ldpc_dp
   // Posterior writes
   // ---------------------------------------------------------------------------
 
-  assign post_we    = copy_stage_valid || store_valid;
-  assign post_waddr = copy_stage_valid ? copy_stage_op.column : store_column;
-  assign post_wdata = copy_stage_valid ? copy_word : lane_posterior_new;
+  assign post_we_next    = rst_n && (copy_valid || update_valid);
+  assign post_waddr_next = copy_valid ? copy_op.column : update_column;
+  assign post_wdata      = copy_stage_valid ? copy_word : lane_posterior_new;
 
   // Writes are announced a cycle early. A read issued in the cycle of the
   // write reaches the memory one cycle after it.
-  assign write_valid  = update_valid;
-  assign write_column = update_column;
+  assign write_valid     = update_valid;
+  assign write_column    = update_column;
 
   // ---------------------------------------------------------------------------
   // Layer results

@@ -8,8 +8,8 @@ module alm_ldpc_dp_sva
 (
     input logic clk,
     input logic rst_n,
-    input logic check_read,
-    input logic check_write,
+    input logic check_read_next,
+    input logic check_write_next,
     input logic form,
     input logic phase_active,
     input logic copy_stage_valid,
@@ -25,7 +25,7 @@ module alm_ldpc_dp_sva
   // verilog_format: off
 
   // The check memory has one port, and the sequencer keeps reads off writes
-  a_check_port      : assert property (!(check_read && check_write));
+  a_check_port      : assert property (!(check_read_next && check_write_next));
 
   // Write phases never overlap
   a_phase_serial    : assert property (form |-> !phase_active);

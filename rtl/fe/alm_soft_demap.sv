@@ -189,13 +189,18 @@ module alm_soft_demap
 
       for (genvar l = 0; l < Levels; l++) begin : g_level
 
-        mag_t             magnitude;
-        logic [   TW-1:0] segment;
-        logic [ProdW-1:0] product;
-        logic [ProdW-1:0] offset;
-        logic [ProdW-1:0] distance;
-        logic [   VW-1:0] weighted;
-        logic [      3:0] negative;
+        mag_t               magnitude;
+        logic [     TW-1:0] segment;
+        logic [  ProdW-1:0] product;
+        logic [  ProdW-1:0] offset;
+        logic [  ProdW-1:0] distance;
+        logic [     VW-1:0] weighted;
+        logic [        3:0] negative;
+
+        // Each lane keeps its own copy of the scale for stage 7. A shared
+        // register drove the recoding of all eight multipliers of a symbol
+        // and missed the clock, so the copies must not be merged.
+        (* keep *) logic [SCALE_W-1:0] lane_scale;
 
         // stage 4: magnitude and segment
         always_ff @(posedge clk) begin
@@ -219,6 +224,7 @@ module alm_soft_demap
         always_ff @(posedge clk) begin
           if (advance) begin
             distance    <= product - offset;
+            lane_scale  <= stage_scale[5][s];
             negative[2] <= negative[1];
           end
         end
@@ -226,7 +232,7 @@ module alm_soft_demap
         // stage 7: scale
         always_ff @(posedge clk) begin
           if (advance) begin
-            weighted    <= VW'(distance) * VW'(stage_scale[6][s]);
+            weighted    <= VW'(distance) * VW'(lane_scale);
             negative[3] <= negative[2];
           end
         end

@@ -778,6 +778,67 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def reset_after_setup_forgets_the_context(dut):
+    """A reset right after a job's setup leaves no context valid for the same TB."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    await bench.open_ring(16)
+    desc = P.Descriptor(tbs=1000, n_re=300, bg2=1, mod=1, iter_max=8, zc=104, ctx=21, rnti=0x321,
+                        ndi=1, softbuf_addr=0x10000, out_addr=0x20000, record_addr=0x30000)
+    placed = await bench.post([desc])
+    bench.harq.setup(placed[0], placed[0].desc_index)
+    await bench.wait_slots(1)
+    await ClockCycles(dut.clk, 20)
+
+    # the setup's registers still hold this job when the reset ends
+    await reset(dut.clk, dut.rst_n, cycles=3)
+    await ReadOnly()
+    assert int(dut.slots_ready.value) == 0
+
+    # the same TB again is new data, with a new-data fill
+    bench.harq.reset()
+    bench.tail = 0
+    bench.jobs.clear()
+    await bench.open_ring(16)
+    placed = await bench.post([desc])
+    params = placed[0]
+    bench.harq.setup(params, params.desc_index)
+    assert params.harq_retx == 0 and params.harq_lost == 0
+    await bench.wait_slots(1)
+    slots = await bench.ready_slots()
+    _, tag, fields, _ = slots[params.desc_index]
+    wrong = compare_slot(params, fields)
+    assert not wrong, f"slot after reset: {'; '.join(wrong)}"
+    expected = tuple(int(v) for v in bench.harq.fill(params, params.desc_index))
+    assert await bench.fill(tag) == expected, "fill answer after reset"
+    await bench.finish(tag, fields)
+    await bench.wait_slots(0)
+
+
+@cocotb.test()
+async def segmentation_boundary(dut):
+    """TBS 3816 to 3832 on both graphs, across the graph-2 segmentation limit."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    await bench.open_ring(16)
+    descs = []
+    for bg2 in (1, 0):
+        for tbs in (3816, 3824, 3832):
+            descs.append(P.Descriptor(
+                tbs=tbs, n_re=4000, bg2=bg2, mod=2, two_layers=1, iter_max=8, zc=384,
+                ctx=bench.draw.randint(0, 63), rnti=bench.draw.getrandbits(16), ndi=1,
+                new_ctx=1, softbuf_addr=0x40000, out_addr=0x80000, record_addr=0xC0000))
+
+    # B = TBS + 16 reaches Kcb = 3840 at TBS 3824, which stays one CB on graph 2
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    assert [j.c for j in jobs] == [1, 1, 2, 1, 1, 1]
+    assert not any(j.param_err for j in jobs)
+
+    failures = await run_batches(bench, descs)
+    assert not failures, report(failures)
+
+
+@cocotb.test()
 async def enable_gates_fetch(dut):
     """No descriptor is fetched while ENABLE is clear; setting it fetches up to the tail."""
     bench = Bench(dut, 10)

@@ -289,6 +289,51 @@ async def rejected_skipped_and_aborted_jobs(dut):
 
 
 @cocotb.test()
+async def rejected_job_retired_before_its_packet(dut):
+    """A rejected job that retires while the packet ahead is still coming has its packet dropped."""
+    bench = Bench(dut, 10)
+    await bench.start()
+    draw = bench.draw
+    first = bench.job(segmented_descriptor(draw, n_re=200))
+    rejected = bench.job(small_descriptor(draw, mod=0, n_re=50), rejected=True)
+    last = bench.job(small_descriptor(draw, n_re=40))
+    jobs = (first, rejected, last)
+    assert rejected.params.param_err
+    for job in jobs:
+        await bench.slots.load(job.number, job.word())
+
+    async def feed():
+        for job in jobs:
+            await bench.source.send([b.tdata() for b in job.beats], [b.tuser() for b in job.beats])
+            await bench.source.wait()
+            job.taken = True
+
+    # job control may retire a rejected job as soon as it is set up
+    feeder = cocotb.start_soon(feed())
+    await ClockCycles(dut.clk, 40)
+    assert not getattr(first, "taken", False)
+    bench.slots.free(rejected.number)
+
+    expected = first.expected_beats() + last.expected_beats()
+    for _ in range(20_000):
+        if len(bench.sink.beats) >= len(expected) and getattr(last, "taken", False):
+            break
+        await FallingEdge(dut.clk)
+    assert getattr(rejected, "taken", False), "packet of the retired job not dropped"
+    assert len(bench.sink.beats) >= len(expected), \
+        f"{len(bench.sink.beats)} of {len(expected)} beats within 20,000 cycles"
+    await ClockCycles(dut.clk, 20)
+    seen = list(bench.sink.beats)
+    count = len(first.expected_beats())
+    errors = bench.compare(first, expected[:count], seen[:count])
+    errors += bench.compare(last, expected[count:], seen[count:])
+    assert len(seen) == len(expected), f"{len(seen)} beats, expected {len(expected)}"
+    assert not errors, "\n".join(errors[:10])
+    assert first.flags == 0 and last.flags == 0, "flags on full-length packets"
+    await feeder
+
+
+@cocotb.test()
 async def many_jobs_around_the_slots(dut):
     """Twenty jobs run through every slot and both laps, with no gaps and full backpressure."""
     bench = Bench(dut, 6, gap=0.0, stall=0.0)

@@ -23,6 +23,14 @@ STARTUP_BEATS = 4
 FLAG_HARQ_RD = 1 << 4
 FLAG_HARQ_WR = 1 << 5
 
+# A deadlock shows as a long run of cycles in which no port of the unit moves.
+# The longest quiet stretch in passing runs is logged by each case.
+IDLE_LIMIT = 20_000
+PROGRESS_HANDSHAKES = (("cb_valid", "cb_ready"), ("dec_token_valid", "dec_token_ready"),
+                       ("harq_fill_req", "harq_fill_ack"), ("m_axi_arvalid", "m_axi_arready"),
+                       ("m_axi_rvalid", "m_axi_rready"), ("m_axi_awvalid", "m_axi_awready"),
+                       ("m_axi_wvalid", "m_axi_wready"), ("m_axi_bvalid", "m_axi_bready"))
+
 
 def build_p():
     for define in os.environ.get("ALM_DEFINES", "").split():
@@ -123,6 +131,7 @@ class Bench:
         self.flag_reports = []
         self.stalls = []
         self.errors = []
+        self.longest_idle = 0
         self.slots = SlotTable(dut, write="param_we", index="param_slot", param="param_data")
 
     async def start(self, cycles=3_000_000):
@@ -415,8 +424,22 @@ class Bench:
         dut.cb_valid.value = 0
         self.stalls.append((len(beats), stalled))
 
+    async def _progress(self):
+        """Fail when no port moves for IDLE_LIMIT cycles while jobs are open."""
+        dut = self.dut
+        idle = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            moved = any(int(getattr(dut, a).value) and int(getattr(dut, b).value)
+                        for a, b in PROGRESS_HANDSHAKES) or int(dut.dec_col_rsp_valid.value)
+            idle = 0 if moved else idle + 1
+            self.longest_idle = max(self.longest_idle, idle)
+            assert idle < IDLE_LIMIT, f"no handshake on any port for {IDLE_LIMIT} cycles"
+
     async def run(self, jobs, limit=2_000_000):
         feeder = cocotb.start_soon(self.feed(jobs))
+        progress = cocotb.start_soon(self._progress())
         for _ in range(limit):
             await FallingEdge(self.dut.clk)
             for job in jobs:
@@ -426,6 +449,8 @@ class Bench:
             if all(j.wb_failed is not None and j.tokens == j.params.c for j in jobs):
                 break
         await feeder
+        progress.cancel()
+        self.dut._log.info("longest time without a handshake: %d cycles", self.longest_idle)
         await ClockCycles(self.dut.clk, 10)
         self.check(jobs)
 

@@ -167,12 +167,13 @@ def baseline(tests, sim, build, jobs, assert_failure):
     return outcome
 
 
-def prove_equivalent(row, folder):
+def prove_equivalent(row, folder, jobs=1):
     """Prove the mutated design equal to the original with eqy; (proved, detail).
 
     The module of the mutated line is compared alone at the parameters of the
     row's test. A module with interface ports cannot stand alone, so it is
-    compared inside the test's own wrapper instead, without the checkers.
+    compared inside eqy/<module>_flat.sv, which gives it flat ports, or else
+    inside the test's own wrapper, without the checkers.
     """
     source = (ROOT / row["file"]).read_text()
     match = re.search(r"^\s*module\s+(\w+)", source, re.M)
@@ -184,7 +185,13 @@ def prove_equivalent(row, folder):
     found = re.search(r"^\s*PARAMS\s*=(.*)$", config, re.M)
     params = found.group(1).split() if found and top == test_top else []
     header = source[match.start():source.find(");", match.start())]
-    if re.search(r"^\s*\w+_if\.\w+\s", header, re.M):
+    harness = HERE / "eqy" / f"{top}_flat.sv"
+    extra = []
+    if harness.is_file():
+        top = harness.stem
+        extra = [harness]
+        lists = ["rtl/alm_common.f", "rtl/alm_sim.f", f"rtl/alm_{row['unit']}.f"]
+    elif re.search(r"^\s*\w+_if\.\w+\s", header, re.M):
         top = test_top
         lists = [f for f in re.search(r"^\s*FILELISTS\s*=(.*)$", config, re.M).group(1).split()
                  if not f.endswith("_sva.f")]
@@ -198,6 +205,7 @@ def prove_equivalent(row, folder):
         paths = [rtl / name[len("rtl/"):] if name.startswith("rtl/") else ROOT / name
                  for name in lists]
         words = " ".join(f"-F {path}" for path in paths)
+        words += "".join(f" {path}" for path in extra)
         words += "".join(f" -G {p}" for p in params)
         return f"read_slang {words} --top {top}\nprep -top {top}\n"
 
@@ -207,11 +215,12 @@ def prove_equivalent(row, folder):
     (proof / "mutant.eqy").write_text(
         f"[gold]\n{read(ROOT / 'rtl')}\n[gate]\n{read(folder / 'rtl')}\n"
         "[strategy sat]\nuse sat\ndepth 5\n")
-    process = subprocess.run(["eqy", "-f", "-j", str(os.cpu_count() or 1), "mutant.eqy"], cwd=proof,
+    process = subprocess.run(["eqy", "-f", "-j", str(max(1, jobs)), "mutant.eqy"], cwd=proof,
                              capture_output=True, text=True)
     (proof / "eqy.log").write_text(process.stdout + process.stderr)
     if process.returncode == 0 and "DONE (PASS" in process.stdout:
-        return True, f"eqy proved {top} equal to the original"
+        partitions = process.stdout.count("Successfully proved equivalence of partition")
+        return True, f"eqy proved {top} equal to the original ({partitions} partitions, sat, depth 5)"
     return False, f"eqy did not prove {top} equal (exit {process.returncode})"
 
 
@@ -289,7 +298,7 @@ def main():
             result, detail, seconds = future.result()
             disposition = dispositions.get(row["id"])
             if result == "survived" and disposition and disposition[0] == "equivalent":
-                proved, proof = prove_equivalent(row, args.build / row["id"])
+                proved, proof = prove_equivalent(row, args.build / row["id"], args.jobs)
                 result = "equivalent" if proved else "survived"
                 detail = f"{proof}: {disposition[1]}"
             if result in ("killed", "equivalent"):

@@ -145,3 +145,50 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+6. Planted faults
+=================
+
+Thirty one-line faults, drawn once across the units, are kept in
+``dv/mutants/mutants.tsv`` as old text, new text and the test that should
+catch each. They are deliberate test bugs. ``make mutants`` plants each one
+in its own copy of the RTL under the build folder, never in the product, and
+runs its unit test there after the unmutated copy has passed. A fault is
+killed when a test case fails, a bound checker's assertion fails or the
+cycle watchdog fires. A build error, a wall-clock time-out or a run that
+leaves no results is not a kill.
+
+A survivor is either proved equivalent or waived. A proof is an eqy run in
+the same ``make mutants`` run, comparing the mutated module with the
+original. A module with interface ports is compared inside a wrapper that
+only flattens its ports. At most two faults may be waived, each with a
+reason, and the reasons are kept in ``dv/mutants/dispositions.tsv``.
+
+The faults that survived the first run are listed in the next table with
+their outcome now.
+
+=====  ===========================  ==========================================
+Fault  Change                       Outcome
+=====  ===========================  ==========================================
+m06    seen flags of the layer      killed by fe
+       demapper cleared every       (rejected_job_retired_before_its_packet)
+       cycle
+m09    a zero fold value marked     waived: the LLR of a zero fold is 0 with
+       negative                     either sign
+m14    classification request       killed by job_ctrl
+       held high through reset      (reset_after_setup_forgets_the_context)
+m15    CRC length 17 in the         killed by job_ctrl
+       segmentation decision        (segmentation_boundary, TBS 3824 on graph 2)
+m23    crc_ok_q set by reset        waived: never read before a CRC result
+                                    under the readout protocol
+m24    wider cast of the packer's   proved equivalent by eqy on the packer
+       fill count                   with flat ports (sat, depth 5)
+m30    divider compare shifted the  killed by rr: the unit stops moving and
+       wrong way                    the progress check fires
+=====  ===========================  ==========================================
+
+The rate-recovery testbench fails a case when no handshake is seen on any of
+the unit's ports for 20,000 cycles while a batch of jobs runs. The longest
+quiet stretch in the passing cases is about 200 cycles, one memory round
+trip. Before this check, m30 left the unit idle and the test ran into the
+wall-clock limit before its 3,000,000-cycle watchdog.

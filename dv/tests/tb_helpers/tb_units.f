@@ -1,0 +1,1 @@
+alm_tb_slot_table.sv

@@ -108,23 +108,22 @@ module alm_fe_tb
   // Slot table
   // ---------------------------------------------------------------------------
 
-  job_param_t param_table[JOB_SLOTS];
-
-  always_ff @(posedge clk) begin
-    if (slot_write) begin
-      param_table[slot_index] <= job_param_t'(slot_param);
-    end
-  end
-
-  assign slots.ready   = slot_ready;
-  assign slots.lap     = slot_lap;
-  assign slots.abort   = slot_abort;
-  assign slots.wb_done = '0;
-
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    assign slots.param[s]  = param_table[s];
-    assign slots.status[s] = '0;
-  end
+  alm_tb_slot_table #(
+      .STATUS(1'b0)
+  ) u_slot_table (
+      .clk        (clk),
+      .param_we   (slot_write),
+      .param_slot (slot_index),
+      .param_data (slot_param),
+      .status_we  (1'b0),
+      .status_slot('0),
+      .status_data('0),
+      .ready      (slot_ready),
+      .lap        (slot_lap),
+      .abort      (slot_abort),
+      .wb_done    ('0),
+      .slots      (slots)
+  );
 
   // ---------------------------------------------------------------------------
   // Front-end chain

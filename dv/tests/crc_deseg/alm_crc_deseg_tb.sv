@@ -114,27 +114,20 @@ module alm_crc_deseg_tb
 
   alm_slot_if slots ();
 
-  job_param_t param_table [JOB_SLOTS];
-  status_t    status_table[JOB_SLOTS];
-
-  always_ff @(posedge clk) begin
-    if (param_we) begin
-      param_table[param_slot] <= job_param_t'(param_data);
-    end
-    if (status_we) begin
-      status_table[status_slot] <= status_data;
-    end
-  end
-
-  assign slots.ready   = slot_ready;
-  assign slots.lap     = slot_lap;
-  assign slots.abort   = slot_abort;
-  assign slots.wb_done = slot_wb_done;
-
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    assign slots.param[s]  = param_table[s];
-    assign slots.status[s] = status_table[s];
-  end
+  alm_tb_slot_table u_slot_table (
+      .clk        (clk),
+      .param_we   (param_we),
+      .param_slot (param_slot),
+      .param_data (param_data),
+      .status_we  (status_we),
+      .status_slot(status_slot),
+      .status_data(status_data),
+      .ready      (slot_ready),
+      .lap        (slot_lap),
+      .abort      (slot_abort),
+      .wb_done    (slot_wb_done),
+      .slots      (slots)
+  );
 
   // ===========================================================================
   // Readout

@@ -115,37 +115,26 @@ module alm_out_dma_tb
     output logic                  retire_record_err
 );
 
-  localparam logic [2:0] AXI_SIZE_32B = 3'd5;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [3:0] AXI_CACHE = 4'b0011;
-
   // ===========================================================================
   // Slot table
   // ===========================================================================
 
   alm_slot_if slots ();
 
-  job_param_t param_table [JOB_SLOTS];
-  status_t    status_table[JOB_SLOTS];
-
-  always_ff @(posedge clk) begin
-    if (param_we) begin
-      param_table[param_slot] <= job_param_t'(param_data);
-    end
-    if (status_we) begin
-      status_table[status_slot] <= status_data;
-    end
-  end
-
-  assign slots.ready   = slot_ready;
-  assign slots.lap     = slot_lap;
-  assign slots.abort   = slot_abort;
-  assign slots.wb_done = slot_wb_done;
-
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    assign slots.param[s]  = param_table[s];
-    assign slots.status[s] = status_table[s];
-  end
+  alm_tb_slot_table u_slot_table (
+      .clk        (clk),
+      .param_we   (param_we),
+      .param_slot (param_slot),
+      .param_data (param_data),
+      .status_we  (status_we),
+      .status_slot(status_slot),
+      .status_data(status_data),
+      .ready      (slot_ready),
+      .lap        (slot_lap),
+      .abort      (slot_abort),
+      .wb_done    (slot_wb_done),
+      .slots      (slots)
+  );
 
   // ===========================================================================
   // Input streams
@@ -188,27 +177,29 @@ module alm_out_dma_tb
 
   alm_axi_wr_if out_wr ();
 
-  assign m_axi_awid      = ID_OUT;
-  assign m_axi_awaddr    = out_wr.aw_addr;
-  assign m_axi_awlen     = out_wr.aw_len;
-  assign m_axi_awsize    = AXI_SIZE_32B;
-  assign m_axi_awburst   = AXI_BURST_INCR;
-  assign m_axi_awcache   = AXI_CACHE;
-  assign m_axi_awprot    = 3'b000;
-  assign m_axi_awvalid   = out_wr.aw_valid;
-  assign out_wr.aw_ready = m_axi_awready;
-  assign m_axi_wdata     = out_wr.w_data;
-  assign m_axi_wstrb     = out_wr.w_strb;
-  assign m_axi_wlast     = out_wr.w_last;
-  assign m_axi_wvalid    = out_wr.w_valid;
-  assign out_wr.w_ready  = m_axi_wready;
-  assign out_wr.b_valid  = m_axi_bvalid;
-  assign out_wr.b_resp   = m_axi_bresp;
-  assign m_axi_bready    = out_wr.b_ready;
-
-  // Only ID_OUT is issued, so the response ID carries nothing
-  logic unused_bid;
-  assign unused_bid = ^m_axi_bid;
+  alm_tb_axi_wr_port #(
+      .ID(ID_OUT)
+  ) u_axi_wr_port (
+      .requester    (out_wr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
+  );
 
   // ===========================================================================
   // Retirement

@@ -1,1 +1,2 @@
+-F ../tb_helpers/tb_units.f
 alm_out_dma_tb.sv

@@ -73,25 +73,31 @@ module alm_axi_rd_mux_tb
   alm_axi_rd_if desc ();
   alm_axi_rd_if harq ();
 
-  assign desc.ar_valid = desc_ar_valid;
-  assign desc.ar_addr  = desc_ar_addr;
-  assign desc.ar_len   = desc_ar_len;
-  assign desc.r_ready  = desc_r_ready;
-  assign desc_ar_ready = desc.ar_ready;
-  assign desc_r_valid  = desc.r_valid;
-  assign desc_r_data   = desc.r_data;
-  assign desc_r_resp   = desc.r_resp;
-  assign desc_r_last   = desc.r_last;
+  alm_tb_axi_rd_requester u_desc (
+      .ar_valid(desc_ar_valid),
+      .ar_ready(desc_ar_ready),
+      .ar_addr (desc_ar_addr),
+      .ar_len  (desc_ar_len),
+      .r_valid (desc_r_valid),
+      .r_ready (desc_r_ready),
+      .r_data  (desc_r_data),
+      .r_resp  (desc_r_resp),
+      .r_last  (desc_r_last),
+      .port    (desc)
+  );
 
-  assign harq.ar_valid = harq_ar_valid;
-  assign harq.ar_addr  = harq_ar_addr;
-  assign harq.ar_len   = harq_ar_len;
-  assign harq.r_ready  = harq_r_ready;
-  assign harq_ar_ready = harq.ar_ready;
-  assign harq_r_valid  = harq.r_valid;
-  assign harq_r_data   = harq.r_data;
-  assign harq_r_resp   = harq.r_resp;
-  assign harq_r_last   = harq.r_last;
+  alm_tb_axi_rd_requester u_harq (
+      .ar_valid(harq_ar_valid),
+      .ar_ready(harq_ar_ready),
+      .ar_addr (harq_ar_addr),
+      .ar_len  (harq_ar_len),
+      .r_valid (harq_r_valid),
+      .r_ready (harq_r_ready),
+      .r_data  (harq_r_data),
+      .r_resp  (harq_r_resp),
+      .r_last  (harq_r_last),
+      .port    (harq)
+  );
 
   alm_axi_rd_mux u_axi_rd_mux (
       .clk          (clk),

@@ -87,31 +87,37 @@ module alm_axi_wr_mux_tb
   alm_axi_wr_if harq ();
   alm_axi_wr_if out ();
 
-  assign harq.aw_valid = harq_aw_valid;
-  assign harq.aw_addr  = harq_aw_addr;
-  assign harq.aw_len   = harq_aw_len;
-  assign harq.w_valid  = harq_w_valid;
-  assign harq.w_data   = harq_w_data;
-  assign harq.w_strb   = harq_w_strb;
-  assign harq.w_last   = harq_w_last;
-  assign harq.b_ready  = harq_b_ready;
-  assign harq_aw_ready = harq.aw_ready;
-  assign harq_w_ready  = harq.w_ready;
-  assign harq_b_valid  = harq.b_valid;
-  assign harq_b_resp   = harq.b_resp;
+  alm_tb_axi_wr_requester u_harq (
+      .aw_valid(harq_aw_valid),
+      .aw_ready(harq_aw_ready),
+      .aw_addr (harq_aw_addr),
+      .aw_len  (harq_aw_len),
+      .w_valid (harq_w_valid),
+      .w_ready (harq_w_ready),
+      .w_data  (harq_w_data),
+      .w_strb  (harq_w_strb),
+      .w_last  (harq_w_last),
+      .b_valid (harq_b_valid),
+      .b_ready (harq_b_ready),
+      .b_resp  (harq_b_resp),
+      .port    (harq)
+  );
 
-  assign out.aw_valid  = out_aw_valid;
-  assign out.aw_addr   = out_aw_addr;
-  assign out.aw_len    = out_aw_len;
-  assign out.w_valid   = out_w_valid;
-  assign out.w_data    = out_w_data;
-  assign out.w_strb    = out_w_strb;
-  assign out.w_last    = out_w_last;
-  assign out.b_ready   = out_b_ready;
-  assign out_aw_ready  = out.aw_ready;
-  assign out_w_ready   = out.w_ready;
-  assign out_b_valid   = out.b_valid;
-  assign out_b_resp    = out.b_resp;
+  alm_tb_axi_wr_requester u_out (
+      .aw_valid(out_aw_valid),
+      .aw_ready(out_aw_ready),
+      .aw_addr (out_aw_addr),
+      .aw_len  (out_aw_len),
+      .w_valid (out_w_valid),
+      .w_ready (out_w_ready),
+      .w_data  (out_w_data),
+      .w_strb  (out_w_strb),
+      .w_last  (out_w_last),
+      .b_valid (out_b_valid),
+      .b_ready (out_b_ready),
+      .b_resp  (out_b_resp),
+      .port    (out)
+  );
 
   alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),

@@ -134,9 +134,9 @@ module alm_ldpc_tb
   // Slot table
   // ---------------------------------------------------------------------------
 
-  logic       [JOB_SLOTS-1:0] slot_ready;
-  logic       [JOB_SLOTS-1:0] slot_lap;
-  job_param_t                 slot_param [JOB_SLOTS];
+  // Ready and lap follow loads and frees
+  logic [JOB_SLOTS-1:0] slot_ready;
+  logic [JOB_SLOTS-1:0] slot_lap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,21 +153,22 @@ module alm_ldpc_tb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_load_valid) begin
-      slot_param[slot_load_index] <= job_param_t'(slot_load_param);
-    end
-  end
-
-  assign slots.ready   = slot_ready;
-  assign slots.lap     = slot_lap;
-  assign slots.abort   = slot_abort;
-  assign slots.wb_done = '0;
-
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    assign slots.param[s]  = slot_param[s];
-    assign slots.status[s] = '0;
-  end
+  alm_tb_slot_table #(
+      .STATUS(1'b0)
+  ) u_slot_table (
+      .clk        (clk),
+      .param_we   (slot_load_valid),
+      .param_slot (slot_load_index),
+      .param_data (slot_load_param),
+      .status_we  (1'b0),
+      .status_slot('0),
+      .status_data('0),
+      .ready      (slot_ready),
+      .lap        (slot_lap),
+      .abort      (slot_abort),
+      .wb_done    ('0),
+      .slots      (slots)
+  );
 
   // ---------------------------------------------------------------------------
   // Flat ports

@@ -196,10 +196,18 @@ module alm_job_tb
   assign harq_fill_lost    = harq.fill_lost;
 
   // Idle HARQ read requester
-  assign harq_rd.ar_valid  = 1'b0;
-  assign harq_rd.ar_addr   = '0;
-  assign harq_rd.ar_len    = '0;
-  assign harq_rd.r_ready   = 1'b1;
+  alm_tb_axi_rd_requester u_harq_rd (
+      .ar_valid(1'b0),
+      .ar_ready(),
+      .ar_addr ('0),
+      .ar_len  ('0),
+      .r_valid (),
+      .r_ready (1'b1),
+      .r_data  (),
+      .r_resp  (),
+      .r_last  (),
+      .port    (harq_rd)
+  );
 
   // ---------------------------------------------------------------------------
   // Units
@@ -274,10 +282,5 @@ module alm_job_tb
       slots_status[STATUS_W*s+:STATUS_W] = slots.status[s];
     end
   end
-
-  // Idle HARQ requester outputs of the mux
-  logic unused_harq_rd;
-  assign unused_harq_rd = ^{harq_rd.ar_ready, harq_rd.r_valid, harq_rd.r_data, harq_rd.r_resp,
-                            harq_rd.r_last};
 
 endmodule

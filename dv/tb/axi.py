@@ -5,7 +5,7 @@
 from collections import deque
 
 import cocotb
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge
 from cocotbext.axi import (
     AxiBus,
     AxiLiteBus,
@@ -55,14 +55,40 @@ def paced(interval):
 
 
 class ErrorRanges:
-    """Address ranges [start, end) that answer SLVERR."""
+    """Address ranges [start, end) that answer SLVERR or DECERR.
+
+    A range given a count answers that many bursts and then goes quiet, so a
+    refetch after RESUME can succeed without the test racing to clear it.
+    Every burst answered with an error is logged in hits.
+    """
 
     def __init__(self):
         self.read = []
         self.write = []
+        self.hits = []
 
     def hit(self, ranges, start, length):
-        return any(start < end and begin < start + length for begin, end in ranges)
+        return self._match(ranges, start, length) is not None
+
+    def _match(self, ranges, start, length):
+        for entry in ranges:
+            begin, end, _, left = entry
+            if start < end and begin < start + length and left != 0:
+                return entry
+        return None
+
+    def take(self, ranges, kind, start, length, cycle):
+        """(begin, end, response) of the range that one burst touches, or None.
+
+        The range's count drops by one for the burst.
+        """
+        entry = self._match(ranges, start, length)
+        if entry is None:
+            return None
+        if entry[3] is not None:
+            entry[3] -= 1
+        self.hits.append((kind, start, length, cycle, entry[2]))
+        return tuple(entry[:3])
 
 
 class _LatencyRead(AxiRamRead):
@@ -111,13 +137,16 @@ class _LatencyRead(AxiRamRead):
         assert burst == AxiBurstType.INCR, "only INCR bursts are modeled"
         assert 0x1000 - (address & 0xFFF) >= size * length, "burst crosses 4 KiB"
         self.owner.reads.append((address, length))
+        errors = self.owner.errors
+        failed = errors.take(errors.read, "read", address, size * length, self.owner.cycle)
         for beat in range(length):
             word_address = ((address + beat * size) // self.byte_lanes) * self.byte_lanes
             r = self.r_channel._transaction_obj()
             r.rid = arid
             r.rlast = beat == length - 1
-            if self.owner.errors.hit(self.owner.errors.read, word_address, self.byte_lanes):
-                r.rresp = AxiResp.SLVERR
+            if failed is not None and failed[0] < word_address + self.byte_lanes \
+                    and word_address < failed[1]:
+                r.rresp = failed[2]
                 r.rdata = 0
             else:
                 r.rresp = AxiResp.OKAY
@@ -128,7 +157,8 @@ class _LatencyRead(AxiRamRead):
 class _LatencyWrite(AxiRamWrite):
     """Write side: data lands as W beats arrive, B follows latency cycles after WLAST.
 
-    A burst that touches an error range writes nothing and answers SLVERR.
+    A burst that touches an error range writes nothing and answers the
+    range's error.
     """
 
     def __init__(self, owner, bus, clock, reset, reset_active_level, mem):
@@ -161,24 +191,29 @@ class _LatencyWrite(AxiRamWrite):
         burst = AxiBurstType(int(getattr(aw, "awburst", AxiBurstType.INCR)))
         assert burst == AxiBurstType.INCR, "only INCR bursts are modeled"
         assert 0x1000 - (address & 0xFFF) >= size * length, "burst crosses 4 KiB"
-        failed = self.owner.errors.hit(self.owner.errors.write, address, size * length)
+        errors = self.owner.errors
+        failed = errors.take(errors.write, "write", address, size * length, self.owner.cycle)
         beats = []
         for beat in range(length):
             w = await self.w_channel.recv()
             assert int(w.wlast) == (beat == length - 1), f"WLAST wrong on beat {beat} of {length}"
             strobe = int(getattr(w, "wstrb", self.strb_mask)) if self.wstrb_present else self.strb_mask
             beats.append((int(w.wdata), strobe))
-        if not failed:
+        if failed is None:
             for beat, (data, strobe) in enumerate(beats):
                 word_address = ((address + beat * size) // self.byte_lanes) * self.byte_lanes
                 raw = data.to_bytes(self.byte_lanes, "little")
                 for lane in range(self.byte_lanes):
                     if strobe >> lane & 1:
                         self.write((word_address + lane) % self.size, raw[lane:lane + 1])
-        self.owner.writes.append((address, length, failed))
+        self.owner.writes.append((address, length, failed is not None))
+        if self.owner.watch and self.owner.errors.hit([[*self.owner.watch, None, None]],
+                                                      address, size * length):
+            data = b"".join(value.to_bytes(self.byte_lanes, "little") for value, _ in beats)
+            self.owner.watched.append((address, data, failed is not None))
         b = self.b_channel._transaction_obj()
         b.bid = awid
-        b.bresp = AxiResp.SLVERR if failed else AxiResp.OKAY
+        b.bresp = AxiResp.OKAY if failed is None else failed[2]
         return b
 
     async def _respond(self, pending, arrived):
@@ -213,6 +248,8 @@ class AxiMemory:
         self.errors = ErrorRanges()
         self.reads = []
         self.writes = []
+        self.watch = None
+        self.watched = []
         self.cycle = 0
         self.mem = SparseMemory(size)
         bus = AxiBus.from_prefix(dut, prefix)
@@ -237,11 +274,18 @@ class AxiMemory:
                 channel.clear_pause_generator()
 
     # Error injection
-    def fail_reads(self, start, end):
-        self.errors.read.append((start, end))
+    def fail_reads(self, start, end, resp=AxiResp.SLVERR, count=None):
+        """Reads touching [start, end) answer resp, for count bursts or until cleared."""
+        self.errors.read.append([start, end, AxiResp(resp), count])
 
-    def fail_writes(self, start, end):
-        self.errors.write.append((start, end))
+    def fail_writes(self, start, end, resp=AxiResp.SLVERR, count=None):
+        """Write bursts touching [start, end) write nothing and answer resp."""
+        self.errors.write.append([start, end, AxiResp(resp), count])
+
+    def watch_writes(self, start, end):
+        """Keep the data of every write burst into [start, end), failed or not, in watched."""
+        self.watch = (start, end)
+        self.watched = []
 
     def clear_errors(self):
         self.errors.read.clear()
@@ -253,6 +297,82 @@ class AxiMemory:
 
     def write(self, address, data):
         self.mem[address:address + len(data)] = bytes(data)
+
+
+# =============================================================================
+# Port log
+# =============================================================================
+
+
+class PortLog:
+    """Cycle-stamped handshakes on the block's master, stream and register ports.
+
+    Entries are (cycle, id, address, beats) for AR and AW, (cycle, id, resp)
+    for the last R beat and for B, and (cycle, address) for register writes at
+    their write response. Packet n of the stream starts at starts[n] and ends
+    at tlast[n]. Cycles count rising edges from start().
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.ar, self.r_last, self.aw, self.b = [], [], [], []
+        self.register_writes = []
+        self.beats = 0
+        self.starts, self.tlast = [], []
+        self.task = None
+        self._lite_aw = deque()
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+        return self
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                self._lite_aw.clear()
+                continue
+            cycle = self.cycle
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.ar.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
+                                int(dut.m_axi_arlen.value) + 1))
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) \
+                    and int(dut.m_axi_rlast.value):
+                self.r_last.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value)))
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.aw.append((cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value),
+                                int(dut.m_axi_awlen.value) + 1))
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.b.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
+            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+                if len(self.starts) == len(self.tlast):
+                    self.starts.append(cycle)
+                self.beats += 1
+                if int(dut.s_axis_tlast.value):
+                    self.tlast.append(cycle)
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                self._lite_aw.append(int(dut.s_axil_awaddr.value))
+            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value) and self._lite_aw:
+                self.register_writes.append((cycle, self._lite_aw.popleft()))
+
+    # Queries
+    def writes_to(self, start, end, ident=None):
+        """AW entries whose burst starts in [start, end)."""
+        return [entry for entry in self.aw
+                if start <= entry[2] < end and (ident is None or entry[1] == ident)]
+
+    def reads_of(self, start, end, ident=None):
+        return [entry for entry in self.ar
+                if start <= entry[2] < end and (ident is None or entry[1] == ident)]
 
 
 # =============================================================================

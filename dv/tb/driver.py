@@ -252,7 +252,7 @@ class Block:
         self.memory.write(desc.out_addr, bytes([PAYLOAD_GUARD]) * (desc.tbs // 8 + 64))
 
         self.model.llr_clip, self.model.ms_offset = self.llr_clip, self.ms_offset
-        job.result = predict(self.model, desc, job.beats, job.index)
+        job.result = predict(self.model, desc, job.beats, job.index, **job.extra.get("faults", {}))
         params = job.result.params
         busy = any(other.desc.ctx == desc.ctx and not other.extra.get("retired")
                    for other in self.jobs)

@@ -136,16 +136,16 @@ def extra_rejections(params):
     return ()
 
 
-def predict(model, desc, beats, desc_index):
+def predict(model, desc, beats, desc_index, **faults):
     """The model's result for one job, with the rejections above applied first.
 
     A job rejected here never reaches the model, so its HARQ context is left
-    alone, as for any rejected job.
+    alone, as for any rejected job. Faults are passed on to run_job.
     """
     params = derive(desc, desc_index, model.llr_clip, model.ms_offset, model.p)
     extra = extra_rejections(params)
     if not extra:
-        return model.run_job(desc, beats, desc_index=desc_index)
+        return model.run_job(desc, beats, desc_index=desc_index, **faults)
     params.param_err = 1
     params.errors = params.errors + extra
     result = JobResult(params, status=record.PARAM_ERR)

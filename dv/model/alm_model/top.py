@@ -77,6 +77,7 @@ class JobResult:
     lost: bool = False
     cbs: list = field(default_factory=list)
     softbuf_writes: list = field(default_factory=list)    # (address, bytes)
+    softbuf_cut: list = field(default_factory=list)       # (address, bytes) partly written
     payload: bytes = b""
     tb_crc_ok: bool = False
     record: object = None
@@ -112,9 +113,15 @@ class DecoderModel:
     def reset(self):
         self.harq.reset()
 
-    def run_job(self, desc, beats, desc_index=0, read_errors=(), abort_from_cb=None):
+    def run_job(self, desc, beats, desc_index=0, read_errors=(), abort_from_cb=None,
+                write_errors=(), out_error=False):
         """One job: read_errors names CBs whose prefetch fails; abort_from_cb
-        is the first CB treated as skipped."""
+        is the first CB treated as skipped.
+
+        write_errors names CBs whose write-back gets an error response. Such a
+        CB is written in part, so its image goes to softbuf_cut and the model's
+        memory keeps the old bytes. out_error is a payload write error.
+        """
         params = derive(desc, desc_index, self.llr_clip, self.ms_offset, self.p)
         result = JobResult(params)
         if params.param_err:
@@ -143,11 +150,15 @@ class DecoderModel:
             cb.read_error = (not as_new) and block.cb in read_errors
             cb.buffer = combine(block.llr, params, block.cb, stored, hw_old)
             image = softbuf_image(cb.buffer, params, params.hw_new)
-            result.softbuf_writes.append((address, image))
-            self.memory.write(address, image)
+            if block.cb in write_errors:
+                result.softbuf_cut.append((address, image))
+            else:
+                result.softbuf_writes.append((address, image))
+                self.memory.write(address, image)
             cb.decode = ldpc.decode_buffer(cb.buffer, params)
 
-        self.harq.writeback_done(params, desc_index, complete=not aborted)
+        complete = not aborted and not result.softbuf_cut
+        self.harq.writeback_done(params, desc_index, complete=complete)
 
         skipped = [cb.skipped for cb in result.cbs]
         hard = [cb.decode.hard if cb.decode else np.zeros(params.k_prime, np.uint8)
@@ -160,6 +171,8 @@ class DecoderModel:
         status |= record.INPUT_SHORT if front.input_short else 0
         status |= record.INPUT_LONG if front.input_long else 0
         status |= record.HARQ_RD_ERR if any(cb.read_error for cb in result.cbs) else 0
+        status |= record.HARQ_WR_ERR if result.softbuf_cut else 0
+        status |= record.OUT_WR_ERR if out_error else 0
         status |= record.HARQ_LOST if lost else 0
         status |= record.ABORTED if aborted else 0
         status |= record.NEW_DATA if as_new else 0

@@ -1,0 +1,294 @@
+# =============================================================================
+# recovery.py : top-level harness for abort and AXI error tests
+# =============================================================================
+
+import copy
+
+from cocotb.triggers import RisingEdge
+
+from alm_model import record
+from alm_model.ratematch import cb_address, writeback_length
+from alm_model.recovery import (TrackedMemory, aborted_payload, check_aborted_record,
+                                prefix_payload_errors)
+from alm_model.scenario import SOFTBUF_BASE, SOFTBUF_STRIDE, predict
+
+from .axi import PortLog
+from .driver import (ABORT, CTRL, ENABLE, IRQ_DESC_ERR, IRQ_RECORD_ERR, IRQ_STATUS, PAYLOAD_GUARD,
+                     RECORD_GUARD, STATUS, Block)
+from .seeds import rng
+
+BUSY, HALTED, DESC_ERR, RECORD_ERR = 1, 2, 4, 8
+RESUME, SKIP = 2, 4
+ABORT_ALL = 1 << 31
+DESC_ID, PREFETCH_ID, WRITEBACK_ID, OUTPUT_ID = 0, 1, 2, 3
+
+# Seeded bytes at the start of every context's soft-buffer region
+SEEDED_BYTES = 3 * 4608
+
+# Cycles either side of the abort's write response in which a job's fetch or
+# retirement may fall on either side of the mark
+MARGIN = 4
+
+
+class Harness:
+    """A Block whose model memory is the reference for every soft buffer.
+
+    Each context's region starts with random bytes in both the AXI memory and
+    the model's memory, so a stray write or a stray zero shows up in the
+    region compare. Jobs are placed without the stale pattern of Block.
+    """
+
+    def __init__(self, dut, p=64, **options):
+        self.dut = dut
+        self.block = Block(dut, p, **options)
+        self.jobs = []
+        self.packets = 0
+
+    async def start(self, watchdog_cycles, irq_enable=1, contexts=range(64), salt=500):
+        block = self.block
+        await block.start(watchdog_cycles)
+        block.model.memory = TrackedMemory()
+        self.log = PortLog(self.dut).start()
+        draw = rng(salt)
+        for ctx in contexts:
+            data = draw.randbytes(SEEDED_BYTES)
+            address = block.layout.softbuf(ctx)
+            block.memory.write(address, data)
+            block.model.memory.write(address, data)
+        await block.configure(irq_enable=irq_enable)
+
+    @property
+    def regs(self):
+        return self.block.regs
+
+    @property
+    def memory(self):
+        return self.block.memory
+
+    # Placement
+    def place(self, job, faults=None):
+        """Place a job with the faults the model must apply to it.
+
+        The model memory of the job's soft buffers is kept from before the job,
+        because an abort can leave any line at its old value.
+        """
+        block = self.block
+        model = block.model
+        if faults:
+            job.extra["faults"] = dict(faults)
+        start = job.extra.get("softbuf_addr", block.layout.softbuf(job.desc.ctx))
+        old = model.memory.read(start, SEEDED_BYTES)
+        block.place(job, stale=False)
+        job.extra["before"] = {
+            address: old[address - start:address - start + len(image)]
+            for address, image in job.result.softbuf_writes
+            if start <= address and address + len(image) <= start + SEEDED_BYTES}
+        for address, image in job.result.softbuf_cut:
+            model.memory.allow(address, image)
+        job.extra["packet"] = self.packets
+        self.packets += 1
+        self.jobs.append(job)
+        return job
+
+    def place_written_off(self, job):
+        """Write the descriptor of a job that SKIP will write off; the model never sees it."""
+        block = self.block
+        desc = job.desc
+        number = block.number
+        block.number += 1
+        desc.record_addr = block.layout.record(number)
+        desc.out_addr = block.layout.payload(number)
+        desc.softbuf_addr = block.layout.softbuf(desc.ctx)
+        desc.user_tag = 0xA1C0_0000 | number
+        job.number = number
+        job.index = block.tail
+        block.memory.write(block.layout.ring_base + 64 * block.tail, desc.pack())
+        block.memory.write(desc.record_addr, bytes([RECORD_GUARD]) * 256)
+        block.memory.write(desc.out_addr, bytes([PAYLOAD_GUARD]) * (desc.tbs // 8 + 64))
+        block.tail = (block.tail + 1) % block.ring_size
+        job.extra["packet"] = self.packets
+        self.packets += 1
+        self.jobs.append(job)
+        return job
+
+    def place_followup(self, job, state):
+        """Place a retransmission on a context whose last job was aborted.
+
+        With state "lost" the context is unreadable and the job must become
+        new data with HARQ_LOST. With "either" the specification allows both
+        outcomes, so the opposite of the model's state is predicted as well
+        and kept in extra["alternative"].
+        """
+        model = self.block.model
+        ctx = job.desc.ctx
+        if state == "lost":
+            model.harq.entries[ctx].readable = False
+            return self.place(job)
+        other = copy.deepcopy(model)
+        other.harq.entries[ctx].readable = not model.harq.entries[ctx].readable
+        self.place(job)
+        other.llr_clip, other.ms_offset = model.llr_clip, model.ms_offset
+        job.extra["alternative"] = (other, predict(other, job.desc, job.beats, job.index))
+        return job
+
+    async def post(self):
+        cycle = self.log.cycle
+        for job in self.jobs:
+            job.extra.setdefault("posted", cycle)
+        await self.block.post()
+
+    async def submit(self, jobs, faults=None, send=True):
+        for job in jobs:
+            self.place(job, (faults or {}).get(job.number))
+        await self.post()
+        if send:
+            for job in jobs:
+                await self.block.send(job)
+
+    async def wait_cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    # Port events of one job
+    def events(self, job):
+        """Cycles of the job's fetch, packet, first write-back and payload bursts, and record."""
+        log = self.log
+        layout = self.block.layout
+        desc = job.desc
+        out = {}
+        ring = layout.ring_base + 64 * job.index
+        reads = [entry for entry in log.ar if entry[1] == DESC_ID]
+        done = [entry for entry in log.r_last if entry[1] == DESC_ID]
+        for n, (cycle, _, address, _) in enumerate(reads):
+            if address == ring and cycle >= job.extra["posted"] and "ar" not in out:
+                out["ar"] = cycle
+                out["r"] = done[n][0] if n < len(done) else None
+        writes = [entry for entry in log.aw if entry[1] == OUTPUT_ID]
+        answers = [entry for entry in log.b if entry[1] == OUTPUT_ID]
+        base = desc.record_addr & ~0xFF
+        for n, (cycle, _, address, _) in enumerate(writes):
+            if base <= address < base + 256 and "record_aw" not in out:
+                out["record_aw"] = cycle
+                out["record_b"] = answers[n][0] if n < len(answers) else None
+            if desc.out_addr <= address < desc.out_addr + desc.tbs // 8 and "payload_aw" not in out:
+                out["payload_aw"] = cycle
+        if not job.result.params.param_err:
+            params = job.result.params
+            low, high = cb_address(params, 0), cb_address(params, max(params.c, 1))
+            issued = [entry[0] for entry in log.writes_to(low, high, WRITEBACK_ID)
+                      if entry[0] >= job.extra["posted"]]
+            if issued:
+                out["writeback_aw"] = issued[0]
+        packet = job.extra.get("packet")
+        if packet is not None and packet < len(log.starts):
+            out["start"] = log.starts[packet]
+        if packet is not None and packet < len(log.tlast):
+            out["tlast"] = log.tlast[packet]
+        return out
+
+    def writeback_beats(self, job):
+        """Write-back beats issued for the job's CBs."""
+        params = job.result.params
+        low = cb_address(params, 0)
+        high = cb_address(params, max(params.c, 1))
+        return sum(beats for cycle, _, _, beats in self.log.writes_to(low, high, WRITEBACK_ID)
+                   if cycle >= job.extra["posted"])
+
+    def full_writeback_beats(self, job):
+        params = job.result.params
+        return params.c * writeback_length(params, params.hw_new) // 32
+
+    # Checks
+    def check_exact(self, job, result=None):
+        """Record and payload against the model; soft buffers are left to check_softbufs."""
+        if result is None:
+            return self.block.check(job, softbuf=False)
+        kept = job.result
+        job.result = result
+        try:
+            return self.block.check(job, softbuf=False)
+        finally:
+            job.result = kept
+
+    def check_aborted(self, job):
+        """Record and payload of a job that was marked; returns (errors, decoded)."""
+        memory = self.memory
+        desc = job.desc
+        result = job.result
+        base = desc.record_addr & ~0xFF
+        length = result.record.beats() * record.BEAT_BYTES
+        errors, decoded = check_aborted_record(result, memory.read(base, length))
+        if memory.read(base + length, 256 - length) != bytes([RECORD_GUARD]) * (256 - length):
+            errors.append("bytes past the record were written")
+        if not result.params.param_err:
+            size = desc.tbs // 8
+            expected = aborted_payload(result, decoded)
+            errors += prefix_payload_errors(memory.read(desc.out_addr, size), expected,
+                                            PAYLOAD_GUARD)
+            if memory.read(desc.out_addr + size, 64) != bytes([PAYLOAD_GUARD]) * 64:
+                errors.append("bytes past the payload were written")
+        return errors, decoded
+
+    def settle_followup(self, job):
+        """Check a follow-up retransmission; adopt the alternative when it matched."""
+        errors = self.check_exact(job)
+        if not errors or "alternative" not in job.extra:
+            return errors
+        other, result = job.extra["alternative"]
+        if self.check_exact(job, result):
+            return errors
+        model = self.block.model
+        for address, image in result.softbuf_writes:
+            model.memory.write(address, image)
+        model.harq.entries[job.desc.ctx] = copy.deepcopy(other.harq.entries[job.desc.ctx])
+        job.result = result
+        return []
+
+    def uncertain_softbufs(self, job):
+        """Each line the job's write-back would write may also have kept its old value."""
+        for address, old in job.extra.get("before", {}).items():
+            if old is not None:
+                self.block.model.memory.allow(address, old)
+
+    def check_softbufs(self):
+        """Every context's whole region against the model's memory."""
+        found = self.block.model.memory.differences(self.memory.mem.segs, SOFTBUF_BASE,
+                                                    SOFTBUF_BASE + 64 * SOFTBUF_STRIDE)
+        return [f"soft-buffer line {address:#x} (context {(address - SOFTBUF_BASE) // SOFTBUF_STRIDE})"
+                f" differs from the model" for address in found]
+
+    def check_bus_quiet(self):
+        """Every read burst got its last beat and every write burst its response."""
+        log = self.log
+        errors = []
+        if len(log.r_last) != len(log.ar):
+            errors.append(f"{len(log.ar)} read bursts, {len(log.r_last)} last beats")
+        if len(log.b) != len(log.aw):
+            errors.append(f"{len(log.aw)} write bursts, {len(log.b)} responses")
+        return errors
+
+    async def check_idle(self, sent_beats=None):
+        """Idle with no error flag pending, every packet taken, no burst left open."""
+        status = await self.regs.read_ok(STATUS)
+        pending = await self.regs.read_ok(IRQ_STATUS)
+        errors = []
+        if status & (BUSY | HALTED | DESC_ERR | RECORD_ERR) or status >> 8 & 0xF:
+            errors.append(f"STATUS {status:#x} when every job has retired")
+        if pending & (IRQ_DESC_ERR | IRQ_RECORD_ERR):
+            errors.append(f"IRQ_STATUS {pending:#x} holds an error")
+        if sent_beats is not None and self.log.beats != sent_beats:
+            errors.append(f"{self.log.beats} stream beats taken of {sent_beats} sent")
+        return errors + self.check_bus_quiet()
+
+    async def abort(self, value):
+        """Write ABORT; returns the cycle of its write response."""
+        count = len(self.log.register_writes)
+        await self.regs.write_ok(ABORT, value)
+        await RisingEdge(self.dut.clk)
+        written = [cycle for cycle, address in self.log.register_writes[count:] if address == ABORT]
+        assert len(written) == 1, f"{len(written)} ABORT write responses logged for one write"
+        return written[0]
+
+
+__all__ = ["Harness", "ABORT_ALL", "BUSY", "HALTED", "DESC_ERR", "RECORD_ERR", "RESUME", "SKIP",
+           "CTRL", "ENABLE", "STATUS", "MARGIN"]

@@ -62,15 +62,16 @@ it. A test named "not yet written" does not exist in the repository.
      - The class is final at the first fill; the readable state follows the
        last job that passed its first fill.
      - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors and
-       abort_mid_job
+       abort_mid_job; top_axi_errors: write_back_error; top_abort:
+       retransmission on every aborted context
    * - 6
      - Units sampling an abort at different CB boundaries shift one CB's LLRs
        into the next job.
      - serious
      - A flag never changes how much data a token carries; every unit samples
        abort at its own boundary.
-     - rr: abort_mid_job; out_dma: aborted_before_first_cb; abort at random
-       cycles at the top is not yet written
+     - rr: abort_mid_job; out_dma: aborted_before_first_cb; top_abort:
+       abort_one_job_at_random_cycles and abort_all_at_random_cycles
    * - 7
      - Chaining fixed powers of the CRC matrix gives A^(a + 2^j), so the CB
        CRC fails at all but one lifting size.

@@ -57,6 +57,18 @@ top_e2e_large       top level at P = 384: TBs of two and three CBs with two
 top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
                     random TB shapes, noise, decoder settings, ring sizes,
                     memory latency and backpressure, on fixed seeds
+top_abort           top level at P = 64: ABORT of one index and of all jobs
+                    at random cycles and just after a payload burst, under
+                    AXI and stream backpressure, with records, payloads and
+                    every soft-buffer region checked against the model,
+                    retransmissions on the aborted contexts, later jobs
+                    bit-exact, and ABORT of retired and unfetched indices
+top_axi_errors      top level at P = 64: SLVERR and DECERR on descriptor
+                    reads (RESUME and SKIP), HARQ prefetch reads, write-back,
+                    payload and record writes beside traffic on other
+                    contexts, with records, STATUS, the interrupt, queued
+                    retransmissions and every soft-buffer region checked
+                    against the model
 top_throughput      decoded payload rate at Zc = 384 against the targets
 top_latency         last input beat to last record at Zc = 384, at carrier
                     pace against the target and at full rate
@@ -81,10 +93,10 @@ NDI toggle on a context holding stale data         rr, top_e2e
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl
-Descriptor read error, RESUME and SKIP             job_ctrl
+Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors
 Payload starting 32 to 512 bytes below 4 KB        out_dma
-Write-back error with a queued retransmission      job_ctrl, rr
-Abort in mid-job, later jobs bit-exact             rr, out_dma; top: not yet
+Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors
+Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==========================
 

@@ -7,7 +7,8 @@ import cocotb
 from alm_model import record
 from alm_model.params import Descriptor
 from alm_model.scenario import raw_job, tb_job
-from tb.recovery import ABORT_ALL, MARGIN, Harness
+from tb.driver import IRQ_DESC_ERR, IRQ_STATUS
+from tb.recovery import ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RESUME, STATUS, Harness
 from tb.seeds import rng
 
 P = 64
@@ -119,6 +120,40 @@ async def wait_for(harness, jobs, event, limit=20_000):
     raise AssertionError(f"no job reached {event}")
 
 
+def check_batch(harness, jobs, mark, targets, stages):
+    """Records and payloads of a batch against an abort answered at cycle mark.
+
+    Returns the failures, the state each job left its context in ("readable",
+    "lost" or "either") and a note per job for the log.
+    """
+    failures = []
+    states = {}
+    notes = []
+    for job in jobs:
+        verdict = judge(harness, job, mark, targets)
+        notes.append(f"job {job.number} {verdict}")
+        states[job.number] = "readable"
+        if verdict == "unmarked":
+            errors = harness.check_exact(job)
+        else:
+            errors = []
+            aborted = verdict == "marked" or bool(harness.check_exact(job))
+            if aborted:
+                errors, decoded = harness.check_aborted(job)
+                harness.uncertain_softbufs(job)
+                stage = stage_at(harness.events(job), mark)
+                notes[-1] += f" while {stage}, {decoded} of {job.result.params.c} CBs decoded"
+                if verdict == "marked":
+                    stages.add(stage)
+            if not job.result.params.param_err:
+                cut = harness.writeback_beats(job) < harness.full_writeback_beats(job)
+                states[job.number] = "lost" if cut else "either"
+                if cut and not aborted:
+                    errors.append("write-back cut without ABORTED in the record")
+        failures += [f"job {job.number} ({job.name}, {verdict}): {e}" for e in errors]
+    return failures, states, notes
+
+
 async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, trigger="random",
                 carried=None):
     """A batch of four or five jobs, one abort, then follow-ups on the aborted contexts.
@@ -173,32 +208,7 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
     for job in jobs + ([queued] if queued else []):
         job.extra["retired"] = True
 
-    # records and payloads; the state each context is left in
-    failures = []
-    states = {}
-    notes = []
-    for job in jobs:
-        verdict = judge(harness, job, mark, targets)
-        notes.append(f"job {job.number} {verdict}")
-        states[job.number] = "readable"
-        if verdict == "unmarked":
-            errors = harness.check_exact(job)
-        else:
-            errors = []
-            aborted = verdict == "marked" or bool(harness.check_exact(job))
-            if aborted:
-                errors, decoded = harness.check_aborted(job)
-                harness.uncertain_softbufs(job)
-                stage = stage_at(harness.events(job), mark)
-                notes[-1] += f" while {stage}, {decoded} of {job.result.params.c} CBs decoded"
-                if verdict == "marked":
-                    stages.add(stage)
-            if not job.result.params.param_err:
-                cut = harness.writeback_beats(job) < harness.full_writeback_beats(job)
-                states[job.number] = "lost" if cut else "either"
-                if cut and not aborted:
-                    errors.append("write-back cut without ABORTED in the record")
-        failures += [f"job {job.number} ({job.name}, {verdict}): {e}" for e in errors]
+    failures, states, notes = check_batch(harness, jobs, mark, targets, stages)
 
     # the queued retransmission combines only a buffer written back in full
     if queued is not None:
@@ -307,3 +317,48 @@ async def abort_of_retired_and_unfetched_jobs(dut):
     failures += harness.check_softbufs()
     failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
     assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def abort_all_while_halted(dut):
+    """ABORT with ALL while a descriptor read error holds the ring; RESUME then runs on.
+
+    The jobs in slots are marked, the failed index is not fetched yet and must
+    decode in full after RESUME, as must every later job.
+    """
+    harness = await start(dut, 91)
+    block = harness.block
+    regs = harness.regs
+    contexts = Contexts()
+    jobs = [first_transmission(SHAPES[n], contexts.take(), 9500 + n) for n in (0, 3, 6)]
+    held = first_transmission(SHAPES[1], contexts.take(), 9510)
+    later = [first_transmission(SHAPES[2], contexts.take(), 9520)]
+    for job in jobs + [held] + later:
+        harness.place(job)
+    ring = block.layout.ring_base + 64 * held.index
+    harness.memory.fail_reads(ring, ring + 64)
+    await harness.post()
+    for job in jobs + [held] + later:
+        await block.send(job)
+    for _ in range(400):
+        if await regs.read_ok(STATUS) & HALTED:
+            break
+        await harness.wait_cycles(10)
+    else:
+        raise AssertionError("the ring did not halt at the failed descriptor")
+    mark = await harness.abort(ABORT_ALL)
+    harness.memory.clear_errors()
+    await regs.write_ok(CTRL, ENABLE | RESUME)
+    await block.wait_completed(len(jobs) + 1 + len(later))
+    await regs.write_ok(STATUS, DESC_ERR)
+    await regs.write_ok(IRQ_STATUS, IRQ_DESC_ERR)
+
+    failures, _, notes = check_batch(harness, jobs, mark, jobs, set())
+    for job in [held] + later:
+        failures += [f"job {job.number}: {e}" for e in harness.check_exact(job)]
+    for job in jobs + [held] + later:
+        job.extra["retired"] = True
+    failures += harness.check_softbufs()
+    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
+    assert not failures, f"abort at cycle {mark}:\n" + "\n".join(failures)
+    cocotb.log.info("abort all while halted at cycle %d: %s", mark, "; ".join(notes))

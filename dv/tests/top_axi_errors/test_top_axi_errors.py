@@ -136,8 +136,9 @@ async def descriptor_read_error_then_resume(dut):
         jobs = before + [failing] + after
         for job in jobs:
             harness.place(job)
+        # the second round fails the descriptor's second beat only
         ring = block.layout.ring_base + 64 * failing.index
-        harness.memory.fail_reads(ring, ring + 64, response)
+        harness.memory.fail_reads(ring + 32 * round_, ring + 64, response)
         await harness.post()
         for job in jobs:
             await block.send(job)
@@ -175,8 +176,9 @@ async def descriptor_read_error_then_skip(dut):
         harness.place_written_off(written_off)
         for job in [retx] + later:
             harness.place(job)
+        # the second round fails the descriptor's first beat only
         ring = block.layout.ring_base + 64 * written_off.index
-        harness.memory.fail_reads(ring, ring + 64, response)
+        harness.memory.fail_reads(ring, ring + 64 - 32 * round_, response)
         await harness.post()
         for job in [first] + others + [written_off, retx] + later:
             await block.send(job)
@@ -219,9 +221,13 @@ async def prefetch_read_error(dut):
         retx = again(first, rv=2)
         harness.place(retx, {"read_errors": (0,)})
         jobs = [retx] + [harness.place(job) for job in traffic(seed + 2, [ctx + 2, ctx + 3])]
+        # the second round fails one beat inside the CB's second burst, once
         params = retx.result.params
         low = cb_address(params, 0)
-        harness.memory.fail_reads(low, low + params.cb_stride, response)
+        if round_ == 0:
+            harness.memory.fail_reads(low, low + params.cb_stride, response)
+        else:
+            harness.memory.fail_reads(low + 512 + 5 * 32, low + 512 + 6 * 32, response, count=1)
         base = block.retired
         await harness.post()
         for job in jobs:
@@ -393,3 +399,74 @@ async def record_write_error(dut):
         await run(harness, [retx])
         assert not retx.result.status & (record.NEW_DATA | record.HARQ_LOST)
         await finish(harness, jobs + [retx], exact)
+
+
+# =============================================================================
+# Several error classes at once
+# =============================================================================
+
+
+@cocotb.test()
+async def errors_of_every_class_together(dut):
+    """One retransmission meets prefetch, write-back and payload errors, another job a
+    record error, beside clean traffic; the queued retransmission behind it is HARQ_LOST."""
+    harness = await start(dut, 71)
+    block = harness.block
+    regs = harness.regs
+    ctx = 60
+    first = transmission(SHAPES[3], ctx, 1300)
+    await run(harness, [first])
+
+    failing = again(first, rv=1)
+    queued = again(first, rv=2)
+    recorded = transmission(SHAPES[0], ctx + 1, 1310)
+    others = traffic(1320, [ctx + 2, ctx + 3])
+    # RV1 alone, as the prefetch error leaves it, need not decode
+    failing.noiseless = False
+    harness.place(failing, {"read_errors": (0,), "write_errors": (0,), "out_error": True})
+    harness.place(others[0])
+    harness.place(queued)
+    harness.place(recorded)
+    harness.place(others[1])
+    jobs = [failing, others[0], queued, recorded, others[1]]
+    params = failing.result.params
+    low = cb_address(params, 0)
+    harness.memory.fail_reads(low + 512, low + 544, AxiResp.DECERR, count=1)
+    harness.memory.fail_writes(low + 1024, low + 1056, AxiResp.SLVERR, count=1)
+    harness.memory.fail_writes(failing.desc.out_addr, failing.desc.out_addr + 32, AxiResp.DECERR)
+    record_addr = recorded.desc.record_addr
+    harness.memory.fail_writes(record_addr, record_addr + 256, AxiResp.SLVERR)
+    base = block.retired
+    await harness.post()
+    for job in jobs:
+        await block.send(job)
+    await block.wait_completed(base + len(jobs))
+    harness.memory.clear_errors()
+    flags = record.HARQ_RD_ERR | record.HARQ_WR_ERR | record.OUT_WR_ERR
+    assert failing.result.status & flags == flags
+    assert queued.result.status & record.HARQ_LOST
+
+    status = await regs.read_ok(STATUS)
+    assert status & (RECORD_ERR | DESC_ERR | HALTED) == RECORD_ERR, f"STATUS {status:#x}"
+    assert await regs.read_ok(IRQ_STATUS) & (IRQ_RECORD_ERR | IRQ_DESC_ERR) == IRQ_RECORD_ERR
+    await regs.write_ok(STATUS, RECORD_ERR)
+    await regs.write_ok(IRQ_STATUS, IRQ_RECORD_ERR)
+
+    def exact(job):
+        if job is failing:
+            size = job.desc.tbs // 8
+            errors = [e for e in harness.check_exact(job) if not e.startswith("payload")]
+            return errors + cut_payload_errors(block.memory.read(job.desc.out_addr, size),
+                                               job.result.payload, PAYLOAD_GUARD, 0)
+        if job is recorded:
+            errors = [e for e in harness.check_exact(job) if not e.startswith("record")
+                      and not e.startswith("bytes past the record")]
+            if block.memory.read(record_addr, 256) != bytes([RECORD_GUARD]) * 256:
+                errors.append("the failed record burst wrote memory")
+            return errors
+        return None
+
+    third = again(first, rv=3)
+    await run(harness, [third])
+    assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST)
+    await finish(harness, [first] + jobs + [third], exact)

@@ -155,7 +155,7 @@ def check_batch(harness, jobs, mark, targets, stages):
 
 
 async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, trigger="random",
-                carried=None):
+                carried=None, queue="retransmission"):
     """A batch of four or five jobs, one abort, then follow-ups on the aborted contexts.
 
     The abort comes at a random cycle, or a few random cycles after the last
@@ -163,8 +163,9 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
     burst of the batch ("output"), so that jobs are also caught while they
     combine and while their results are written out. A job carried over from
     the last trial is retransmitted in the batch, so that some aborts meet a
-    prefetch. With one index aborted, a retransmission of the victim is
-    queued behind it. Returns the fresh job of the follow-ups.
+    prefetch. With one index aborted, a retransmission of the victim or new
+    data on its context is queued behind it (queue). Returns the fresh job
+    of the follow-ups.
     """
     block = harness.block
     jobs = []
@@ -182,8 +183,11 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
     base = block.retired
     for job in jobs:
         harness.place(job)
-    if mode == "one" and trigger != "output":
+    if mode == "one" and trigger != "output" and queue == "retransmission":
         queued = harness.place_followup(retransmission(victim), "either")
+    elif mode == "one" and trigger != "output":
+        shape = victim.extra["shape"][0]
+        queued = harness.place(first_transmission(shape, victim.desc.ctx, seed + 9))
     await harness.post()
     for job in jobs + ([queued] if queued else []):
         await block.send(job)
@@ -210,8 +214,12 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
 
     failures, states, notes = check_batch(harness, jobs, mark, targets, stages)
 
-    # the queued retransmission combines only a buffer written back in full
-    if queued is not None:
+    # a queued retransmission combines only a buffer written back in full,
+    # and queued new data is never touched by the abort
+    if queued is not None and queue != "retransmission":
+        failures += [f"queued job {queued.number}: {e}" for e in harness.check_exact(queued)]
+        notes.append(f"queued new data job {queued.number}")
+    elif queued is not None:
         errors = harness.settle_followup(queued)
         lost = bool(queued.result.status & record.HARQ_LOST)
         if states[victim.number] == "lost" and not lost:
@@ -228,7 +236,10 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
     # follow-ups: retransmissions on the aborted contexts and one fresh job
     followups = [(job, states[job.number]) for job in jobs
                  if states[job.number] != "readable" and not (queued and job is victim)]
-    after = [harness.place_followup(retransmission(job), state) for job, state in followups]
+    if queued is not None and queue != "retransmission":
+        followups.append((queued, "readable"))
+    after = [harness.place(retransmission(job)) if state == "readable"
+             else harness.place_followup(retransmission(job), state) for job, state in followups]
     fresh = first_transmission(SHAPES[seed % len(SHAPES)], contexts.take(), seed + 50)
     after.append(harness.place(fresh))
     base = block.retired
@@ -243,6 +254,8 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
         errors = harness.settle_followup(job)
         if state == "lost" and not job.result.status & record.HARQ_LOST:
             errors.append("combined the buffer of an aborted job whose write-back was cut")
+        if state == "readable" and job.result.status & (record.HARQ_LOST | record.NEW_DATA):
+            errors.append("model: the retransmission after queued new data did not combine")
         failures += [f"follow-up job {job.number} ({job.name}, {state}): {e}" for e in errors]
     failures += [f"job {fresh.number}: {e}" for e in harness.check_exact(fresh)]
     failures += harness.check_softbufs()
@@ -274,7 +287,8 @@ async def abort_one_job_at_random_cycles(dut):
     carried = None
     for number, trigger in enumerate(TRIGGERS):
         carried = await trial(harness, contexts, draw, 7000 + 100 * number, "one", stages,
-                              trigger=trigger, carried=carried)
+                              trigger=trigger, carried=carried,
+                              queue="new data" if number % 2 else "retransmission")
     cocotb.log.info("marked jobs were aborted while %s", sorted(stages))
 
 

@@ -58,17 +58,19 @@ top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
                     random TB shapes, noise, decoder settings, ring sizes,
                     memory latency and backpressure, on fixed seeds
 top_abort           top level at P = 64: ABORT of one index and of all jobs
-                    at random cycles and just after a payload burst, under
-                    AXI and stream backpressure, with records, payloads and
+                    at random cycles, at the end of a packet and after a
+                    payload burst, and while the ring is halted, under AXI
+                    and stream backpressure, with records, payloads and
                     every soft-buffer region checked against the model,
-                    retransmissions on the aborted contexts, later jobs
-                    bit-exact, and ABORT of retired and unfetched indices
+                    queued and later retransmissions on the aborted
+                    contexts, later jobs bit-exact, and ABORT of retired
+                    and unfetched indices
 top_axi_errors      top level at P = 64: SLVERR and DECERR on descriptor
                     reads (RESUME and SKIP), HARQ prefetch reads, write-back,
-                    payload and record writes beside traffic on other
-                    contexts, with records, STATUS, the interrupt, queued
-                    retransmissions and every soft-buffer region checked
-                    against the model
+                    payload and record writes, alone and together, beside
+                    traffic on other contexts, with records, STATUS, the
+                    interrupt, queued retransmissions and every soft-buffer
+                    region checked against the model
 top_throughput      decoded payload rate at Zc = 384 against the targets
 top_latency         last input beat to last record at Zc = 384, at carrier
                     pace against the target and at full rate

@@ -181,8 +181,9 @@ example a job that has already retired or has not been fetched, is not
 affected. An aborted job still consumes its packet up to TLAST. Each unit
 samples the mark at its own CB boundaries and treats the job's later CBs as
 skipped: no HARQ prefetch or write-back burst and no payload burst is issued
-for them, bursts already issued complete, and the job's context is
-invalidated (section 6.3). The CB splitter samples the mark when the first
+for them, bursts already issued complete, and when the mark stops any of
+the job's write-back the context is no longer readable (section 6.3). An
+aborted job whose every CB was written back leaves its context readable. The CB splitter samples the mark when the first
 LLRs of a CB pass it, so every LLR of one CB carries the same skip flag. The record carries ``ABORTED`` and the per-CB
 status of the CBs that were decoded before the mark took effect. From the
 first payload burst after the mark, no payload of the job is written.

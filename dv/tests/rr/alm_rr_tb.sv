@@ -131,10 +131,7 @@ module alm_rr_tb
     output logic [           2:0] m_axi_arprot,
     output logic                  m_axi_arvalid,
     input  logic                  m_axi_arready,
-    // IDs are fixed per requester, so the responses' IDs are not checked
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [  AXI_ID_W-1:0] m_axi_rid,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [AXI_DATA_W-1:0] m_axi_rdata,
     input  logic [           1:0] m_axi_rresp,
     input  logic                  m_axi_rlast,
@@ -156,9 +153,7 @@ module alm_rr_tb
     output logic                  m_axi_wlast,
     output logic                  m_axi_wvalid,
     input  logic                  m_axi_wready,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic [  AXI_ID_W-1:0] m_axi_bid,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic [           1:0] m_axi_bresp,
     input  logic                  m_axi_bvalid,
     output logic                  m_axi_bready,
@@ -206,23 +201,22 @@ module alm_rr_tb
   // Slot table
   // ---------------------------------------------------------------------------
 
-  job_param_t param_table[JOB_SLOTS];
-
-  always_ff @(posedge clk) begin
-    if (param_we) begin
-      param_table[param_slot] <= job_param_t'(param_data);
-    end
-  end
-
-  assign slots.ready   = slot_ready;
-  assign slots.lap     = slot_lap;
-  assign slots.abort   = slot_abort;
-  assign slots.wb_done = '0;
-
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    assign slots.param[s]  = param_table[s];
-    assign slots.status[s] = '0;
-  end
+  alm_tb_slot_table #(
+      .STATUS(1'b0)
+  ) u_slot_table (
+      .clk        (clk),
+      .param_we   (param_we),
+      .param_slot (param_slot),
+      .param_data (param_data),
+      .status_we  (1'b0),
+      .status_slot('0),
+      .status_data('0),
+      .ready      (slot_ready),
+      .lap        (slot_lap),
+      .abort      (slot_abort),
+      .wb_done    ('0),
+      .slots      (slots)
+  );
 
   // ---------------------------------------------------------------------------
   // Streams and handshakes
@@ -272,38 +266,50 @@ module alm_rr_tb
   // AXI4 master
   // ---------------------------------------------------------------------------
 
-  assign m_axi_arid              = ID_HARQ_RD;
-  assign m_axi_araddr            = harq_rd.ar_addr;
-  assign m_axi_arlen             = harq_rd.ar_len;
-  assign m_axi_arsize            = 3'd5;
-  assign m_axi_arburst           = 2'b01;
-  assign m_axi_arcache           = 4'b0011;
-  assign m_axi_arprot            = 3'b000;
-  assign m_axi_arvalid           = harq_rd.ar_valid;
-  assign harq_rd.ar_ready        = m_axi_arready;
-  assign harq_rd.r_valid         = m_axi_rvalid;
-  assign harq_rd.r_data          = m_axi_rdata;
-  assign harq_rd.r_resp          = m_axi_rresp;
-  assign harq_rd.r_last          = m_axi_rlast;
-  assign m_axi_rready            = harq_rd.r_ready;
+  alm_tb_axi_rd_port #(
+      .ID(ID_HARQ_RD)
+  ) u_axi_rd_port (
+      .requester    (harq_rd),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
 
-  assign m_axi_awid              = ID_HARQ_WR;
-  assign m_axi_awaddr            = harq_wr.aw_addr;
-  assign m_axi_awlen             = harq_wr.aw_len;
-  assign m_axi_awsize            = 3'd5;
-  assign m_axi_awburst           = 2'b01;
-  assign m_axi_awcache           = 4'b0011;
-  assign m_axi_awprot            = 3'b000;
-  assign m_axi_awvalid           = harq_wr.aw_valid;
-  assign harq_wr.aw_ready        = m_axi_awready;
-  assign m_axi_wdata             = harq_wr.w_data;
-  assign m_axi_wstrb             = harq_wr.w_strb;
-  assign m_axi_wlast             = harq_wr.w_last;
-  assign m_axi_wvalid            = harq_wr.w_valid;
-  assign harq_wr.w_ready         = m_axi_wready;
-  assign harq_wr.b_valid         = m_axi_bvalid;
-  assign harq_wr.b_resp          = m_axi_bresp;
-  assign m_axi_bready            = harq_wr.b_ready;
+  alm_tb_axi_wr_port #(
+      .ID(ID_HARQ_WR)
+  ) u_axi_wr_port (
+      .requester    (harq_wr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
+  );
 
   // ---------------------------------------------------------------------------
   // Unit

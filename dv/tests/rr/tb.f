@@ -1,1 +1,2 @@
+-F ../tb_helpers/tb_units.f
 alm_rr_tb.sv

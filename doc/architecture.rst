@@ -51,7 +51,9 @@ Soft demapper               alm_soft_demap                     max-log LLRs, sca
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_cb_buffer, alm_harq_mgr        CB buffers, soft-buffer traffic
+                            alm_cb_buffer, alm_harq_mgr,       CB buffers, soft-buffer traffic
+                            alm_harq_prefetch,
+                            alm_harq_writeback
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
                             alm_ldpc_dp
 CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing

@@ -3,5 +3,7 @@ rr/alm_cbb_rmw_if.sv
 rr/alm_cbb_drain_if.sv
 rr/alm_rate_recover.sv
 rr/alm_cb_buffer.sv
+rr/alm_harq_prefetch.sv
+rr/alm_harq_writeback.sv
 rr/alm_harq_mgr.sv
 rr/alm_rr.sv

@@ -1,0 +1,298 @@
+// =============================================================================
+// alm_harq_prefetch.sv : CB buffer clear and soft-buffer prefetch
+// =============================================================================
+
+module alm_harq_prefetch
+  import alm_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+           alm_slot_if.reader      slots,
+           alm_harq_if.manager     harq,
+           alm_axi_rd_if.master    harq_rd,
+           alm_cbb_fill_if.manager fill,
+    output logic                   flag_valid,
+    input  logic                   flag_ready,
+    output job_tag_t               flag_job,
+    output status_t                flag_flags
+);
+
+  localparam int LINES_W = 11;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
+
+  typedef enum logic [2:0] {
+    FILL_IDLE,
+    FILL_CLASS,
+    FILL_CB,
+    FILL_CLEAR,
+    FILL_READ,
+    FILL_RECLEAR,
+    FILL_DONE
+  } fill_state_t;
+
+  typedef struct packed {
+    job_tag_t job;
+    status_t  flags;
+  } flag_event_t;
+
+  function automatic logic [LINES_W-1:0] line_count(logic [COL_W-1:0] high_column,
+                                                    logic [GROUP_W:0] groups);
+    return LINES_W'(LINES_W'(high_column - 1'b1) * LINES_W'(groups));
+  endfunction
+
+  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [LINES_W-1:0] lines_left);
+    return (lines_left > LINES_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
+                                                : AXI_LEN_W'(lines_left - 1'b1);
+  endfunction
+
+  // RLAST and the flag queue's count are not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          r_last_unused;
+  logic        [           1:0]  fill_flag_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  fill_state_t                   fill_state;
+  job_tag_t                      fill_tag;
+  logic        [    SLOT_W-1:0]  fill_slot;
+
+  // Only a few job fields are read here
+  // verilator lint_off UNUSEDSIGNAL
+  job_param_t                    fill_param;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [  CB_CNT_W-1:0]  fill_cb;
+  logic        [  CB_CNT_W-1:0]  fill_count;
+  logic                          fill_prefetch;
+  logic                          fill_skip;
+  logic        [     GROUP_W:0]  fill_groups;
+  logic        [   LINES_W-1:0]  fill_lines;
+  logic        [AXI_ADDR_W-1:0]  fill_base;
+  logic        [          19:0]  fill_stride;
+  logic        [   LINES_W-1:0]  ar_left;
+  logic        [AXI_ADDR_W-1:0]  ar_addr;
+  logic        [   LINES_W-1:0]  r_left;
+  logic        [    WORD_W-1:0]  r_word;
+  logic        [     GROUP_W:0]  r_group;
+  logic                          r_error;
+  logic                          r_fire;
+  logic                          r_beat_valid;
+  logic                          r_beat_error;
+  logic        [AXI_DATA_W-1:0]  r_beat_data;
+  logic                          ar_fire;
+  logic                          fill_job_empty;
+
+  logic                          fill_flag_push;
+  flag_event_t                   fill_flag_event;
+  logic                          fill_flag_ready;
+  flag_event_t                   fill_flag_head;
+
+  assign fill_slot      = tag_slot(fill_tag);
+  assign fill_param     = slots.param[fill_slot];
+  assign fill_job_empty = fill_param.param_err || fill_param.no_record || (fill_param.c == '0);
+  assign ar_fire        = harq_rd.ar_valid && harq_rd.ar_ready;
+  assign r_fire         = harq_rd.r_valid && harq_rd.r_ready;
+
+  // ===========================================================================
+  // Fill sequence, one CB ahead of the combiner
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_state <= FILL_IDLE;
+      fill_tag   <= '0;
+    end else begin
+      unique case (fill_state)
+        FILL_IDLE: begin
+          if (slots.live(fill_tag)) begin
+            if (fill_job_empty) begin
+              fill_tag <= tag_next(fill_tag);
+            end else begin
+              fill_state <= FILL_CLASS;
+            end
+          end
+        end
+        FILL_CLASS: begin
+          if (harq.fill_ack) begin
+            fill_state <= FILL_CB;
+          end
+        end
+        FILL_CB: begin
+          if (fill.free) begin
+            fill_state <= FILL_CLEAR;
+          end
+        end
+        FILL_CLEAR: begin
+          fill_state <= (fill_prefetch && !fill_skip) ? FILL_READ : FILL_DONE;
+        end
+        FILL_READ: begin
+          if (r_beat_valid && r_left == LINES_W'(1)) begin
+            fill_state <= (r_error || r_beat_error) ? FILL_RECLEAR : FILL_DONE;
+          end
+        end
+        FILL_RECLEAR: begin
+          if (fill_flag_ready) begin
+            fill_state <= FILL_DONE;
+          end
+        end
+        default: begin
+          if (fill_cb == fill_count - 1'b1) begin
+            fill_tag   <= tag_next(fill_tag);
+            fill_state <= FILL_IDLE;
+          end else begin
+            fill_state <= FILL_CB;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Job and CB parameters
+  always_ff @(posedge clk) begin
+    if (fill_state == FILL_IDLE) begin
+      fill_count  <= fill_param.c;
+      fill_groups <= fill_param.groups;
+      fill_lines  <= line_count(fill_param.hw_old, fill_param.groups);
+      fill_base   <= fill_param.softbuf_addr;
+      fill_stride <= fill_param.cb_stride;
+      fill_cb     <= '0;
+    end
+    if (fill_state == FILL_CLASS && harq.fill_ack) begin
+      fill_prefetch <= !harq.fill_as_new && fill_param.harq_retx && fill_param.hw_old_valid
+                       && (fill_param.hw_old >= COL_W'(FIRST_COL));
+    end
+    if (fill_state == FILL_CB) begin
+      fill_skip <= slots.abort[fill_slot];
+    end
+    if (fill_state == FILL_DONE) begin
+      fill_cb   <= fill_cb + 1'b1;
+      fill_base <= fill_base + AXI_ADDR_W'(fill_stride);
+    end
+  end
+
+  assign harq.fill_req = (fill_state == FILL_CLASS) && fill_flag_ready && rst_n;
+  assign harq.fill_job = fill_tag;
+
+  assign fill.clear    = (fill_state == FILL_CLEAR)
+                      || ((fill_state == FILL_RECLEAR) && fill_flag_ready);
+  assign fill.done     = (fill_state == FILL_DONE);
+
+  always_comb begin
+    fill.token         = '0;
+    fill.token.job     = fill_tag;
+    fill.token.cb      = CB_W'(fill_cb);
+    fill.token.buffer  = fill.buffer;
+    fill.token.skip    = fill_skip;
+    fill.token.last_cb = (fill_cb == fill_count - 1'b1);
+  end
+
+  // ===========================================================================
+  // Prefetch reads
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (fill_state == FILL_CLEAR) begin
+      ar_left <= fill_lines;
+      ar_addr <= fill_base;
+    end else if (ar_fire) begin
+      ar_left <= ar_left - (LINES_W'(harq_rd.ar_len) + 1'b1);
+      ar_addr <= ar_addr + AXI_ADDR_W'(BURST_BYTES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      harq_rd.ar_valid <= 1'b0;
+    end else if (ar_fire) begin
+      harq_rd.ar_valid <= 1'b0;
+    end else if (fill_state == FILL_READ && ar_left != '0 && !harq_rd.ar_valid) begin
+      harq_rd.ar_valid <= 1'b1;
+    end
+  end
+
+  assign harq_rd.ar_addr = ar_addr;
+  assign harq_rd.ar_len  = burst_len(ar_left);
+  assign harq_rd.r_ready = (fill_state == FILL_READ) && rst_n;
+
+  // Read beats are registered before they fan out to the buffer banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat_valid <= 1'b0;
+    end else begin
+      r_beat_valid <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_beat_error <= (harq_rd.r_resp != RESP_OKAY);
+    r_beat_data  <= harq_rd.r_data;
+  end
+
+  // Lines in soft-buffer order, column by column
+  always_ff @(posedge clk) begin
+    if (fill_state == FILL_CLEAR) begin
+      r_left  <= fill_lines;
+      r_word  <= '0;
+      r_group <= '0;
+      r_error <= 1'b0;
+    end else if (r_beat_valid) begin
+      r_left <= r_left - 1'b1;
+      if (r_beat_error) begin
+        r_error <= 1'b1;
+      end
+      if (r_group == fill_groups - 1'b1) begin
+        r_group <= '0;
+        r_word  <= r_word + 1'b1;
+      end else begin
+        r_group <= r_group + 1'b1;
+      end
+    end
+  end
+
+  // An errored CB stops writing and is cleared again once every beat is in
+  // Beat counts end each burst, so RLAST is left to the checker
+  assign r_last_unused = harq_rd.r_last;
+
+  assign fill.wr_valid = r_beat_valid && !r_error && !r_beat_error;
+  assign fill.wr_word  = r_word;
+  assign fill.wr_group = GROUP_W'(r_group);
+  assign fill.wr_llr   = r_beat_data;
+
+  // ===========================================================================
+  // Class and prefetch flags
+  // ===========================================================================
+
+  always_comb begin
+    fill_flag_push        = 1'b0;
+    fill_flag_event.job   = fill_tag;
+    fill_flag_event.flags = '0;
+    if (fill_state == FILL_CLASS && harq.fill_ack) begin
+      fill_flag_event.flags[FLAG_NEW_DATA]  = harq.fill_as_new || !fill_param.harq_retx;
+      fill_flag_event.flags[FLAG_HARQ_LOST] = harq.fill_lost || fill_param.harq_lost;
+      fill_flag_push                        = |fill_flag_event.flags;
+    end
+    if (fill_state == FILL_RECLEAR && fill_flag_ready) begin
+      fill_flag_event.flags[FLAG_HARQ_RD] = 1'b1;
+      fill_flag_push                      = 1'b1;
+    end
+  end
+
+  alm_fifo #(
+      .WIDTH       ($bits(flag_event_t)),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_fill_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_flag_push),
+      .in_ready (fill_flag_ready),
+      .in_data  (fill_flag_event),
+      .out_valid(flag_valid),
+      .out_ready(flag_ready),
+      .out_data (fill_flag_head),
+      .count    (fill_flag_count)
+  );
+
+  assign flag_job   = fill_flag_head.job;
+  assign flag_flags = fill_flag_head.flags;
+
+endmodule

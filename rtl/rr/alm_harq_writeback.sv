@@ -1,0 +1,517 @@
+// =============================================================================
+// alm_harq_writeback.sv : soft-buffer write-back of drained CB buffers
+// =============================================================================
+
+module alm_harq_writeback
+  import alm_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+           alm_slot_if.reader       slots,
+           alm_harq_if.manager      harq,
+           alm_axi_wr_if.master     harq_wr,
+           alm_cbb_drain_if.manager drain,
+    output logic                    flag_valid,
+    input  logic                    flag_ready,
+    output job_tag_t                flag_job,
+    output status_t                 flag_flags
+);
+
+  localparam int LINES_W = 11;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
+  localparam int DATA_DEPTH = 2 * BURST_BEATS;
+  localparam int COUNT_W = $clog2(DATA_DEPTH + 1);
+  localparam int WB_SEQ_W = 6;
+  localparam int B_DEPTH = 16;
+  localparam int READ_DELAY = 2;
+
+  typedef enum logic [2:0] {
+    WB_IDLE,
+    WB_SETUP,
+    WB_READ,
+    WB_WAIT,
+    WB_DONE
+  } wb_state_t;
+
+  typedef enum logic [1:0] {
+    AW_IDLE,
+    AW_ADDR,
+    AW_DATA,
+    AW_DROP
+  } aw_state_t;
+
+  typedef struct packed {
+    job_tag_t job;
+    status_t  flags;
+  } flag_event_t;
+  // a write burst, or the end of a job's write-back
+  typedef struct packed {
+    logic                  marker;
+    logic                  failed;
+    job_tag_t              job;
+    logic [WB_SEQ_W-1:0]   seq;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } burst_t;
+
+  typedef struct packed {
+    logic                marker;
+    logic                failed;
+    job_tag_t            job;
+    logic [WB_SEQ_W-1:0] seq;
+  } response_t;
+
+  function automatic logic [LINES_W-1:0] line_count(logic [COL_W-1:0] high_column,
+                                                    logic [GROUP_W:0] groups);
+    return LINES_W'(LINES_W'(high_column - 1'b1) * LINES_W'(groups));
+  endfunction
+
+  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [LINES_W-1:0] lines_left);
+    return (lines_left > LINES_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
+                                                : AXI_LEN_W'(lines_left - 1'b1);
+  endfunction
+
+  // Room and occupancy that only the bound checker reads
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                wb_push_ready;
+  logic                                data_ready;
+  logic                                data_valid;
+  logic        [                  1:0] wr_flag_count;
+  logic        [                  2:0] wb_token_count;
+  logic        [                  2:0] burst_count;
+  logic        [$clog2(B_DEPTH+1)-1:0] resp_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Only a few job fields are read here
+  // verilator lint_off UNUSEDSIGNAL
+  job_param_t                          wb_param;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Line reads from the draining buffer
+  // ===========================================================================
+
+  logic      wb_token_valid;
+  logic      wb_token_pop;
+  cb_token_t wb_token;
+
+  alm_fifo #(
+      .WIDTH       ($bits(cb_token_t)),
+      .DEPTH       (CB_BUFS + 1),
+      .FALL_THROUGH(1'b0)
+  ) u_wb_tokens (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drain.enter),
+      .in_ready (wb_push_ready),
+      .in_data  (drain.token),
+      .out_valid(wb_token_valid),
+      .out_ready(wb_token_pop),
+      .out_data (wb_token),
+      .count    (wb_token_count)
+  );
+
+  wb_state_t                   wb_state;
+  logic      [    LINES_W-1:0] wb_left;
+  logic                        wb_first;
+  logic      [      COL_W-1:0] wb_high;
+  logic      [ AXI_ADDR_W-1:0] wb_softbuf;
+  logic      [           19:0] wb_stride;
+  logic      [      GROUP_W:0] wb_groups;
+  logic      [       ZC_W-1:0] wb_zc;
+  logic      [ AXI_ADDR_W-1:0] wb_base;
+  logic      [ AXI_ADDR_W-1:0] wb_addr;
+  logic      [     WORD_W-1:0] wb_word;
+  logic      [      GROUP_W:0] wb_group;
+  logic      [            4:0] wb_burst_left;
+  logic      [   WB_SEQ_W-1:0] wb_seq;
+  logic                        wb_job_failed;
+  logic      [            1:0] wb_pending;
+  logic                        wb_read_fire;
+  logic                        wb_burst_start;
+  logic                        wb_stop;
+  logic                        wb_skip;
+
+  logic                        burst_push;
+  logic                        burst_push_ready;
+  burst_t                      burst_in;
+  logic                        burst_valid;
+  logic                        burst_pop;
+  burst_t                      burst;
+
+  logic                        data_pop;
+  logic      [ AXI_DATA_W-1:0] data_in;
+  logic      [ AXI_DATA_W-1:0] data_out;
+  logic      [    COUNT_W-1:0] data_count;
+
+  logic      [GROUP_LANES-1:0] lane_mask;
+  logic      [GROUP_LANES-1:0] lane_mask_pipe   [READ_DELAY];
+
+  logic                        kill_armed;
+  logic      [   WB_SEQ_W-1:0] kill_seq;
+
+  assign wb_param = slots.param[tag_slot(wb_token.job)];
+
+  // The write-back samples the abort mark again at its own CB boundary
+  assign wb_skip = wb_token.skip || slots.abort[tag_slot(wb_token.job)];
+
+  assign wb_read_fire = drain.rd_valid && drain.rd_ready;
+  assign wb_stop = kill_armed && (kill_seq == wb_seq);
+  assign wb_burst_start = (wb_state == WB_READ) && (wb_burst_left == '0) && (wb_left != '0)
+                       && burst_push_ready && !wb_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_state <= WB_IDLE;
+      wb_seq   <= '0;
+    end else begin
+      unique case (wb_state)
+        WB_IDLE: begin
+          if (wb_token_valid) begin
+            wb_state <= wb_skip ? WB_DONE : WB_SETUP;
+            if (!wb_skip) begin
+              wb_seq <= wb_seq + 1'b1;
+            end
+          end
+        end
+        WB_SETUP: begin
+          wb_state <= WB_READ;
+        end
+        WB_READ: begin
+          if ((wb_left == '0 && wb_burst_left == '0)
+              || (wb_burst_left == '0 && wb_stop)
+              || (wb_read_fire && wb_left == LINES_W'(1))) begin
+            wb_state <= WB_WAIT;
+          end
+        end
+        WB_WAIT: begin
+          if (wb_pending == '0) begin
+            wb_state <= WB_DONE;
+          end
+        end
+        default: begin
+          if (!wb_token.last_cb || burst_push_ready) begin
+            wb_state <= WB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign wb_token_pop    = (wb_state == WB_DONE) && (!wb_token.last_cb || burst_push_ready);
+  assign drain.wb_done   = wb_token_pop;
+  assign drain.wb_buffer = wb_token.buffer;
+
+  // CB base address and per-job skip record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_job_failed <= 1'b0;
+    end else if (wb_state == WB_IDLE && wb_token_valid && wb_skip) begin
+      wb_job_failed <= 1'b1;
+    end else if (wb_token_pop && wb_token.last_cb) begin
+      wb_job_failed <= 1'b0;
+    end
+  end
+
+  // Job fields are sampled first and the CB's address and length follow
+  always_ff @(posedge clk) begin
+    if (wb_state == WB_IDLE) begin
+      wb_first   <= (wb_token.cb == '0);
+      wb_high    <= wb_param.hw_new;
+      wb_softbuf <= wb_param.softbuf_addr;
+      wb_stride  <= wb_param.cb_stride;
+      wb_groups  <= wb_param.groups;
+      wb_zc      <= wb_param.zc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_state == WB_SETUP) begin
+      wb_base  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_addr  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_left  <= line_count(wb_high, wb_groups);
+      wb_word  <= '0;
+      wb_group <= '0;
+    end else begin
+      if (wb_burst_start) begin
+        wb_addr <= wb_addr + AXI_ADDR_W'(BURST_BYTES);
+      end
+      if (wb_read_fire) begin
+        wb_left <= wb_left - 1'b1;
+        if (wb_group == wb_groups - 1'b1) begin
+          wb_group <= '0;
+          wb_word  <= wb_word + 1'b1;
+        end else begin
+          wb_group <= wb_group + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Lines of the current burst still to read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_burst_left <= '0;
+    end else if (wb_burst_start) begin
+      wb_burst_left <= 5'(burst_len(wb_left)) + 1'b1 - 5'(wb_read_fire);
+    end else if (wb_read_fire) begin
+      wb_burst_left <= wb_burst_left - 1'b1;
+    end
+  end
+
+  // A read is issued only with room in the data buffer for it and for every
+  // read still in flight
+  assign drain.rd_valid  = (wb_state == WB_READ) && (wb_burst_left != '0 || wb_burst_start)
+                        && ((COUNT_W + 1)'(data_count) + (COUNT_W + 1)'(wb_pending)
+                            < (COUNT_W + 1)'(DATA_DEPTH));
+  assign drain.rd_buffer = wb_token.buffer;
+  assign drain.rd_word = wb_word;
+  assign drain.rd_group = GROUP_W'(wb_group);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_pending <= '0;
+    end else begin
+      wb_pending <= wb_pending + 2'(wb_read_fire) - 2'(drain.rsp_valid);
+    end
+  end
+
+  // Lanes at or above Zc are written as zero
+  always_comb begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      lane_mask[i] = ((ZC_W'(wb_group) << $clog2(GROUP_LANES)) + ZC_W'(i)) < wb_zc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_mask_pipe[0] <= lane_mask;
+    for (int s = 1; s < READ_DELAY; s++) begin
+      lane_mask_pipe[s] <= lane_mask_pipe[s-1];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < GROUP_LANES; i++) begin
+      data_in[i*LLR_W+:LLR_W] = lane_mask_pipe[READ_DELAY-1][i] ? drain.rsp_llr[i] : '0;
+    end
+  end
+
+  alm_fifo #(
+      .WIDTH       (AXI_DATA_W),
+      .DEPTH       (DATA_DEPTH),
+      .FALL_THROUGH(1'b0)
+  ) u_wb_data (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drain.rsp_valid),
+      .in_ready (data_ready),
+      .in_data  (data_in),
+      .out_valid(data_valid),
+      .out_ready(data_pop),
+      .out_data (data_out),
+      .count    (data_count)
+  );
+
+  // Burst descriptors, and one marker after the last CB of each job
+  always_comb begin
+    burst_in = '0;
+    burst_in.job = wb_token.job;
+    burst_in.seq = wb_seq;
+    burst_in.addr = wb_addr;
+    burst_in.len = burst_len(wb_left);
+    burst_in.marker = (wb_state == WB_DONE);
+    burst_in.failed = wb_job_failed;
+    burst_push = wb_burst_start || (wb_state == WB_DONE && wb_token.last_cb && burst_push_ready);
+  end
+
+  alm_fifo #(
+      .WIDTH       ($bits(burst_t)),
+      .DEPTH       (4),
+      .FALL_THROUGH(1'b0)
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_push),
+      .in_ready (burst_push_ready),
+      .in_data  (burst_in),
+      .out_valid(burst_valid),
+      .out_ready(burst_pop),
+      .out_data (burst),
+      .count    (burst_count)
+  );
+
+  // ===========================================================================
+  // Write channels
+  // ===========================================================================
+
+  aw_state_t       aw_state;
+  logic      [4:0] w_left;
+  logic            aw_fire;
+  logic            w_fire;
+  logic            burst_ready;
+  logic            burst_killed;
+
+  logic            resp_push;
+  logic            resp_ready;
+  response_t       resp_in;
+  logic            resp_valid;
+  logic            resp_pop;
+  response_t       resp;
+
+  assign aw_fire = harq_wr.aw_valid && harq_wr.aw_ready;
+  assign w_fire = harq_wr.w_valid && harq_wr.w_ready;
+  assign burst_ready  = burst_valid && !burst.marker
+                     && ((COUNT_W + 1)'(data_count) > (COUNT_W + 1)'(burst.len));
+  assign burst_killed = kill_armed && (kill_seq == burst.seq) && !burst.marker;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_state <= AW_IDLE;
+    end else begin
+      unique case (aw_state)
+        AW_IDLE: begin
+          if (burst_ready && burst_killed) begin
+            aw_state <= AW_DROP;
+          end else if (burst_ready && resp_ready) begin
+            aw_state <= AW_ADDR;
+          end
+        end
+        AW_ADDR: begin
+          if (aw_fire) begin
+            aw_state <= AW_DATA;
+          end
+        end
+        AW_DATA: begin
+          if (w_fire && w_left == 5'd1) begin
+            aw_state <= AW_IDLE;
+          end
+        end
+        default: begin
+          if (w_left == 5'd1) begin
+            aw_state <= AW_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Markers pass straight to the response queue
+  assign burst_pop = (aw_state == AW_IDLE)
+                  && ((burst_valid && burst.marker && resp_ready)
+                      || (burst_ready && (burst_killed || resp_ready)));
+
+  always_ff @(posedge clk) begin
+    if (aw_state == AW_IDLE) begin
+      w_left          <= 5'(burst.len) + 1'b1;
+      harq_wr.aw_addr <= burst.addr;
+      harq_wr.aw_len  <= burst.len;
+    end else if (w_fire || aw_state == AW_DROP) begin
+      w_left <= w_left - 1'b1;
+    end
+  end
+
+  assign harq_wr.aw_valid = (aw_state == AW_ADDR) && rst_n;
+  assign harq_wr.w_valid  = (aw_state == AW_DATA) && rst_n;
+  assign harq_wr.w_data   = data_out;
+  assign harq_wr.w_strb   = '1;
+  assign harq_wr.w_last   = (w_left == 5'd1);
+  assign data_pop         = w_fire || (aw_state == AW_DROP);
+
+  // ===========================================================================
+  // Write responses
+  // ===========================================================================
+
+  logic        wr_flag_push;
+  logic        wr_flag_ready;
+  flag_event_t wr_flag_event;
+  flag_event_t wr_flag_head;
+  logic        job_error;
+  logic        b_fire;
+  logic        b_error;
+
+  always_comb begin
+    resp_in        = '0;
+    resp_in.marker = burst.marker;
+    resp_in.failed = burst.failed;
+    resp_in.job    = burst.job;
+    resp_in.seq    = burst.seq;
+    resp_push      = burst_pop && !burst_killed && (burst.marker || resp_ready);
+  end
+
+  alm_fifo #(
+      .WIDTH       ($bits(response_t)),
+      .DEPTH       (B_DEPTH),
+      .FALL_THROUGH(1'b0)
+  ) u_responses (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resp_push),
+      .in_ready (resp_ready),
+      .in_data  (resp_in),
+      .out_valid(resp_valid),
+      .out_ready(resp_pop),
+      .out_data (resp),
+      .count    (resp_count)
+  );
+
+  assign harq_wr.b_ready = resp_valid && !resp.marker && wr_flag_ready && rst_n;
+  assign b_fire          = harq_wr.b_valid && harq_wr.b_ready;
+  assign b_error         = b_fire && (harq_wr.b_resp != RESP_OKAY);
+  assign resp_pop        = b_fire || (resp_valid && resp.marker);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_error     <= 1'b0;
+      kill_armed    <= 1'b0;
+      harq.wb_valid <= 1'b0;
+    end else begin
+      harq.wb_valid <= resp_valid && resp.marker;
+      if (resp_valid && resp.marker) begin
+        job_error <= 1'b0;
+      end else if (b_error) begin
+        job_error <= 1'b1;
+      end
+      if (b_error) begin
+        kill_armed <= 1'b1;
+      end else if (burst_pop && !burst.marker && burst.seq != kill_seq) begin
+        kill_armed <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_error) begin
+      kill_seq <= resp.seq;
+    end
+    harq.wb_job    <= resp.job;
+    harq.wb_failed <= resp.failed || job_error;
+  end
+
+  assign wr_flag_push = b_error && !job_error;
+  always_comb begin
+    wr_flag_event                     = '0;
+    wr_flag_event.job                 = resp.job;
+    wr_flag_event.flags[FLAG_HARQ_WR] = 1'b1;
+  end
+
+  alm_fifo #(
+      .WIDTH       ($bits(flag_event_t)),
+      .DEPTH       (2),
+      .FALL_THROUGH(1'b0)
+  ) u_wr_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wr_flag_push),
+      .in_ready (wr_flag_ready),
+      .in_data  (wr_flag_event),
+      .out_valid(flag_valid),
+      .out_ready(flag_ready),
+      .out_data (wr_flag_head),
+      .count    (wr_flag_count)
+  );
+
+  assign flag_job   = wr_flag_head.job;
+  assign flag_flags = wr_flag_head.flags;
+
+endmodule

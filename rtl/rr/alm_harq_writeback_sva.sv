@@ -1,0 +1,92 @@
+// =============================================================================
+// alm_harq_writeback_sva.sv : AXI write and queue checks for HARQ write-back
+// =============================================================================
+
+module alm_harq_writeback_sva
+  import alm_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       aw_valid,
+    input logic                       aw_ready,
+    input logic      [AXI_ADDR_W-1:0] aw_addr,
+    input logic      [ AXI_LEN_W-1:0] aw_len,
+    input logic                       w_valid,
+    input logic                       w_ready,
+    input logic                       w_last,
+    input logic                       b_valid,
+    input logic                       b_ready,
+    input logic                       wb_valid,
+    input job_tag_t                   wb_job,
+    input logic                       enter,
+    input logic                       token_ready,
+    input logic                       data_push,
+    input logic                       data_ready,
+    input logic                       flag_push,
+    input logic                       flag_ready,
+    input logic                       token_skip,
+    input logic                       reading
+);
+
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int PAGE_BYTES = 4096;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  logic [AXI_LEN_W:0] w_count;
+  logic [AXI_LEN_W:0] w_expected;
+  logic               w_open;
+  int                 writes_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_count    <= '0;
+      w_open     <= 1'b0;
+      writes_out <= 0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        w_expected <= (AXI_LEN_W + 1)'(aw_len) + 1'b1;
+        w_open     <= 1'b1;
+      end
+      if (w_valid && w_ready) begin
+        w_count <= w_last ? '0 : w_count + 1'b1;
+        if (w_last) begin
+          w_open <= 1'b0;
+        end
+      end
+      writes_out <= writes_out + int'(aw_valid && aw_ready) - int'(b_valid && b_ready);
+    end
+  end
+
+  // verilog_format: off
+
+  // Address channel holds until taken, and bursts stay inside 4 KB
+  a_aw_hold      : assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr)
+                                                             && $stable(aw_len));
+  a_aw_4k        : assert property (aw_valid |-> int'(aw_addr % PAGE_BYTES)
+                                                 + (int'(aw_len) + 1) * BEAT_BYTES <= PAGE_BYTES);
+  a_aw_len       : assert property (aw_valid |-> aw_len < AXI_LEN_W'(BURST_BEATS));
+  a_aw_aligned   : assert property (aw_valid |-> aw_addr[4:0] == '0);
+
+  // Write data follows its address at once, with WLAST on the last beat
+  a_w_hold       : assert property (w_valid && !w_ready |=> w_valid);
+  a_w_after_aw   : assert property (aw_valid && aw_ready |=> w_valid);
+  a_w_in_burst   : assert property (w_valid |-> w_open || (aw_valid && aw_ready));
+  a_w_last       : assert property (w_valid && w_ready |-> w_last == (w_count + 1'b1 == w_expected));
+  a_b_expected   : assert property (b_valid && b_ready |-> writes_out > 0);
+  a_writes_cap   : assert property (writes_out <= 16);
+
+  // Context table handshake
+  a_wb_pulse     : assert property (wb_valid |=> !wb_valid || wb_job != $past(wb_job));
+
+  // Token, data and flag queues never overflow
+  a_enter_room   : assert property (enter |-> token_ready);
+  a_data_room    : assert property (data_push |-> data_ready);
+  a_flag_room    : assert property (flag_push |-> flag_ready);
+  a_skip_no_read : assert property (reading |-> !token_skip);
+
+  // verilog_format: on
+
+endmodule

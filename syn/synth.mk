@@ -20,10 +20,9 @@ ADDITIONAL_LIBS       =  $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(basename $(n
 
 DONT_USE_CELLS        =  *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Arrays over 4,096 bits outside the RAM wrappers are built from registers
-# rather than refused, so that the whole design can still be timed. The
-# summary lists each of them.
-SYNTH_MEMORY_MAX_BITS =  16384
+# Arrays over 4,096 bits belong in a RAM wrapper, which maps them to macros.
+# Synthesis stops on any other.
+SYNTH_MEMORY_MAX_BITS =  4096
 
 SYNTH_TOP             =  alm_top
 SYNTH_FILELIST        =  rtl/alm_top.f

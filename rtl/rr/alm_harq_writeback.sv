@@ -25,6 +25,8 @@ module alm_harq_writeback
   localparam int WB_SEQ_W = 6;
   localparam int B_DEPTH = 16;
   localparam int READ_DELAY = 2;
+  localparam int RAM_ADDR_W = $clog2(DATA_DEPTH);
+  localparam int HEAD_DEPTH = 4;
 
   typedef enum logic [2:0] {
     WB_IDLE,
@@ -77,6 +79,7 @@ module alm_harq_writeback
   logic                                wb_push_ready;
   logic                                data_ready;
   logic                                data_valid;
+  logic                                head_ready;
   logic        [                  1:0] wr_flag_count;
   logic        [                  2:0] wb_token_count;
   logic        [                  2:0] burst_count;
@@ -297,22 +300,6 @@ module alm_harq_writeback
     end
   end
 
-  alm_fifo #(
-      .WIDTH       (AXI_DATA_W),
-      .DEPTH       (DATA_DEPTH),
-      .FALL_THROUGH(1'b0)
-  ) u_wb_data (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (drain.rsp_valid),
-      .in_ready (data_ready),
-      .in_data  (data_in),
-      .out_valid(data_valid),
-      .out_ready(data_pop),
-      .out_data (data_out),
-      .count    (data_count)
-  );
-
   // Burst descriptors, and one marker after the last CB of each job
   always_comb begin
     burst_in = '0;
@@ -339,6 +326,71 @@ module alm_harq_writeback
       .out_ready(burst_pop),
       .out_data (burst),
       .count    (burst_count)
+  );
+
+  // ===========================================================================
+  // Data buffer
+  // ===========================================================================
+
+  // Lines wait in a register-file RAM behind a four-line head queue. The head
+  // is refilled whenever it and the read in flight leave room, so W can take
+  // one line per cycle as soon as every line of its burst is counted in.
+  logic [RAM_ADDR_W-1:0] ram_write_ptr;
+  logic [RAM_ADDR_W-1:0] ram_read_ptr;
+  logic [   COUNT_W-1:0] ram_count;
+  logic                  ram_read;
+  logic                  ram_read_q;
+  logic [AXI_DATA_W-1:0] ram_rdata;
+  logic [           2:0] head_count;
+
+  // A read never meets the write of the same word, because only stored lines
+  // are read and the total never exceeds the RAM's depth
+  assign data_ready = (data_count != COUNT_W'(DATA_DEPTH));
+  assign ram_read   = (ram_count != '0) && (head_count + 3'(ram_read_q) < 3'(HEAD_DEPTH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_count    <= '0;
+      ram_count     <= '0;
+      ram_write_ptr <= '0;
+      ram_read_ptr  <= '0;
+      ram_read_q    <= 1'b0;
+    end else begin
+      data_count    <= data_count + COUNT_W'(drain.rsp_valid) - COUNT_W'(data_pop);
+      ram_count     <= ram_count + COUNT_W'(drain.rsp_valid) - COUNT_W'(ram_read);
+      ram_write_ptr <= ram_write_ptr + RAM_ADDR_W'(drain.rsp_valid);
+      ram_read_ptr  <= ram_read_ptr + RAM_ADDR_W'(ram_read);
+      ram_read_q    <= ram_read;
+    end
+  end
+
+  alm_ram_1r1w #(
+      .WORDS(DATA_DEPTH),
+      .WIDTH(AXI_DATA_W)
+  ) u_wb_data (
+      .clk  (clk),
+      .re   (ram_read),
+      .raddr(ram_read_ptr),
+      .rdata(ram_rdata),
+      .we   (drain.rsp_valid),
+      .waddr(ram_write_ptr),
+      .wdata(data_in)
+  );
+
+  alm_fifo #(
+      .WIDTH       (AXI_DATA_W),
+      .DEPTH       (HEAD_DEPTH),
+      .FALL_THROUGH(1'b0)
+  ) u_wb_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ram_read_q),
+      .in_ready (head_ready),
+      .in_data  (ram_rdata),
+      .out_valid(data_valid),
+      .out_ready(data_pop),
+      .out_data (data_out),
+      .count    (head_count)
   );
 
   // ===========================================================================
@@ -388,7 +440,7 @@ module alm_harq_writeback
           end
         end
         default: begin
-          if (w_left == 5'd1) begin
+          if (data_pop && w_left == 5'd1) begin
             aw_state <= AW_IDLE;
           end
         end
@@ -406,7 +458,7 @@ module alm_harq_writeback
       w_left          <= 5'(burst.len) + 1'b1;
       harq_wr.aw_addr <= burst.addr;
       harq_wr.aw_len  <= burst.len;
-    end else if (w_fire || aw_state == AW_DROP) begin
+    end else if (data_pop) begin
       w_left <= w_left - 1'b1;
     end
   end
@@ -416,7 +468,7 @@ module alm_harq_writeback
   assign harq_wr.w_data   = data_out;
   assign harq_wr.w_strb   = '1;
   assign harq_wr.w_last   = (w_left == 5'd1);
-  assign data_pop         = w_fire || (aw_state == AW_DROP);
+  assign data_pop         = w_fire || ((aw_state == AW_DROP) && data_valid);
 
   // ===========================================================================
   // Write responses

@@ -22,6 +22,9 @@ module alm_harq_writeback_sva
     input logic                       token_ready,
     input logic                       data_push,
     input logic                       data_ready,
+    input logic                       data_valid,
+    input logic                       head_push,
+    input logic                       head_ready,
     input logic                       flag_push,
     input logic                       flag_ready,
     input logic                       token_skip,
@@ -70,11 +73,14 @@ module alm_harq_writeback_sva
   a_aw_len       : assert property (aw_valid |-> aw_len < AXI_LEN_W'(BURST_BEATS));
   a_aw_aligned   : assert property (aw_valid |-> aw_addr[4:0] == '0);
 
-  // Write data follows its address at once, with WLAST on the last beat
+  // Write data follows its address at once and without gaps, with WLAST on the
+  // last beat
   a_w_hold       : assert property (w_valid && !w_ready |=> w_valid);
   a_w_after_aw   : assert property (aw_valid && aw_ready |=> w_valid);
   a_w_in_burst   : assert property (w_valid |-> w_open || (aw_valid && aw_ready));
   a_w_last       : assert property (w_valid && w_ready |-> w_last == (w_count + 1'b1 == w_expected));
+  a_w_gapless    : assert property (w_valid && w_ready && !w_last |=> w_valid);
+  a_w_data       : assert property (w_valid |-> data_valid);
   a_b_expected   : assert property (b_valid && b_ready |-> writes_out > 0);
   a_writes_cap   : assert property (writes_out <= 16);
 
@@ -84,6 +90,7 @@ module alm_harq_writeback_sva
   // Token, data and flag queues never overflow
   a_enter_room   : assert property (enter |-> token_ready);
   a_data_room    : assert property (data_push |-> data_ready);
+  a_head_room    : assert property (head_push |-> head_ready);
   a_flag_room    : assert property (flag_push |-> flag_ready);
   a_skip_no_read : assert property (reading |-> !token_skip);
 

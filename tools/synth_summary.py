@@ -6,7 +6,8 @@
 
 Reads results.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt and the run's
 log from the synthesis folder. Exits non-zero if a report is missing or a line
-cannot be read, and if any endpoint misses the clock.
+cannot be read, if any endpoint misses the clock, and if an array over 4,096
+bits was built from registers outside the RAM wrappers.
 """
 
 import argparse
@@ -162,19 +163,19 @@ def main():
         print(f"{unit:16s} {figures['count']:9d} {figures['failing']:7d} {slack:9.1f} {levels!s:>6s}  "
               f"{start} -> {end}")
 
-    if large:
-        print()
-        print(f"arrays over {MACRO_LIMIT_BITS} bits built from registers:")
-        for name, words, width in large:
-            print(f"  {name}: {words} x {width}")
-
     failing = sum(figures["failing"] for figures in endpoints.values())
     print()
+    if large:
+        print(f"FAIL memories: {len(large)} arrays over {MACRO_LIMIT_BITS} bits built from registers")
+        for name, words, width in large:
+            print(f"  {name}: {words} x {width}")
+    else:
+        print(f"PASS memories: no array over {MACRO_LIMIT_BITS} bits outside the RAM wrappers")
     if failing:
         print(f"FAIL timing: {failing} endpoints miss the clock")
-        return 1
-    print("PASS timing")
-    return 0
+    else:
+        print("PASS timing")
+    return 1 if large or failing else 0
 
 
 if __name__ == "__main__":

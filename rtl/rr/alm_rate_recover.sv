@@ -296,9 +296,7 @@ module alm_rate_recover
 
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
-      // q0 equals ncb_free when k0 falls among fillers that end the buffer
-      gen_q <= (head_param.q0 >= head_param.ncb_free) ? head_param.q0 - head_param.ncb_free
-                                                      : head_param.q0;
+      gen_q <= head_param.q0;
     end else if (state == ST_SETUP) begin
       gen_q <= ((gen_q + row_offset) >= ncb_free) ? gen_q + row_offset - ncb_free
                                                   : gen_q + row_offset;

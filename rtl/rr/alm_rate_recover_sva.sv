@@ -17,6 +17,9 @@ module alm_rate_recover_sva
     input logic                             streaming,
     input logic                             two_symbols,
     input logic                             skip,
+    input logic                             setup_first,
+    input logic      [      NCB_W-1:0]      gen_q,
+    input logic      [      NCB_W-1:0]      ncb_free,
     input logic                             rmw_ready,
     input cb_token_t                        rmw_token,
     input logic      [LANE_GROUPS-1:0]      rmw_rd,
@@ -73,6 +76,9 @@ module alm_rate_recover_sva
   a_beat_first     : assert property (beat_fire |-> beat.first == !in_cb);
   a_skip_fill      : assert property (beat_fire && rmw_token.skip |-> skip);
   a_fire_streaming : assert property (beat_fire |-> streaming);
+
+  // Job setup has already wrapped q0, so the first row starts inside the buffer
+  a_q0_range       : assert property (setup_first && !skip |-> gen_q < ncb_free);
 
   // Every flush reaches its bank before the buffer is handed on
   a_no_flush_lost  : assert property (rmw_done |-> outstanding == 0 && pushed == 0);

@@ -6,7 +6,7 @@ module alm_ldpc
   import alm_pkg::*;
   import alm_ldpc_pkg::*;
 #(
-    parameter int DEC_COL_LATENCY = 2
+    parameter int DEC_COL_LATENCY = COL_READ_LATENCY
 ) (
     input logic clk,
     input logic rst_n,

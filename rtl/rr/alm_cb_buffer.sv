@@ -15,6 +15,7 @@ module alm_cb_buffer
 
   localparam int BankWidth = GROUP_LANES * ACC_W;
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
+  localparam int DecExtraStages = COL_READ_LATENCY - 3;
 
   typedef enum logic [1:0] {
     ST_FILL,
@@ -53,6 +54,8 @@ module alm_cb_buffer
   logic [WORD_W-1:0] dec_read_word;
   logic [BUF_W-1:0] dec_buffer_q;
   logic dec_req_q;
+  logic dec_valid_q;
+  logic [P-1:0][LLR_W-1:0] dec_llr_q;
   logic [BUF_W-1:0] wb_buffer_q;
   logic [GROUP_W-1:0] wb_group_q;
   logic wb_req_q;
@@ -294,14 +297,16 @@ module alm_cb_buffer
     end
   end
 
-  // Decoder columns
+  // Decoder columns. The request register, the bank read and the saturated
+  // output register take three cycles; output stages make up the rest of
+  // COL_READ_LATENCY.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dec_req_q         <= 1'b0;
-      dec_col.rsp_valid <= 1'b0;
+      dec_req_q   <= 1'b0;
+      dec_valid_q <= 1'b0;
     end else begin
-      dec_req_q         <= dec_read;
-      dec_col.rsp_valid <= dec_req_q;
+      dec_req_q   <= dec_read;
+      dec_valid_q <= dec_req_q;
     end
   end
 
@@ -310,10 +315,41 @@ module alm_cb_buffer
     for (int g = 0; g < LANE_GROUPS; g++) begin
       for (int i = 0; i < GROUP_LANES; i++) begin
         if (g * GROUP_LANES + i < P) begin
-          dec_col.rsp_llr[g*GROUP_LANES+i] <= saturate(dec_data[g][i]);
+          dec_llr_q[g*GROUP_LANES+i] <= saturate(dec_data[g][i]);
         end
       end
     end
+  end
+
+  if (DecExtraStages < 0) begin : g_latency_check
+    $error("alm_cb_buffer: COL_READ_LATENCY must be at least 3");
+  end else if (DecExtraStages == 0) begin : g_dec_out
+    assign dec_col.rsp_valid = dec_valid_q;
+    assign dec_col.rsp_llr   = dec_llr_q;
+  end else begin : g_dec_stages
+    logic [DecExtraStages-1:0]                   valid_stage;
+    logic [DecExtraStages-1:0][P-1:0][LLR_W-1:0] llr_stage;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_stage <= '0;
+      end else begin
+        valid_stage[0] <= dec_valid_q;
+        for (int s = 1; s < DecExtraStages; s++) begin
+          valid_stage[s] <= valid_stage[s-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      llr_stage[0] <= dec_llr_q;
+      for (int s = 1; s < DecExtraStages; s++) begin
+        llr_stage[s] <= llr_stage[s-1];
+      end
+    end
+
+    assign dec_col.rsp_valid = valid_stage[DecExtraStages-1];
+    assign dec_col.rsp_llr   = llr_stage[DecExtraStages-1];
   end
 
   // Write-back lines

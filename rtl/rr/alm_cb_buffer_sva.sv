@@ -108,7 +108,7 @@ module alm_cb_buffer_sva
   // Decoder priority and fixed read latency
   a_dec_priority   : assert property ($past(dec_req) && wb_rd_valid
                                       && ($past(dec_req_buffer) == wb_rd_buffer) |-> !wb_rd_ready);
-  a_dec_latency    : assert property (dec_rsp_valid == $past(dec_req, 3));
+  a_dec_latency    : assert property (dec_rsp_valid == $past(dec_req, COL_READ_LATENCY));
   a_wb_latency     : assert property (wb_rsp_valid == $past(wb_rd_valid && wb_rd_ready, 2));
 
   // Buffers advance in token order

@@ -103,17 +103,28 @@ The front end sustains 16 LLRs per cycle.
 Three CB buffers rotate in CB order through FILL, COMBINE and DRAIN. A
 buffer holds columns 2 to 67 of the circular buffer as 12-bit accumulators in
 P/32 single-port banks, with a valid bit per word so a cleared word reads as
-zero. The HARQ manager fills buffer n+1 (clear, then prefetch of a
+zero. The HARQ prefetch unit fills buffer n+1 (clear, then prefetch of a
 retransmission's stored columns) while the rate recovery combines into
-buffer n and buffer n-1 drains to the decoder and to the write-back.
+buffer n and buffer n-1 drains to the decoder and to the write-back unit.
+``alm_harq_mgr`` holds these two units, the decoder's token queue and the
+merge of their status flags, in which prefetch flags go first. A decoder
+column read returns after ``COL_READ_LATENCY`` cycles of ``alm_pkg`` (three),
+which the decoder takes as its own parameter.
 
 The rate recovery runs one address generator per interleaver row. Each row
 starts at its own filler-free offset, skips the filler region and wraps at
-Ncb - F, mapping positions to (column, lane) with running counters. LLRs are
+Ncb - F, mapping positions to (column, lane) with running counters. Row 0
+starts at q0, which job setup has already reduced below Ncb - F. LLRs are
 gathered per row in a write-combining register and flushed to their bank as
 read-modify-writes through per-bank queues, with forwarding between flushes
 to the same word. Accumulation is exact, so the result does not depend on
 flush order.
+
+The write-back unit reads a drained buffer line by line and writes it to the
+context's soft buffer in bursts of up to 16 beats. The lines wait in a
+32-line 1R1W RAM behind a four-line register queue, which is refilled ahead
+of the W channel. A burst's address is issued only once every line of the
+burst is held, so its W beats then follow at one per cycle.
 
 A retransmission's first fill waits until every earlier job on its HARQ
 context has its write-back responses. The context's readable state is then
@@ -153,6 +164,7 @@ Posterior             68 x 3840             1R1W     10-bit posterior per lane
 Q memory              40 x 4608             1R1W     Q and the old sign per lane
 Check messages        46 x 14592            1RW      compressed, one word per row
 CB bit buffer         2 x 22 x 384          1R1W     readout to desegmentation
+Write-back lines      32 x 256              1R1W     HARQ write-back data queue
 ====================  ====================  =======  ==================================
 
 8. Budgets

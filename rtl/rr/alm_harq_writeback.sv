@@ -74,11 +74,10 @@ module alm_harq_writeback
                                                 : AXI_LEN_W'(lines_left - 1'b1);
   endfunction
 
-  // Room and occupancy that only the bound checker reads
+  // Room flags that only the bound checker reads, and unused counts
   // verilator lint_off UNUSEDSIGNAL
   logic                                wb_push_ready;
   logic                                data_ready;
-  logic                                data_valid;
   logic                                head_ready;
   logic        [                  1:0] wr_flag_count;
   logic        [                  2:0] wb_token_count;
@@ -143,6 +142,7 @@ module alm_harq_writeback
   logic                        burst_pop;
   burst_t                      burst;
 
+  logic                        data_valid;
   logic                        data_pop;
   logic      [ AXI_DATA_W-1:0] data_in;
   logic      [ AXI_DATA_W-1:0] data_out;

@@ -247,3 +247,26 @@ async def retransmissions_and_corner_cases(dut):
         errors.append(f"only {len(retx)} jobs were combined as retransmissions")
     bench.watchdog.stop()
     assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test()
+async def q0_at_end_of_fillers(dut):
+    """A limited buffer that ends with the fillers puts k0 of RV2 at ncb_free, so q0 wraps to 0."""
+    bench = Bench(dut, 4)
+    await bench.start(watchdog=2_000_000)
+    draw = np.random.default_rng(bench.draw.getrandbits(32))
+    tb = vectors.encode_tb(560, 0, 48, seed=int(draw.integers(1 << 30)))
+    n_re = vectors.n_re_for_rate(tb, 0.5, 1, 1)
+    jobs = [vectors.transmit(tb, n_re, 1, 1, rv, snr_db=4.0, seed=int(draw.integers(1 << 30)),
+                             tbs_lbrm=640, new_ctx=int(rv == 0), iter_max=8, et_en=1)
+            for rv in (0, 2)]
+    expected = await bench.run(jobs, contexts=[7, 7])
+    errors = bench.check(jobs, expected)
+    params = expected[1].params
+    if not (params.k0 == params.fill_start == params.ncb_free and params.q0 == 0):
+        errors.append(f"model: k0 {params.k0}, fill_start {params.fill_start}, "
+                      f"ncb_free {params.ncb_free}, q0 {params.q0}: not the wrap case")
+    if expected[1].status & record.NEW_DATA:
+        errors.append("the RV2 job was not combined as a retransmission")
+    bench.watchdog.stop()
+    assert not errors, "\n".join(errors[:20])

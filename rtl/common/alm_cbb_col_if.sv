@@ -7,7 +7,7 @@ interface alm_cbb_col_if
 ();
 
   // One column of all lanes, saturated to LLR_W, never refused. rsp_valid
-  // follows req by three cycles. Only a buffer named by a taken, unreleased
+  // follows req by COL_READ_LATENCY cycles. Only a buffer named by a taken, unreleased
   // token may be read, and release_valid comes after its last rsp_valid.
   logic                        req;
   logic [BUF_W-1:0]            req_buffer;

@@ -15,6 +15,7 @@ mkdir -p "$build"
 
 # sby file and task
 jobs=(
+  "alm_cb_buffer"
   "alm_axi_wr_mux"
   "alm_axi_wr_mux_beats"
   "alm_axi_rd_mux"

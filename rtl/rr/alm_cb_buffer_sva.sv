@@ -121,4 +121,103 @@ module alm_cb_buffer_sva
 
   // verilog_format: on
 
+  // ===========================================================================
+  // Ownership and rotation against a reference model (also proven formally)
+  // ===========================================================================
+
+  localparam logic [1:0] OwnFree = 2'd0;
+  localparam logic [1:0] OwnFilled = 2'd1;
+  localparam logic [1:0] OwnCombined = 2'd2;
+  localparam logic [1:0] OwnDraining = 2'd3;
+
+  logic      [CB_BUFS-1:0][1:0] own_state;
+  logic      [CB_BUFS-1:0]      own_dec;
+  logic      [CB_BUFS-1:0]      own_wb;
+  logic      [CB_BUFS-1:0][1:0] own_age;
+  cb_token_t [CB_BUFS-1:0]      own_token;
+  logic      [  BUF_W-1:0]      own_fill;
+  logic      [  BUF_W-1:0]      own_combine;
+  logic      [  BUF_W-1:0]      own_enter;
+
+  function automatic logic [BUF_W-1:0] own_next(logic [BUF_W-1:0] index);
+    return (index == BUF_W'(CB_BUFS - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < CB_BUFS; b++) begin
+        own_state[b] <= OwnFree;
+        own_age[b]   <= 2'd2;
+      end
+      own_dec     <= '0;
+      own_wb      <= '0;
+      own_fill    <= '0;
+      own_combine <= '0;
+      own_enter   <= '0;
+    end else begin
+      if (fill_done && fill_free) begin
+        own_state[own_fill] <= OwnFilled;
+        own_token[own_fill] <= fill_token;
+        own_fill            <= own_next(own_fill);
+      end
+      if (rmw_done && rmw_ready) begin
+        own_state[own_combine] <= OwnCombined;
+        own_combine            <= own_next(own_combine);
+      end
+      if (enter) begin
+        own_state[own_enter] <= OwnDraining;
+        own_dec[own_enter]   <= 1'b1;
+        own_wb[own_enter]    <= 1'b1;
+        own_enter            <= own_next(own_enter);
+      end
+      if (release_valid) begin
+        own_dec[release_buffer] <= 1'b0;
+      end
+      if (wb_done) begin
+        own_wb[wb_buffer] <= 1'b0;
+      end
+      for (int b = 0; b < CB_BUFS; b++) begin
+        if (own_state[b] == OwnDraining && !own_dec[b] && !own_wb[b]) begin
+          own_state[b] <= OwnFree;
+        end
+        if (own_state[b] != OwnFree) begin
+          own_age[b] <= '0;
+        end else if (own_age[b] != 2'd3) begin
+          own_age[b] <= own_age[b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // verilog_format: off
+
+  // Neighbours read and let go only the buffers they were handed
+  a_own_dec_read    : assert property (@(posedge clk) disable iff (!rst_n)
+                                       dec_req |-> own_dec[dec_req_buffer]);
+  a_own_dec_release : assert property (@(posedge clk) disable iff (!rst_n)
+                                       release_valid |-> own_dec[release_buffer]);
+  a_own_wb_read     : assert property (@(posedge clk) disable iff (!rst_n)
+                                       wb_rd_valid |-> own_wb[wb_rd_buffer]);
+  a_own_wb_done     : assert property (@(posedge clk) disable iff (!rst_n)
+                                       wb_done |-> own_wb[wb_buffer]);
+
+  // Filled, combined, drained and written back in that order
+  a_own_fill        : assert property (@(posedge clk) disable iff (!rst_n)
+                                       fill_free |-> fill_ptr == own_fill
+                                                     && own_state[own_fill] == OwnFree);
+  a_own_refill      : assert property (@(posedge clk) disable iff (!rst_n)
+                                       own_state[own_fill] == OwnFree && own_age[own_fill] >= 2'd2
+                                       |-> fill_free);
+  a_own_combine     : assert property (@(posedge clk) disable iff (!rst_n)
+                                       rmw_ready |-> combine_ptr == own_combine
+                                                     && own_state[own_combine] == OwnFilled);
+  a_own_enter       : assert property (@(posedge clk) disable iff (!rst_n)
+                                       enter |-> own_state[own_enter] == OwnCombined
+                                                 && enter_token.buffer == own_enter
+                                                 && enter_token.job == own_token[own_enter].job
+                                                 && enter_token.cb == own_token[own_enter].cb
+                                                 && enter_token.last_cb == own_token[own_enter].last_cb);
+
+  // verilog_format: on
+
 endmodule

@@ -152,4 +152,54 @@ module alm_axi_rd_mux_formal
   a_harq_balance   : assert property (@(posedge clk) !rst_n
                                       || asked_harq == flight_harq + CountWidth'(held_harq));
 
+`ifdef FORMAL_PROGRESS
+  // ---------------------------------------------------------------------------
+  // Progress with a responsive memory
+  // ---------------------------------------------------------------------------
+
+  // ARREADY comes after at most ArWait stalled cycles, and while reads are
+  // outstanding some burst completes at least every RWait cycles. A request
+  // then waits at most GrantBound cycles for its grant.
+  localparam int ArWait = 2;
+  localparam int RWait = 4;
+  localparam int GrantBound = `FORMAL_GRANT_BOUND;
+
+  logic [CountWidth-1:0] ar_stall;
+  logic [CountWidth-1:0] r_stall;
+  logic [CountWidth-1:0] wait_desc;
+  logic [CountWidth-1:0] wait_harq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_stall  <= '0;
+      r_stall   <= '0;
+      wait_desc <= '0;
+      wait_harq <= '0;
+    end else begin
+      ar_stall  <= (m_axi_arvalid && !m_axi_arready) ? ar_stall + 1'b1 : '0;
+      r_stall   <= ((flight_desc + flight_harq) != '0 && !back_desc && !back_harq)
+                   ? r_stall + 1'b1 : '0;
+      wait_desc <= (desc.ar_valid && !desc.ar_ready) ? wait_desc + 1'b1 : '0;
+      wait_harq <= (harq.ar_valid && !harq.ar_ready) ? wait_harq + 1'b1 : '0;
+    end
+  end
+
+  m_desc_hold  : assume property (@(posedge clk) first || !$past(desc.ar_valid && !desc.ar_ready)
+                                  || desc.ar_valid);
+  m_harq_hold  : assume property (@(posedge clk) first || !$past(harq.ar_valid && !harq.ar_ready)
+                                  || harq.ar_valid);
+  m_ar_ready   : assume property (@(posedge clk) !m_axi_arvalid || m_axi_arready
+                                  || ar_stall < CountWidth'(ArWait));
+  m_r_complete : assume property (@(posedge clk) (flight_desc + flight_harq) == '0
+                                  || back_desc || back_harq || r_stall < CountWidth'(RWait));
+
+  // Credits match the reads held or in flight
+  a_credits    : assert property (@(posedge clk) !rst_n
+                                  || 6'(dut.outstanding) == flight_desc + flight_harq
+                                                             + CountWidth'(m_axi_arvalid));
+
+  a_desc_grant : assert property (@(posedge clk) !rst_n || wait_desc < CountWidth'(GrantBound));
+  a_harq_grant : assert property (@(posedge clk) !rst_n || wait_harq < CountWidth'(GrantBound));
+`endif
+
 endmodule

@@ -273,4 +273,53 @@ module alm_axi_wr_mux_formal
                                        || m_axi_bready == ((m_axi_bid == ID_HARQ_WR) ? harq_b_ready
                                                          : (m_axi_bid == ID_OUT) ? out_b_ready : 1'b1));
 
+`ifdef FORMAL_PROGRESS
+  // ---------------------------------------------------------------------------
+  // Progress with a responsive memory and requesters
+  // ---------------------------------------------------------------------------
+
+  // AWREADY comes after at most ReadyWait stalled cycles, and while a burst's
+  // AW has been accepted some W burst ends at least every BurstWait cycles. A
+  // request then waits at most GrantBound cycles for its grant.
+  localparam int ReadyWait = 2;
+  localparam int BurstWait = 4;
+  localparam int GrantBound = `FORMAL_GRANT_BOUND;
+  localparam int WaitW = 6;
+
+  logic [WaitW-1:0] aw_stall;
+  logic [WaitW-1:0] w_stall;
+  logic [WaitW-1:0] wait_harq;
+  logic [WaitW-1:0] wait_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_stall  <= '0;
+      w_stall   <= '0;
+      wait_harq <= '0;
+      wait_out  <= '0;
+    end else begin
+      aw_stall  <= (m_axi_awvalid && !m_axi_awready) ? aw_stall + 1'b1 : '0;
+      w_stall   <= (pending != '0 && !w_done) ? w_stall + 1'b1 : '0;
+      wait_harq <= (harq.aw_valid && !harq.aw_ready) ? wait_harq + 1'b1 : '0;
+      wait_out  <= (out.aw_valid && !out.aw_ready) ? wait_out + 1'b1 : '0;
+    end
+  end
+
+  m_harq_aw_hold : assume property (@(posedge clk) first || !$past(harq.aw_valid && !harq.aw_ready)
+                                    || harq.aw_valid);
+  m_out_aw_hold  : assume property (@(posedge clk) first || !$past(out.aw_valid && !out.aw_ready)
+                                    || out.aw_valid);
+  m_aw_ready     : assume property (@(posedge clk) !m_axi_awvalid || m_axi_awready
+                                    || aw_stall < WaitW'(ReadyWait));
+  m_w_burst      : assume property (@(posedge clk) pending == '0 || w_done
+                                    || w_stall < WaitW'(BurstWait));
+
+  // Queue state matches the bursts granted and not yet ended
+  a_queue_count  : assert property (@(posedge clk) !rst_n
+                                    || 3'(dut.queued) == pending + 3'(m_axi_awvalid));
+
+  a_harq_grant   : assert property (@(posedge clk) !rst_n || wait_harq < WaitW'(GrantBound));
+  a_out_grant    : assert property (@(posedge clk) !rst_n || wait_out < WaitW'(GrantBound));
+`endif
+
 endmodule

@@ -18,7 +18,9 @@ jobs=(
   "alm_cb_buffer"
   "alm_axi_wr_mux"
   "alm_axi_wr_mux_beats"
+  "alm_axi_wr_mux_progress"
   "alm_axi_rd_mux"
+  "alm_axi_rd_mux_progress"
   "alm_fifo registered"
   "alm_fifo fall_through"
 )

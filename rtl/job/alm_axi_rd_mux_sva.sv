@@ -109,4 +109,33 @@ module alm_axi_rd_mux_sva
   a_reset_clears :
   assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid);
 
+  // ===========================================================================
+  // Arbitration progress (cycle bound proven formally with a bounded memory)
+  // ===========================================================================
+
+  logic [1:0] passed_desc;
+  logic [1:0] passed_harq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_desc <= '0;
+      passed_harq <= '0;
+    end else begin
+      passed_desc <= (!desc_ar_valid || desc_ar_ready) ? '0 : passed_desc + 2'(harq_ar_ready);
+      passed_harq <= (!harq_ar_valid || harq_ar_ready) ? '0 : passed_harq + 2'(desc_ar_ready);
+    end
+  end
+
+  // A free slot with a credit left is never idle while a request waits
+  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n)
+                                      (desc_ar_valid || harq_ar_valid)
+                                      && (!m_axi_arvalid || m_axi_arready)
+                                      && (in_flight + CountWidth'(m_axi_arvalid)
+                                          < CountWidth'(MAX_READS))
+                                      |-> desc_ar_ready || harq_ar_ready);
+
+  // A waiting request is passed over at most once
+  a_progress_desc  : assert property (@(posedge clk) disable iff (!rst_n) passed_desc <= 2'd1);
+  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n) passed_harq <= 2'd1);
+
 endmodule

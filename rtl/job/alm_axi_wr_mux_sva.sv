@@ -169,4 +169,36 @@ module alm_axi_wr_mux_sva
   a_reset_clears :
   assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
+  // ===========================================================================
+  // Arbitration progress (cycle bound proven formally with a bounded memory)
+  // ===========================================================================
+
+  // Bursts the mux holds between AW grant and WLAST
+  localparam int MuxQueue = 4;
+
+  logic [1:0] passed_harq;
+  logic [1:0] passed_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_harq <= '0;
+      passed_out  <= '0;
+    end else begin
+      passed_harq <= (!harq_aw_valid || harq_aw_ready) ? '0 : passed_harq + 2'(out_aw_ready);
+      passed_out  <= (!out_aw_valid || out_aw_ready) ? '0 : passed_out + 2'(harq_aw_ready);
+    end
+  end
+
+  // A free slot with queue room is never idle while a request waits
+  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n)
+                                      (harq_aw_valid || out_aw_valid)
+                                      && (!m_axi_awvalid || m_axi_awready)
+                                      && (pending + CountWidth'(m_axi_awvalid)
+                                          < CountWidth'(MuxQueue))
+                                      |-> harq_aw_ready || out_aw_ready);
+
+  // A waiting request is passed over at most once
+  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n) passed_harq <= 2'd1);
+  a_progress_out   : assert property (@(posedge clk) disable iff (!rst_n) passed_out <= 2'd1);
+
 endmodule

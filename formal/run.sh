@@ -21,6 +21,7 @@ jobs=(
   "alm_axi_wr_mux_progress"
   "alm_axi_rd_mux"
   "alm_axi_rd_mux_progress"
+  "alm_harq_table"
   "alm_fifo registered"
   "alm_fifo fall_through"
 )

@@ -192,4 +192,38 @@ module alm_job_ctrl_sva
       rst_n
   ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
+  // ===========================================================================
+  // HARQ fill wait against write-back reports (also proven formally)
+  // ===========================================================================
+
+  logic [JOB_SLOTS-1:0] wb_returned;
+  logic                 fill_owing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_returned <= '0;
+    end else begin
+      if (setup_write) begin
+        wb_returned[tag_slot(setup_tag)] <= 1'b0;
+      end
+      if (wb_valid) begin
+        wb_returned[tag_slot(wb_job)] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    fill_owing = 1'b0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (occupied[s] && ready[s] && (param[s].c != '0) && !wb_returned[s]
+          && (slot_ctx[s] == slot_ctx[tag_slot(fill_job)])
+          && (age(SLOT_W'(s)) < age(tag_slot(fill_job)))) begin
+        fill_owing = 1'b1;
+      end
+    end
+  end
+
+  a_fill_waits_for_reports : assert property (@(posedge clk) disable iff (!rst_n)
+                                              fill_ack |-> !fill_owing);
+
 endmodule

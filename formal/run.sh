@@ -22,6 +22,7 @@ jobs=(
   "alm_axi_rd_mux"
   "alm_axi_rd_mux_progress"
   "alm_harq_table"
+  "alm_out_dma"
   "alm_fifo registered"
   "alm_fifo fall_through"
 )

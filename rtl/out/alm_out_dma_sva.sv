@@ -141,4 +141,22 @@ module alm_out_dma_sva
 
   // verilog_format: on
 
+  // ===========================================================================
+  // Retirement sequence (also proven formally)
+  // ===========================================================================
+
+  job_tag_t retire_expected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_expected <= '0;
+    end else if (retire_valid) begin
+      retire_expected <= tag_next(retire_expected);
+    end
+  end
+
+  // Each job retires once, in job order, none skipped
+  a_retire_sequence : assert property (@(posedge clk) disable iff (!rst_n)
+                                       retire_valid |-> retire_job == retire_expected);
+
 endmodule

@@ -1,0 +1,136 @@
+// =============================================================================
+// alm_out_dma_formal.sv : proof harness for in-order job retirement
+// =============================================================================
+
+// Sizes: JOB_SLOTS = 8, transport blocks of at most 2,048 bits, so a job's
+// payload is at most eight lines.
+
+module alm_out_dma_formal
+  import alm_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          do_setup,
+    input job_param_t    setup_param,
+    input logic          do_wb_done,
+    input logic          payload_valid,
+    input payload_beat_t payload_data,
+    input logic          status_valid,
+    input cb_status_t    status_data,
+    input logic          aw_ready,
+    input logic          w_ready,
+    input logic          b_valid,
+    input logic [1:0]    b_resp
+);
+
+  alm_slot_if                          slots ();
+  alm_stream_if #(.T(payload_beat_t))  payload (.clk(clk), .rst_n(rst_n));
+  alm_stream_if #(.T(cb_status_t))     cb_status (.clk(clk), .rst_n(rst_n));
+  alm_axi_wr_if                        out_wr ();
+  alm_retire_if                        retire ();
+
+  assign payload.valid    = payload_valid;
+  assign payload.data     = payload_data;
+  assign cb_status.valid  = status_valid;
+  assign cb_status.data   = status_data;
+  assign out_wr.aw_ready  = aw_ready;
+  assign out_wr.w_ready   = w_ready;
+  assign out_wr.b_valid   = b_valid;
+  assign out_wr.b_resp    = b_resp;
+
+  alm_out_dma dut (.*);
+
+  // ---------------------------------------------------------------------------
+  // Reset once at the start
+  // ---------------------------------------------------------------------------
+
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  m_reset : assume property (@(posedge clk) rst_n == !first);
+
+  // ---------------------------------------------------------------------------
+  // Slot table as job control drives it
+  // ---------------------------------------------------------------------------
+
+  job_tag_t                   setup_tag;
+  job_tag_t                   retired_tag;
+  job_tag_t                   in_use;
+  logic       [JOB_SLOTS-1:0] ready;
+  logic       [JOB_SLOTS-1:0] lap;
+  logic       [JOB_SLOTS-1:0] wb_done;
+  job_param_t [JOB_SLOTS-1:0] param;
+  logic       [          2:0] writes_open;
+
+  assign in_use = setup_tag - retired_tag;
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      slots.param[s]  = param[s];
+      slots.status[s] = '0;
+    end
+  end
+
+  assign slots.ready   = ready;
+  assign slots.lap     = lap;
+  assign slots.abort   = '0;
+  assign slots.wb_done = wb_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_tag   <= '0;
+      retired_tag <= '0;
+      ready       <= '0;
+      lap         <= '0;
+      wb_done     <= '0;
+      writes_open <= '0;
+    end else begin
+      if (do_setup) begin
+        ready[tag_slot(setup_tag)]   <= 1'b1;
+        lap[tag_slot(setup_tag)]     <= setup_tag[SLOT_W];
+        wb_done[tag_slot(setup_tag)] <= (setup_param.c == '0);
+        param[tag_slot(setup_tag)]   <= setup_param;
+        setup_tag                    <= tag_next(setup_tag);
+      end
+      if (do_wb_done) begin
+        wb_done[tag_slot(retired_tag)] <= 1'b1;
+      end
+      if (retire.valid) begin
+        ready[tag_slot(retire.job)] <= 1'b0;
+        retired_tag                 <= tag_next(retired_tag);
+      end
+      writes_open <= writes_open + 3'(out_wr.w_valid && w_ready && out_wr.w_last)
+                     - 3'(b_valid && out_wr.b_ready);
+    end
+  end
+
+  // Jobs are set up in order into free slots with small blocks (a written-off
+  // or rejected job has no CBs, as job setup writes it), the oldest
+  // job's write-back may end at any time, and the memory answers only
+  // bursts whose data it has taken
+  m_setup   : assume property (@(posedge clk) !do_setup
+                               || (in_use != job_tag_t'(JOB_SLOTS)
+                                   && !ready[tag_slot(setup_tag)]
+                                   && setup_param.tbs < TBS_W'(2048)
+                                   && setup_param.c <= CB_CNT_W'(2)
+                                   && (!(setup_param.no_record || setup_param.param_err)
+                                       || setup_param.c == '0)));
+  m_wb_done : assume property (@(posedge clk) !do_wb_done || in_use != '0);
+  m_b_valid : assume property (@(posedge clk) !b_valid || writes_open != '0);
+  m_b_hold  : assume property (@(posedge clk) first || !$past(b_valid && !out_wr.b_ready)
+                               || b_valid);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  // Every job retires exactly once, in job order, while it holds its slot
+  a_retire_order : assert property (@(posedge clk) !rst_n || !retire.valid
+                                    || (retire.job == retired_tag && in_use != '0));
+
+  // A job with CBs retires only after its write-back has ended
+  a_retire_wb    : assert property (@(posedge clk) !rst_n || !retire.valid
+                                    || wb_done[tag_slot(retire.job)]);
+
+endmodule

@@ -145,3 +145,86 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+6. Formal proofs
+================
+
+``make formal`` runs every SymbiYosys job in ``formal/`` on one core, each
+under a time limit (``FORMAL_TIMEOUT``, 240 s by default). A job passes only
+when the solver reports PASS and the number of assertions in its model
+equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
+undecided result fails. Each harness assumes only on its own inputs, resets
+once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
+the bounded job uses bitwuzla.
+
+The proven properties are listed in the next table.
+
+=========================  ===============================================  ==========================
+Job                        Property                                         Mode
+=========================  ===============================================  ==========================
+alm_cb_buffer              A CB buffer is filled, combined, drained and     unbounded
+                           written back in that order, is refilled only
+                           after the decoder has released it and its
+                           write-back has ended, is free for refill two
+                           cycles after that, and carries its fill token
+                           to the combiner and into DRAIN once, in order
+alm_harq_table             A job's first HARQ fill is acknowledged only     unbounded
+                           after every earlier job on its context has
+                           reported its write-back, once per request
+alm_out_dma                Jobs retire exactly once, in job order, and a    bounded, depth 18
+                           job with CBs only after its write-back
+alm_axi_rd_mux             AR carries the granted request, R is routed by   unbounded
+                           RID, at most 16 reads are outstanding, no read
+                           is lost or duplicated
+alm_axi_rd_mux_progress    A read request is granted within 10 cycles       unbounded
+alm_axi_wr_mux             AW carries the granted request, W follows AW     unbounded
+                           order from one requester without interleaving,
+                           B is routed by BID
+alm_axi_wr_mux_beats       Every burst on the master side has exactly its   bounded, depth 10
+                           AWLEN + 1 beats
+alm_axi_wr_mux_progress    A write request is granted within 10 cycles      unbounded
+alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
+                           duplicated, for both output styles
+=========================  ===============================================  ==========================
+
+The sizes and environment of the new jobs are as follows.
+
+* ``alm_cb_buffer`` is built at P = 32 (one lane group) with three buffers of
+  66 words. The banks are replaced by a free read port, because no property
+  depends on the stored LLRs. The decoder and the write-back read and let go
+  only buffers that have entered DRAIN, which the bound checker asserts in
+  simulation.
+* ``alm_harq_table`` uses eight slots and jobs on HARQ contexts 0 and 1. The
+  harness drives the slot table as job control does: jobs are set up and
+  retired in order, a job retires only after its write-back, and the HARQ
+  manager asks for one job with CBs at a time and reports each job's
+  write-back once, after its fill. The wait logic lives in the context
+  table, so the HARQ manager is not part of the proof.
+* ``alm_out_dma`` uses eight slots, transport blocks of at most 2,048 bits
+  and at most two CBs per job. A rejected or written-off job has no CBs. The
+  memory answers only bursts whose data it has taken. The depth of 18 cycles
+  is reached in about 65 s, where a second job with CBs and a record already
+  retires by cycle 13. Deeper runs were not made part of CI because each
+  further cycle roughly doubles the time.
+* Both progress jobs assume that ARREADY and AWREADY follow a valid address
+  within two stalled cycles, that requesters hold a request until it is
+  granted, and that while bursts are outstanding one of them completes (RLAST
+  or WLAST taken) at least every four stalled cycles. Under these
+  assumptions a request waits fewer than 10 cycles. The bound is tight: the
+  same jobs fail with a bound of 9.
+* ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
+  three minutes, and pdr did not close the property within two minutes.
+
+Each new property is also written as concurrent SVA in a labelled group at
+the end of the unit's bound checker and runs in every simulation that binds
+it: ownership and rotation in the CB-buffer checker, the fill wait against
+write-back reports in the job-control checker, the retirement sequence in
+the output-DMA checker, and fairness and work conservation in the two
+sharing checkers. The progress bound itself is checked only formally,
+because the simulated memory has no bounded response time.
+
+CB tokens are proven to pass the buffer pool once and in order (fill to
+combine to DRAIN), and requests and responses to pass the AXI sharing blocks
+once. The other token boundaries (front end to CB splitter, CB splitter to
+rate recovery, decoder to CRC and desegmentation, and on to the output DMA)
+are checked only by the order assertions of their checkers in simulation.

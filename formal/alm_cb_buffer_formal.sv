@@ -104,8 +104,9 @@ module alm_cb_buffer_formal
   // Reference model of the rotation
   // ---------------------------------------------------------------------------
 
-  // A buffer is FREE, FILLED (owned by the combiner) or DRAINING (owned by the
-  // decoder and the write-back until both have let it go).
+  // A buffer is FREE, FILLED (owned by the combiner), COMBINED (about to
+  // enter DRAIN) or DRAINING (owned by the decoder and the write-back until
+  // both have let it go).
   localparam logic [1:0] Free = 2'd0;
   localparam logic [1:0] Filled = 2'd1;
   localparam logic [1:0] Combined = 2'd2;

@@ -1,0 +1,27 @@
+# =============================================================================
+# alm_pnr.sdc : clock and port timing for unit layouts
+# =============================================================================
+
+# ASAP7 libraries are in picoseconds. Every unit port faces another unit or a
+# top-level port, so each side of a port gets 30 % of the period at most.
+set clock_period 3125.0
+set input_max    [expr {0.30 * $clock_period}]
+set input_min    [expr {0.05 * $clock_period}]
+set output_max   [expr {0.30 * $clock_period}]
+set output_min   [expr {0.05 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50.0 [get_clocks clk]
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -clock clk -max $input_max  $data_inputs
+set_input_delay  -clock clk -min $input_min  $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+set_load 2.0 [all_outputs]

@@ -1,0 +1,35 @@
+// =============================================================================
+// alm_pnr_out_dma.sv : output DMA with flat ports for layout
+// =============================================================================
+
+`include "alm_pnr_ports.svh"
+
+module alm_pnr_out_dma
+  import alm_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_STREAM_SINK_PORTS(payload, payload_beat_t),
+    `ALM_PNR_STREAM_SINK_PORTS(cb_status, cb_status_t),
+    `ALM_PNR_AXI_WR_MASTER_PORTS(out_wr),
+    `ALM_PNR_RETIRE_SOURCE_PORTS(retire)
+);
+
+  `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_STREAM_SINK_WIRES(payload, payload_beat_t)
+  `ALM_PNR_STREAM_SINK_WIRES(cb_status, cb_status_t)
+  `ALM_PNR_AXI_WR_MASTER_WIRES(out_wr)
+  `ALM_PNR_RETIRE_SOURCE_WIRES(retire)
+
+  alm_out_dma u_out_dma (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .payload  (payload),
+      .cb_status(cb_status),
+      .out_wr   (out_wr),
+      .retire   (retire)
+  );
+
+endmodule

@@ -1,0 +1,59 @@
+# =============================================================================
+# config.mk : stock-flow settings for unit layouts on ASAP7
+# =============================================================================
+
+# Set on the command line: PNR_UNIT (a top-level instance without u_), PNR_P,
+# PNR_NETLIST (the synthesized netlist) and PNR_CORES.
+PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+PNR_CORES      ?= 2
+
+export PLATFORM            = asap7
+export PLATFORM_DIR       ?= $(FLOW_HOME)/platforms/asap7
+export DESIGN_NAME         = alm_pnr_$(PNR_UNIT)
+export DESIGN_NICKNAME     = $(PNR_UNIT)_p$(PNR_P)
+export NUM_CORES           = $(PNR_CORES)
+
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_CONFIG_DIR)/alm_pnr.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Memory macros
+# -----------------------------------------------------------------------------
+
+# Only the macros that the netlist instantiates are read
+PNR_MACROS                := $(sort $(shell grep -ohE '^\s*fake(ram|regfile)[0-9a-z_]+' $(PNR_NETLIST) 2>/dev/null))
+export ADDITIONAL_LEFS     = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+# The slot parameter bus puts several thousand pins on most units, mostly
+# unread, so the die is sized for the pins where they need more edge than the
+# cells need area.
+PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py $(PNR_NETLIST) \
+                               $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS))
+export DIE_AREA            = $(wordlist 1,4,$(PNR_FLOORPLAN))
+export CORE_AREA           = $(wordlist 5,8,$(PNR_FLOORPLAN))
+export PLACE_DENSITY      ?= 0.55
+export HOLD_SLACK_MARGIN   = 20
+export SETUP_SLACK_MARGIN  = 0
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl

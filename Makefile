@@ -10,6 +10,7 @@ JOBS        ?= $(shell nproc)
 
 include $(ROOT)/syn/synth.mk
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/pnr.mk
 
 # =============================================================================
 # Builds
@@ -161,6 +162,19 @@ decoder-gap:
 # The reference model's own checks against py3gpp and hand-worked values
 model:
 	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# Unit layouts with equivalence, and gate-level tests of the top, outside CI.
+# PNR_UNITS, PNR_P and PNR_P_<unit> pick the builds; pnr-report reads them again.
+.PHONY: pnr pnr-report
+pnr:
+	@mkdir -p $(PNR_DIR); $(PNR_CMD)
+
+pnr-report:
+	@$(PNR_REPORT_CMD)
 
 # =============================================================================
 # Housekeeping

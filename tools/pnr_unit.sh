@@ -103,6 +103,13 @@ equiv() {
   gatesyn ref --top "$top" "${lib_args[@]}" -D "ALM_P=$p" \
     --findings equiv/in/findings.txt -o equiv/in/ref.v "${sources[@]}" || return 2
 
+  # Where the reference holds x (reads past an array's end and the like), an
+  # x may stand for any value that serves; elsewhere the stricter rule holds.
+  local golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' equiv/in/findings.txt; then
+    golden_x=dont_care
+  fi
+
   local lib_list
   lib_list=$(printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}")
   cat > equiv/job.yaml <<JOB
@@ -113,7 +120,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']

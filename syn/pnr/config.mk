@@ -34,7 +34,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_MACROS                := $(sort $(shell grep -ohE '^\s*fake(ram|regfile)[0-9a-z_]+' $(PNR_NETLIST) 2>/dev/null))
 export ADDITIONAL_LEFS     = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO    = 2 2
+# A 2 um halo left channels between macros too narrow to reach their pins,
+# and the router ended with spacing faults there.
+PNR_MACRO_HALO             = 5
+export MACRO_PLACE_HALO    = $(PNR_MACRO_HALO) $(PNR_MACRO_HALO)
 export GDS_ALLOW_EMPTY     = fake.*
 
 # -----------------------------------------------------------------------------
@@ -44,7 +47,7 @@ export GDS_ALLOW_EMPTY     = fake.*
 # The slot parameter bus puts several thousand pins on most units, mostly
 # unread, so the die is sized for the pins where they need more edge than the
 # cells need area.
-PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py $(PNR_NETLIST) \
+PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py --macro-halo $(PNR_MACRO_HALO) $(PNR_NETLIST) \
                                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS))
 export DIE_AREA            = $(wordlist 1,4,$(PNR_FLOORPLAN))
 export CORE_AREA           = $(wordlist 5,8,$(PNR_FLOORPLAN))

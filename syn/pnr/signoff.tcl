@@ -9,10 +9,15 @@ proc worst_slack {path_delay scene} {
   sta::with_output_to_variable text {
     report_checks -path_delay $path_delay -scenes $scene -group_path_count 1 -digits 2
   }
-  if {![regexp {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text -> slack]} {
+  # One path per path group, so the worst is the least of them
+  set slacks {}
+  foreach {line slack verdict} [regexp -all -inline {(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)} $text] {
+    lappend slacks $slack
+  }
+  if {[llength $slacks] == 0} {
     return none
   }
-  return $slack
+  return [tcl::mathfunc::min {*}$slacks]
 }
 
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]

@@ -93,11 +93,16 @@ def unit_build(folder, unit, p):
     if status(folder, "synth") != 0:
         return False, "synthesis failed"
     cells, area = cell_count(folder)
-    if status(folder, "layout") != 0:
-        return False, f"{cells} cells, layout failed"
     nickname = f"{unit}_p{p}"
     reports = folder / "flow" / "reports" / "asap7" / nickname / "base"
     logs = folder / "flow" / "logs" / "asap7" / nickname / "base"
+    if status(folder, "layout") != 0:
+        text = f"{cells:6d} cells {area:9.1f} um2  layout failed"
+        if (logs / "5_2_route.json").is_file():
+            text += f"  DRC {drc_count(logs / '5_2_route.json')}"
+        if (folder / "equiv.status").is_file():
+            text += f"  equivalence {equivalence(folder)[1]}"
+        return False, text
     figures = signoff(reports / "6_signoff.rpt")
     drc = drc_count(logs / "5_2_route.json")
     equal, verdict = equivalence(folder)

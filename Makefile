@@ -168,7 +168,8 @@ model:
 # =============================================================================
 
 # Unit layouts with equivalence, and gate-level tests of the top, outside CI.
-# PNR_UNITS, PNR_P and PNR_P_<unit> pick the builds; pnr-report reads them again.
+# PNR_UNITS, PNR_P and PNR_P_<unit> pick the builds, and pnr-report reads
+# them again.
 .PHONY: pnr pnr-report
 pnr:
 	@mkdir -p $(PNR_DIR); $(PNR_CMD)

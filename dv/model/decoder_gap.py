@@ -8,35 +8,66 @@ Both decoders see the same 16-QAM transmissions. The bit-exact path is the
 whole job model (soft demapper, descrambler, rate recovery and the layered
 offset min-sum decoder). The reference uses exact float LLRs from the same
 samples and layered sum-product decoding, at the same iteration count.
+
+The SNR grid has a 0.125 dB step. A search runs 100 blocks per point,
+starting at each case's centre and stepping outwards until both decoders
+fall through 10% BLER between two neighbouring points. The two points that
+bracket the crossing of either decoder, and the next point outside each,
+are then run to at least 1,000 blocks each, and the search repeats until
+the brackets hold still. Every block's data and noise come from a seed
+drawn from (seed, case, SNR, block index), so the result does not depend on
+the worker count.
+
+The crossing is the first fall through 10% along the grid, interpolated
+linearly in log10(BLER) between its two points (half an error is counted
+where none was seen). Its spread comes from a paired bootstrap: the blocks
+of every point are resampled with replacement, each resample scores both
+decoders on the same blocks, and the crossing is found again on the
+resampled curve. The 2.5 and 97.5 percentiles of the crossings and of
+their difference give the 95% intervals, which cover block sampling only,
+not the interpolation. A case passes when the gap's upper bound is within
+the limit and fails when its lower bound is beyond it. Otherwise, or when
+a resample finds no crossing, it is undecided and counts as a failure.
 """
 
 import argparse
+import functools
+import multiprocessing
 import sys
+import time
 from pathlib import Path
 
 import numpy as np
+import py3gpp
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from alm_model import crc, ldpc, top, vectors  # noqa: E402
+from alm_model import crc, ldpc, params, top, vectors  # noqa: E402
 from alm_model.basegraph import GRAPH_COLUMNS  # noqa: E402
 from alm_model.frontend import SAMPLE_ONE, component_levels, gold_sequence  # noqa: E402
-from alm_model.params import derive  # noqa: E402
 from alm_model.ratematch import deinterleave, filler_free_positions  # noqa: E402
 
 MOD_16QAM = 2
 TARGET = 0.1
+STEP = 0.125
+CHUNK = 50
+
+# Both are pure functions that are rebuilt for every block and would take
+# most of the run time at Zc = 64, so they are memoized here.
+params.crc_zero_matrix = functools.lru_cache(maxsize=None)(params.crc_zero_matrix)
+py3gpp.nrPRBS = functools.lru_cache(maxsize=None)(py3gpp.nrPRBS)
 
 # =============================================================================
-# Cases: graph, TBS, Zc, code rate, SNR grid in dB
+# Cases: graph, TBS, Zc, code rate, grid centre in dB
 # =============================================================================
 
 CASES = {
-    "bg1-low":  (0, 1000, 64, 1 / 3, np.arange(3.0, 5.51, 0.25)),
-    "bg1-high": (0, 1200, 64, 0.83, np.arange(10.0, 13.01, 0.25)),
-    "bg2-low":  (1, 600, 64, 1 / 5, np.arange(0.0, 3.01, 0.25)),
-    "bg2-high": (1, 600, 64, 2 / 3, np.arange(7.5, 10.51, 0.25)),
+    "bg1-low":  (0, 1000, 64, 1 / 3, 4.375),
+    "bg1-high": (0, 1200, 64, 0.83, 12.0),
+    "bg2-low":  (1, 600, 64, 1 / 5, 1.625),
+    "bg2-high": (1, 600, 64, 2 / 3, 9.5),
 }
+DECODERS = ("model", "float")
 
 
 # =============================================================================
@@ -62,86 +93,207 @@ def exact_llrs(samples, noise, qm):
     return out.reshape(-1)
 
 
-def float_decode(tx, params, noise, iterations):
+@functools.lru_cache(maxsize=None)
+def scrambling(c_init, length):
+    return gold_sequence(c_init, length)
+
+
+def float_decode(tx, job, noise, iterations):
     samples = tx.samples.reshape(-1, 2).astype(np.float64)
-    llrs = exact_llrs(samples, noise, params.qm)
-    c = gold_sequence(tx.desc.rnti * (1 << 15) + tx.desc.n_id, len(llrs))
+    llrs = exact_llrs(samples, noise, job.qm)
+    c = scrambling(tx.desc.rnti * (1 << 15) + tx.desc.n_id, len(llrs))
     llrs = np.where(c == 1, -llrs, llrs)
-    bg = 2 if params.bg2 else 1
+    bg = 2 if job.bg2 else 1
     ok = True
     start = 0
-    for cb in range(params.c):
-        e = params.e_of(cb)
-        acc = np.zeros((GRAPH_COLUMNS[bg], params.zc))
-        p = filler_free_positions(params, e)
-        np.add.at(acc, (2 + p // params.zc, p % params.zc), deinterleave(llrs[start:start + e], params.qm))
+    for cb in range(job.c):
+        e = job.e_of(cb)
+        acc = np.zeros((GRAPH_COLUMNS[bg], job.zc))
+        p = filler_free_positions(job, e)
+        np.add.at(acc, (2 + p // job.zc, p % job.zc), deinterleave(llrs[start:start + e], job.qm))
         start += e
-        hard, _ = ldpc.decode_sum_product(acc, bg, params.zc, params.k_prime, params.rows,
-                                          iterations, params.hw_new)
-        ok &= crc.cb_check(hard.ravel(), params.k_prime, params.c, params.desc.tbs)
+        hard, _ = ldpc.decode_sum_product(acc, bg, job.zc, job.k_prime, job.rows,
+                                          iterations, job.hw_new)
+        ok &= crc.cb_check(hard.ravel(), job.k_prime, job.c, job.desc.tbs)
     return ok
 
 
 # =============================================================================
-# Measurement
+# Block runs
 # =============================================================================
 
 
-def threshold(snrs, bler):
-    """SNR where the block error rate first falls through the target, by interpolation."""
+def run_blocks(work):
+    """Failures of both decoders for blocks first .. last - 1 at one SNR."""
+    name, snr, first, last, iterations, seed = work
+    bg2, tbs, zc, rate, _ = CASES[name]
+    tbs = vectors.segmentable_tbs(tbs, bg2)
+    noise = 10 ** (-snr / 10)
+    case_index = list(CASES).index(name)
+    failed = np.zeros((last - first, 2), dtype=bool)
+    for n, block in enumerate(range(first, last)):
+        rng = np.random.default_rng([seed, case_index, int(round(snr * 1000)) + 100000, block])
+        tb = vectors.encode_tb(tbs, bg2, zc, seed=int(rng.integers(1 << 30)))
+        n_re = vectors.n_re_for_rate(tb, rate, MOD_16QAM, 1)
+        tx = vectors.transmit(tb, n_re, MOD_16QAM, 1, 0, snr_db=snr,
+                              seed=int(rng.integers(1 << 30)), iter_max=iterations, new_ctx=1)
+        result = top.DecoderModel().run_job(tx.desc, tx.beats)
+        failed[n, 0] = not result.tb_crc_ok
+        failed[n, 1] = not float_decode(tx, result.params, noise, iterations)
+    return name, snr, first, failed
+
+
+# =============================================================================
+# Crossing and spread
+# =============================================================================
+
+
+def log_bler(errors, blocks):
+    """log10 of the error rate, with half an error where none was seen."""
+    return np.log10(np.maximum(errors, 0.5) / blocks)
+
+
+def crossing(snr_low, snr_high, low, high):
+    """SNR where the line through two log10(BLER) values meets the target."""
+    return snr_low + (np.log10(TARGET) - low) / (high - low) * (snr_high - snr_low)
+
+
+def first_crossing(snrs, errors, blocks):
+    """First fall through 10% along the grid for each row of errors
+    (rows, points), NaN in a row that never falls through."""
+    rate = errors / blocks
+    falls = (rate[:, :-1] >= TARGET) & (rate[:, 1:] < TARGET)
+    n = falls.argmax(axis=1)
+    rows = np.arange(len(rate))
+    snr = crossing(snrs[n], snrs[n + 1], log_bler(errors[rows, n], blocks[n]),
+                   log_bler(errors[rows, n + 1], blocks[n + 1]))
+    return np.where(falls.any(axis=1), snr, np.nan)
+
+
+def bracket(points, decoder):
+    """First pair of neighbouring grid points where BLER falls through 10%,
+    or the SNR of the next point to search when there is none."""
+    snrs = sorted(points)
+    bler = [points[s][:, decoder].mean() for s in snrs]
     for n in range(1, len(snrs)):
         if bler[n - 1] >= TARGET > bler[n]:
-            a, b = np.log10(max(bler[n - 1], 1e-6)), np.log10(max(bler[n], 1e-6))
-            return snrs[n - 1] + (np.log10(TARGET) - a) / (b - a) * (snrs[n] - snrs[n - 1])
-    return None
+            return snrs[n - 1], snrs[n]
+    if bler[-1] >= TARGET:
+        return round(snrs[-1] + STEP, 3)
+    return round(snrs[0] - STEP, 3)
 
 
-def run_case(name, trials, iterations, seed):
-    bg2, tbs, zc, rate, snrs = CASES[name]
-    tbs = vectors.segmentable_tbs(tbs, bg2)
-    rng = np.random.default_rng(seed)
-    errors = {"model": [], "float": []}
-    for snr in snrs:
-        noise = 10 ** (-snr / 10)
-        failed = {"model": 0, "float": 0}
-        for _ in range(trials):
-            tb = vectors.encode_tb(tbs, bg2, zc, seed=int(rng.integers(1 << 30)))
-            n_re = vectors.n_re_for_rate(tb, rate, MOD_16QAM, 1)
-            tx = vectors.transmit(tb, n_re, MOD_16QAM, 1, 0, snr_db=snr,
-                                  seed=int(rng.integers(1 << 30)), iter_max=iterations, new_ctx=1)
-            result = top.DecoderModel().run_job(tx.desc, tx.beats)
-            failed["model"] += not result.tb_crc_ok
-            failed["float"] += not float_decode(tx, derive(tx.desc), noise, iterations)
-        for key in errors:
-            errors[key].append(failed[key] / trials)
-        print(f"{name:9s} {snr:6.2f} dB  model {errors['model'][-1]:.3f}  "
-              f"float {errors['float'][-1]:.3f}", flush=True)
-    model = threshold(snrs, errors["model"])
-    ref = threshold(snrs, errors["float"])
-    return model, ref
+def estimate(points, resamples, rng):
+    """Crossings of both decoders and their bootstrap draws."""
+    snrs = np.array(sorted(points))
+    blocks = np.array([len(points[s]) for s in snrs])
+    errors = np.stack([points[s].sum(axis=0) for s in snrs], axis=-1)
+    draws = np.stack([points[s][rng.integers(0, len(points[s]), (resamples, len(points[s])))]
+                      .sum(axis=1) for s in snrs], axis=-1)
+    return [(first_crossing(snrs, errors[None, decoder], blocks)[0],
+             first_crossing(snrs, draws[:, decoder], blocks))
+            for decoder in range(len(DECODERS))]
+
+
+def interval(values):
+    return tuple(np.percentile(values, [2.5, 97.5]))
+
+
+# =============================================================================
+# Search
+# =============================================================================
+
+
+def plan(points, search_blocks, blocks):
+    """Block ranges still wanted at each SNR."""
+    wanted = {}
+    for decoder in range(len(DECODERS)):
+        found = bracket(points, decoder)
+        if isinstance(found, tuple):
+            low, high = found
+            for s in (round(low - STEP, 3), low, high, round(high + STEP, 3)):
+                wanted[s] = max(wanted.get(s, 0), blocks)
+        else:
+            wanted[found] = max(wanted.get(found, 0), search_blocks)
+    work = []
+    for s, count in wanted.items():
+        have = len(points.get(s, ()))
+        work += [(s, first, min(first + CHUNK, count)) for first in range(have, count, CHUNK)]
+    return work
+
+
+def report(points, started):
+    print(f"-- {(time.time() - started) / 60:.1f} min", flush=True)
+    for name, runs in points.items():
+        for snr in sorted(runs):
+            print(f"{name:9s} {snr:7.3f} dB  {len(runs[snr]):5d} blocks  "
+                  f"model {runs[snr][:, 0].mean():.3f}  float {runs[snr][:, 1].mean():.3f}",
+                  flush=True)
+
+
+def measure(cases, search_blocks, blocks, iterations, seed, workers):
+    started = time.time()
+    points = {name: {} for name in cases}
+    pieces = {name: {} for name in cases}
+    work = [(name, CASES[name][4], first, min(first + CHUNK, search_blocks), iterations, seed)
+            for name in cases for first in range(0, search_blocks, CHUNK)]
+    with multiprocessing.Pool(workers) as pool:
+        while work:
+            for name, snr, first, failed in pool.imap_unordered(run_blocks, work):
+                pieces[name].setdefault(snr, {})[first] = failed
+            for name in cases:
+                for snr, parts in pieces[name].items():
+                    points[name][snr] = np.concatenate([parts[k] for k in sorted(parts)])
+            work = []
+            for name in cases:
+                wanted = plan(points[name], search_blocks, blocks)
+                if len(points[name]) > 40:
+                    raise RuntimeError(f"{name}: no 10% crossing within 40 grid points")
+                work += [(name, s, first, last, iterations, seed) for s, first, last in wanted]
+            report(points, started)
+    return points
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("cases", nargs="*", default=list(CASES))
-    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--blocks", type=int, default=1000, help="blocks per bracketing point")
+    parser.add_argument("--search-blocks", type=int, default=100, help="blocks per search point")
     parser.add_argument("--iterations", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--workers", type=int, default=2)
+    parser.add_argument("--resamples", type=int, default=2000)
     parser.add_argument("--limit", type=float, default=0.3, help="largest gap in dB")
     args = parser.parse_args()
 
+    started = time.time()
+    points = measure(args.cases, args.search_blocks, args.blocks, args.iterations,
+                               args.seed, args.workers)
+    rng = np.random.default_rng(args.seed)
     failed = 0
     for name in args.cases:
-        model, ref = run_case(name, args.trials, args.iterations, args.seed)
-        if model is None or ref is None:
-            print(f"{name}: 10% BLER not crossed inside the SNR grid (model {model}, float {ref})")
-            failed += 1
-            continue
-        gap = model - ref
-        verdict = "PASS" if gap <= args.limit else "FAIL"
-        failed += verdict == "FAIL"
-        print(f"{verdict} {name}: model {model:.2f} dB, float sum-product {ref:.2f} dB, "
-              f"gap {gap:+.2f} dB (limit {args.limit} dB)")
+        (model, model_draws), (ref, ref_draws) = estimate(points[name], args.resamples, rng)
+        gap_draws = model_draws - ref_draws
+        lost = int(np.isnan(gap_draws).sum())
+        gap = interval(gap_draws)
+        if lost:
+            verdict = "UNDECIDED"
+        elif gap[1] <= args.limit:
+            verdict = "PASS"
+        elif gap[0] > args.limit:
+            verdict = "FAIL"
+        else:
+            verdict = "UNDECIDED"
+        failed += verdict != "PASS"
+        low, high = interval(model_draws)
+        print(f"{verdict} {name}: model {model:.2f} dB [{low:.2f}, {high:.2f}], ", end="")
+        low, high = interval(ref_draws)
+        print(f"float sum-product {ref:.2f} dB [{low:.2f}, {high:.2f}], "
+              f"gap {model - ref:+.2f} dB [{gap[0]:+.2f}, {gap[1]:+.2f}] "
+              f"(95% bootstrap, limit {args.limit} dB)")
+        if lost:
+            print(f"  {lost} of {args.resamples} resamples found no crossing")
+    print(f"run time {(time.time() - started) / 60:.1f} minutes with {args.workers} workers")
     print(f"{len(args.cases) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

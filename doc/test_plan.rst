@@ -145,3 +145,31 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
+block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN
+and decoded twice with eight fixed iterations: by the bit-exact job model,
+and by float layered sum-product decoding of exact LLRs computed from the
+same samples. The SNR (Es/N0) at 10% BLER is searched on a 0.125 dB grid
+with 100 blocks per point. The two points on either side of each decoder's
+crossing, and the next point beyond each, are then run to at least 1,000
+blocks. The crossing is interpolated linearly in log10(BLER) between the
+points it falls between. Its 95% interval comes from a paired bootstrap,
+in which the blocks of every point are resampled and both decoders are
+scored on the same resampled blocks. A case passes when the upper end of
+the gap's interval is within 0.3 dB. The interval covers block sampling
+only, not the interpolation error across one grid step. The results are
+given in the next table.
+
+=============  =====  ========  ========  ========================
+Graph, rate    TBS    Model     Float     Gap, 95% interval
+=============  =====  ========  ========  ========================
+1, 1/3         1,000  4.44 dB   4.40 dB   +0.04 (+0.03, +0.07) dB
+1, 0.83        1,200  11.94 dB  11.86 dB  +0.08 (+0.05, +0.13) dB
+2, 1/5         600    1.64 dB   1.59 dB   +0.05 (+0.01, +0.08) dB
+2, 2/3         600    9.55 dB   9.54 dB   +0.01 (-0.01, +0.04) dB
+=============  =====  ========  ========  ========================
+
+Every gap is within the 0.3 dB target. The run takes about 22 minutes with
+two worker processes, and the seed is fixed, so a rerun gives the same
+figures.

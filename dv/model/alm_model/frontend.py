@@ -190,5 +190,5 @@ def front_end(beats, params):
     desc = params.desc
     symbols, short, long = layer_demap(beats, desc.n_re, desc.layers)
     llrs = soft_demap(symbols, desc.qm, params.llr_clip)
-    llrs = descramble(llrs, desc.rnti, desc.n_id)
+    llrs = descramble(llrs, desc.rnti, desc.n_id, desc.scr_offset)
     return FrontEndResult(llrs, split_cbs(llrs, params), short, long)

@@ -69,6 +69,7 @@ class Descriptor:
     out_addr: int = 0
     record_addr: int = 0
     user_tag: int = 0
+    scr_offset: int = 0
 
     @property
     def qm(self):
@@ -91,6 +92,7 @@ class Descriptor:
             words[index] = address & 0xFFFFFFFF
             words[index + 1] = (address >> 32) & 0xFF
         words[11] = self.user_tag & 0xFFFFFFFF
+        words[12] = self.scr_offset & 0xFFFFFF
         return b"".join(w.to_bytes(4, "little") for w in words)
 
     @classmethod
@@ -106,7 +108,8 @@ class Descriptor:
             rv=w1 >> 18 & 3, ndi=w1 >> 20 & 1, et_en=w1 >> 21 & 1, new_ctx=w1 >> 22 & 1,
             mod=w1 >> 24 & 7, iter_max=w1 >> 27 & 31, zc=words[2] & 0x1FF, ctx=words[2] >> 16 & 0x3F,
             tbs_lbrm=words[3] & 0xFFFFFF, rnti=words[4] & 0xFFFF, n_id=words[4] >> 16 & 0x3FF,
-            softbuf_addr=address(5), out_addr=address(7), record_addr=address(9), user_tag=words[11])
+            softbuf_addr=address(5), out_addr=address(7), record_addr=address(9), user_tag=words[11],
+            scr_offset=words[12] & 0xFFFFFF)
 
 
 # =============================================================================
@@ -442,7 +445,7 @@ def job_param_fields(params):
         "desc_index": params.desc_index, "tbs": d.tbs, "n_re": d.n_re, "bg2": d.bg2,
         "two_layers": d.two_layers, "rv": d.rv, "ndi": d.ndi, "et_en": d.et_en,
         "new_ctx": d.new_ctx, "qm": d.qm, "iter_max": d.iter_max, "zc": d.zc, "ctx": d.ctx,
-        "tbs_lbrm": d.tbs_lbrm, "rnti": d.rnti, "n_id": d.n_id,
+        "tbs_lbrm": d.tbs_lbrm, "rnti": d.rnti, "n_id": d.n_id, "scr_offset": d.scr_offset,
         "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr,
         "record_addr": d.record_addr & ~0xFF,
         "user_tag": d.user_tag, "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,

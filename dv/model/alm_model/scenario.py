@@ -77,14 +77,15 @@ class Job:
 
 def tb_job(tbs, bg2=0, zc=None, mod=1, layers=1, rv=0, rate=None, n_re=None, snr_db=None,
            scale=None, noise_layers=None, seed=0, ctx=0, iter_max=8, et_en=0, new_ctx=1,
-           ndi=0, rnti=0x4321, n_id=123, name=""):
+           ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, name=""):
     """One encoded TB as a job; n_re comes from rate when not given."""
     tb = encode_tb(tbs, bg2=bg2, zc=zc, seed=seed)
     if n_re is None:
         n_re = n_re_for_rate(tb, rate if rate is not None else 1 / 3, mod, layers)
     tx = transmit(tb, n_re, mod=mod, layers=layers, rv=rv, rnti=rnti, n_id=n_id, snr_db=snr_db,
                   scale=scale, seed=seed + 1, noise_layers=noise_layers, iter_max=iter_max,
-                  et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx)
+                  et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx, scr_offset=scr_offset,
+                  tbs_lbrm=tbs_lbrm)
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
     return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={2 * mod} "
                f"NL={layers} RV{rv}", tb=tb, noiseless=noiseless)

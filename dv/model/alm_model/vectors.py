@@ -135,6 +135,61 @@ def rate_match(tb, params, cb):
     return rate_match_reference(d[:params.ncb], params, e)
 
 
+# =============================================================================
+# Scrambling sequence
+# =============================================================================
+
+DIRECT_OFFSET = 4096
+
+
+def _step_matrix(taps):
+    """Rows of the 31-bit state map (x(n) .. x(n + 30)) -> (x(n + 1) .. x(n + 31))."""
+    rows = [1 << (r + 1) for r in range(30)]
+    rows.append(sum(1 << t for t in taps))
+    return rows
+
+
+def _apply(rows, state):
+    return sum((bin(row & state).count("1") & 1) << r for r, row in enumerate(rows))
+
+
+def _xor_rows(row, b):
+    out = 0
+    for k in range(31):
+        if row >> k & 1:
+            out ^= b[k]
+    return out
+
+
+def _jump(state, taps, steps):
+    rows = _step_matrix(taps)
+    while steps:
+        if steps & 1:
+            state = _apply(rows, state)
+        rows = [_xor_rows(row, rows) for row in rows]
+        steps >>= 1
+    return state
+
+
+def scrambling_sequence(c_init, length, offset=0):
+    """c(offset) .. c(offset + length - 1) of TS 38.211 section 5.2.1.
+
+    Short offsets take py3gpp's generator directly. Longer ones advance both
+    m-sequence registers by a matrix power first, because py3gpp's generator
+    runs at about 30 kbit/s.
+    """
+    if offset < DIRECT_OFFSET:
+        return py3gpp.nrPRBS(c_init, offset + length).astype(np.int64)[offset:]
+    x1 = _jump(1, (0, 3), 1600 + offset)
+    x2 = _jump(c_init, (0, 1, 2, 3), 1600 + offset)
+    out = np.zeros(length, dtype=np.int64)
+    for n in range(length):
+        out[n] = (x1 ^ x2) & 1
+        x1 = x1 >> 1 | ((x1 ^ x1 >> 3) & 1) << 30
+        x2 = x2 >> 1 | ((x2 ^ x2 >> 1 ^ x2 >> 2 ^ x2 >> 3) & 1) << 30
+    return out
+
+
 def default_scale(mod, snr_db, resolution=2.0):
     """Scale giving about resolution LLR steps per nat at the given SNR."""
     noise = 10 ** (-snr_db / 10)
@@ -156,7 +211,7 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
     qm = 2 * mod
     e_bits = [rate_match(tb, params, r) for r in range(params.c)]
     bits = np.concatenate(e_bits)
-    c = py3gpp.nrPRBS(rnti * (1 << 15) + n_id, len(bits)).astype(np.int64)
+    c = scrambling_sequence(rnti * (1 << 15) + n_id, len(bits), desc.scr_offset)
     bits = bits ^ c
     symbols = np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
 

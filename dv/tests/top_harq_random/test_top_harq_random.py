@@ -1,0 +1,139 @@
+# =============================================================================
+# test_top_harq_random.py : random HARQ traffic over many contexts
+# =============================================================================
+
+import cocotb
+
+from alm_model import record, vectors
+from alm_model.basegraph import LIFTING_SIZES
+from alm_model.params import derive
+from alm_model.scenario import Job
+from tb.driver import Block
+from tb.harq_capture import HarqCapture
+from tb.seeds import rng
+
+P = 64
+CONTEXTS = 18
+JOBS = 56
+RV_ORDERS = ((0, 2, 3, 1), (0, 3, 0, 2), (0, 1, 2, 3), (2, 0, 3, 1), (0, 0, 2, 2), (3, 1, 0, 2))
+
+
+# =============================================================================
+# Traffic
+# =============================================================================
+
+class Process:
+    """One HARQ process on one context: a TB, its RV order and its NDI."""
+
+    def __init__(self, draw, ctx):
+        self.draw = draw
+        self.ctx = ctx
+        self.ndi = draw.randint(0, 1)
+        self.rnti = draw.getrandbits(16)
+        self.n_id = draw.getrandbits(10)
+        self.sent = 0
+        self.fresh_tb(first=True)
+
+    def fresh_tb(self, first=False):
+        draw = self.draw
+        while True:
+            bg2 = draw.randint(0, 1)
+            zc = draw.choice([z for z in LIFTING_SIZES if 8 <= z <= P])
+            k = (10 if bg2 else 22) * zc
+            low = max(8, (2 * zc - 16 + 7) // 8 * 8)
+            high = min(k - 16, 1200)
+            if high >= low:
+                break
+        self.tb = vectors.encode_tb(8 * draw.randint(low // 8, high // 8), bg2, zc,
+                                    seed=draw.getrandbits(24))
+        self.mod = draw.randint(1, 4)
+        self.layers = draw.randint(1, 2)
+        self.rate = draw.uniform(0.2, 0.9)
+        self.snr = None if draw.random() < 0.25 else draw.uniform(-2.0, 14.0) + 3 * self.mod
+        self.tbs_lbrm = 0
+        if draw.random() < 0.4:
+            # limited buffer between the rejection limit and N
+            k, n = (10 * zc, 50 * zc) if bg2 else (22 * zc, 66 * zc)
+            self.tbs_lbrm = draw.randint((2 * (k - 2 * zc) + 2) // 3, 2 * n // 3 - 1)
+        self.order = draw.choice(RV_ORDERS)
+        self.step = 0
+        self.new_ctx = first
+
+    def next_job(self, number):
+        """The next transmission, and a new TB now and then."""
+        draw = self.draw
+        if self.step >= len(self.order) or (self.step and draw.random() < 0.2):
+            roll = draw.random()
+            self.fresh_tb()
+            if roll < 0.5:
+                self.ndi ^= 1
+            elif roll < 0.75:
+                self.new_ctx = True
+            else:
+                # same NDI and no NEW_CTX, but another geometry: HARQ_LOST
+                pass
+        rv = self.order[self.step]
+        mod = self.mod if draw.random() < 0.8 else draw.randint(1, 4)
+        n_re = vectors.n_re_for_rate(self.tb, self.rate, self.mod, self.layers)
+        tx = vectors.transmit(self.tb, n_re, mod, self.layers, rv, rnti=self.rnti, n_id=self.n_id,
+                              snr_db=self.snr, seed=draw.getrandbits(24),
+                              tbs_lbrm=self.tbs_lbrm, ndi=self.ndi, new_ctx=int(self.new_ctx),
+                              iter_max=draw.randint(2, 8), et_en=draw.randint(0, 1), ctx=self.ctx)
+        self.step += 1
+        self.new_ctx = False
+        self.sent += 1
+        tb = self.tb
+        return Job(tx.desc, tx.beats, f"ctx {self.ctx} A={tb.tbs} BG{2 if tb.bg2 else 1} "
+                   f"Zc={tb.zc} Qm={2 * mod} NL={self.layers} RV{rv} NDI{self.ndi}"
+                   f"{' NEW_CTX' if tx.desc.new_ctx else ''} LBRM={self.tbs_lbrm}", tb=tb)
+
+
+def traffic(draw):
+    """Jobs over CONTEXTS processes, often several in a row on one context."""
+    processes = [Process(draw, ctx) for ctx in draw.sample(range(64), CONTEXTS)]
+    jobs = []
+    while len(jobs) < JOBS:
+        process = draw.choice(processes)
+        for _ in range(draw.choice((1, 1, 2, 3))):
+            job = process.next_job(len(jobs))
+            if derive(job.desc, p=P).param_err:
+                process.fresh_tb(first=True)
+                continue
+            jobs.append(job)
+    return jobs[:JOBS]
+
+
+# =============================================================================
+# Test
+# =============================================================================
+
+@cocotb.test()
+async def random_harq_traffic(dut):
+    """Random RV orders, NDI toggles, NEW_CTX reuse, limited buffers, eight jobs in flight."""
+    draw = rng(4242)
+    block = Block(dut, P, ring_size=draw.randint(9, 16), read_latency=draw.randint(1, 250),
+                  write_latency=draw.randint(1, 250))
+    await block.start(6_000_000)
+    capture = HarqCapture(dut).start()
+    block.memory.backpressure(draw.uniform(0.1, 0.5), salt=draw.getrandbits(16))
+    block.stream.stall(draw.uniform(0.0, 0.4), salt=draw.getrandbits(16))
+    await block.configure()
+    jobs = traffic(draw)
+    await block.run(jobs, ahead=8)
+    errors = capture.check(jobs)
+    dut._log.info("%d write-back bursts captured for %d jobs", len(capture.bursts), len(jobs))
+    assert not errors, "\n".join(errors[:30])
+
+    # the mix the seed gave
+    flags = [job.result.status for job in jobs]
+    count = {name: sum(bool(f & bit) for f in flags) for bit, name in record.FLAG_NAMES.items()}
+    retx = sum(not f & record.NEW_DATA for f in flags)
+    lbrm = sum(bool(job.desc.tbs_lbrm) for job in jobs)
+    reused = sum(bool(job.desc.new_ctx) and job.number > 0 for job in jobs)
+    dut._log.info("%d jobs: %d retransmissions, %d with TB_CRC_OK, %d HARQ_LOST, %d limited "
+                  "buffer, %d NEW_CTX", len(jobs), retx, count["TB_CRC_OK"], count["HARQ_LOST"],
+                  lbrm, reused)
+    assert retx >= len(jobs) // 3, f"only {retx} retransmissions"
+    assert 0 < lbrm < len(jobs), "limited buffer must be both on and off"
+    assert count["HARQ_LOST"] > 0, "no retransmission lost its context"
+    await block.check_idle()

@@ -156,7 +156,7 @@ synth:
 # Bit-exact decoder against float sum-product decoding at 10% BLER, outside CI
 .PHONY: decoder-gap
 decoder-gap:
-	python3 dv/model/decoder_gap.py --trials 100
+	python3 dv/model/decoder_gap.py --processes $(JOBS)
 
 # The reference model's own checks against py3gpp and hand-worked values
 model:

@@ -57,6 +57,21 @@ top_e2e_large       top level at P = 384: TBs of two and three CBs with two
 top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
                     random TB shapes, noise, decoder settings, ring sizes,
                     memory latency and backpressure, on fixed seeds
+top_harq_combine    top level at P = 64: TBs that fail their TB CRC at RV0
+                    and pass after combining, on both graphs at a low and a
+                    high rate, with a modulation change and a limited buffer
+                    that the retransmissions wrap, each job's soft-buffer
+                    write-back compared with the model
+top_harq_random     top level at P = 64: random HARQ traffic on 18 contexts
+                    with random RV orders, NDI toggles, NEW_CTX reuse,
+                    limited buffer on and off, eight jobs in flight and
+                    random memory latency and backpressure, each job's
+                    soft-buffer write-back compared with the model
+top_lifting_sweep   top level at P = 384 (perf suite): noiseless TBs at all
+                    51 lifting sizes on both graphs, decoded in one
+                    iteration, and with early termination in one or two
+top_scr_offset      top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
+                    noiseless and noisy TBs and on retransmissions
 top_throughput      decoded payload rate at Zc = 384 against the targets
 top_latency         last input beat to last record at Zc = 384, at carrier
                     pace against the target and at full rate
@@ -71,22 +86,25 @@ per-landing budget and run under ``make perf`` instead of ``make test``.
 The corner cases and review cases are listed in the next table with the test
 that carries each. A case whose test is not yet written is marked so.
 
-=================================================  ==========================
+=================================================  ==============================================
 Case                                               Test
-=================================================  ==========================
+=================================================  ==============================================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
-Limited buffer with k0 wrapping                    rr, top_e2e
-Retransmission changing the modulation order       rr, top_e2e
-NDI toggle on a context holding stale data         rr, top_e2e
+Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random
+Retransmission changing the modulation order       rr, top_e2e, top_harq_combine, top_harq_random
+NDI toggle on a context holding stale data         rr, top_e2e, top_harq_random
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
-Context reuse with equal NDI and NEW_CTX           job_ctrl
+Context reuse with equal NDI and NEW_CTX           job_ctrl, top_harq_random
+RV0 failure passing after combining                top_harq_combine
+Every lifting size on both graphs, noiseless       top_lifting_sweep (perf)
+SCR_OFFSET from 0 to 2^24 - 1                      descrambler, top_scr_offset
 Descriptor read error, RESUME and SKIP             job_ctrl
 Payload starting 32 to 512 bytes below 4 KB        out_dma
 Write-back error with a queued retransmission      job_ctrl, rr
 Abort in mid-job, later jobs bit-exact             rr, out_dma; top: not yet
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
-=================================================  ==========================
+=================================================  ==============================================
 
 4. Cover points
 ===============

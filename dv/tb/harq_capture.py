@@ -10,6 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from alm_model.ratematch import bursts, cb_address, writeback_length
 
+PREFETCH_ID = 1
 WRITEBACK_ID = 2
 BEAT = 32
 FULL_STROBE = (1 << BEAT) - 1
@@ -37,7 +38,7 @@ class JobImage:
 
 
 class HarqCapture:
-    """Every write burst of ID 2 as it is taken on the AXI4 master port.
+    """Every write burst of ID 2 and read burst of ID 1 on the AXI4 master port.
 
     AW handshakes are queued by ID and W beats go to the oldest burst whose
     data is not complete, because the block sends W in AW order. Bursts are
@@ -51,6 +52,7 @@ class HarqCapture:
         self.dut = dut
         self.cycle = 0
         self.bursts = []
+        self.reads = []
         self.other_ids = 0
         self.waiting = deque()
         self.task = None
@@ -64,6 +66,10 @@ class HarqCapture:
             if not int(dut.rst_n.value):
                 self.waiting.clear()
                 continue
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) \
+                    and int(dut.m_axi_arid.value) == PREFETCH_ID:
+                self.reads.append(Burst(int(dut.m_axi_araddr.value),
+                                        length=int(dut.m_axi_arlen.value) + 1, cycle=self.cycle))
             if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
                 awid = int(dut.m_axi_awid.value)
                 burst = Burst(int(dut.m_axi_awaddr.value), length=int(dut.m_axi_awlen.value) + 1,
@@ -91,6 +97,7 @@ class HarqCapture:
 
     def clear(self):
         self.bursts.clear()
+        self.reads.clear()
 
     # Attribution
     @staticmethod
@@ -107,6 +114,56 @@ class HarqCapture:
             hw = params.hw_new
             out += bursts(cb_address(params, cb.cb), writeback_length(params, hw))
         return out
+
+    @staticmethod
+    def expected_reads(job):
+        """(address, beats) of a job's prefetch: columns 2 to hw_old of a combined retransmission."""
+        result = job.result
+        params = result.params
+        if params.param_err or result.as_new:
+            return []
+        out = []
+        for cb in result.cbs:
+            if cb.skipped or cb.read_error:
+                continue
+            out += bursts(cb_address(params, cb.cb), writeback_length(params, params.hw_old))
+        return out
+
+    def check_reads(self, jobs):
+        """Prefetch bursts against each job's expected reads, by region and order."""
+        errors = []
+        queues, regions = {}, {}
+        for job in sorted(jobs, key=lambda j: j.number):
+            params = job.result.params
+            if params.param_err:
+                continue
+            start = job.desc.softbuf_addr
+            regions[start] = max(regions.get(start, start), start + params.c * params.cb_stride)
+            queues.setdefault(start, deque()).append([job, self.expected_reads(job), 0])
+        for burst in self.reads:
+            home = next((start for start, end in regions.items() if start <= burst.address < end), None)
+            if home is None:
+                errors.append(f"prefetch at {burst.address:#x} (cycle {burst.cycle}) hits no job's "
+                              f"soft buffer")
+                continue
+            queue = queues[home]
+            while queue and queue[0][2] >= len(queue[0][1]):
+                queue.popleft()
+            if not queue:
+                errors.append(f"prefetch at {burst.address:#x} (cycle {burst.cycle}) by no job "
+                              f"that combines a stored buffer")
+                continue
+            job, expected, seen = queue[0]
+            if (burst.address, burst.length) != expected[seen]:
+                errors.append(f"job {job.number}: prefetch burst {seen} at {burst.address:#x} "
+                              f"x{burst.length}, expected {expected[seen][0]:#x} x{expected[seen][1]}")
+            queue[0][2] += 1
+        for queue in queues.values():
+            for job, expected, seen in queue:
+                if seen < len(expected):
+                    errors.append(f"job {job.number} ({job.name}): {seen} of {len(expected)} "
+                                  f"prefetch bursts seen")
+        return errors
 
     def attribute(self, jobs):
         """JobImage per job, and errors for bursts that fit no job."""
@@ -153,8 +210,9 @@ class HarqCapture:
 
     # Comparison
     def check(self, jobs):
-        """Each job's written-back bytes against the model's buffer after that job."""
+        """Each job's prefetch, and its written-back bytes against the model's buffer after that job."""
         images, errors = self.attribute(jobs)
+        errors += self.check_reads(jobs)
         for number in sorted(images):
             image = images[number]
             job = image.job

@@ -114,7 +114,8 @@ async def run_cases(dut, cases, interleave, watchdog, busy=0.0):
         order = [job for jobs in per_case for job in jobs]
     await block.run(order, ahead=8)
     errors = capture.check(order)
-    dut._log.info("%d write-back bursts captured for %d jobs", len(capture.bursts), len(order))
+    dut._log.info("%d write-back and %d prefetch bursts captured for %d jobs", len(capture.bursts),
+                  len(capture.reads), len(order))
     for case, jobs in zip(cases, per_case):
         errors += combine_errors(case, jobs, block)
         if case.tbs_lbrm:

@@ -121,7 +121,8 @@ async def random_harq_traffic(dut):
     jobs = traffic(draw)
     await block.run(jobs, ahead=8)
     errors = capture.check(jobs)
-    dut._log.info("%d write-back bursts captured for %d jobs", len(capture.bursts), len(jobs))
+    dut._log.info("%d write-back and %d prefetch bursts captured for %d jobs", len(capture.bursts),
+                  len(capture.reads), len(jobs))
     assert not errors, "\n".join(errors[:30])
 
     # the mix the seed gave

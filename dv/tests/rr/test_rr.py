@@ -372,8 +372,10 @@ class Bench:
                                     for cb in range(job.params.c)}
                     self.harq.writeback_done(job.params, job.number, complete=not failed)
                     for kind, ranges in (("read", job.read_ranges), ("write", job.write_ranges)):
+                        entries = getattr(self.memory.errors, kind)
                         for item in ranges:
-                            getattr(self.memory.errors, kind).remove(item)
+                            index = [tuple(entry[:2]) for entry in entries].index(item)
+                            del entries[index]
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and \
                     int(dut.m_axi_arid.value) != 1:
                 self.errors.append(f"read burst with ID {int(dut.m_axi_arid.value)}")

@@ -6,6 +6,7 @@ import cocotb
 
 from alm_model import record
 from alm_model.params import Descriptor
+from alm_model.ratematch import cb_address
 from alm_model.scenario import raw_job, tb_job
 from tb.driver import IRQ_DESC_ERR, IRQ_STATUS
 from tb.recovery import ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RESUME, STATUS, Harness
@@ -120,11 +121,36 @@ async def wait_for(harness, jobs, event, limit=20_000):
     raise AssertionError(f"no job reached {event}")
 
 
+def own_writeback_beats(harness, job):
+    """Write-back beats of a job whose context has a queued job behind it.
+
+    Both write the same lines, and the queued job's bursts start again from
+    the first line with its own data, so the job's bursts are the leading run
+    in address order that carries the job's image.
+    """
+    if not job.extra.get("shared"):
+        return harness.writeback_beats(job)
+    params = job.result.params
+    images = dict(job.result.softbuf_writes)
+    low = cb_address(params, 0)
+    beats = 0
+    last = -1
+    for address, data, _ in harness.memory.watched:
+        start = cb_address(params, (address - low) // params.cb_stride)
+        image = images.get(start, b"")
+        if address <= last or data != image[address - start:address - start + len(data)]:
+            break
+        last = address
+        beats += len(data) // 32
+    return beats
+
+
 def check_batch(harness, jobs, mark, targets, stages):
     """Records and payloads of a batch against an abort answered at cycle mark.
 
-    Returns the failures, the state each job left its context in ("readable",
-    "lost" or "either") and a note per job for the log.
+    Returns the failures, the state each job left its context in ("readable"
+    or "lost") and a note per job for the log. An aborted job leaves its
+    context unreadable exactly when the mark stopped some of its write-back.
     """
     failures = []
     states = {}
@@ -138,18 +164,22 @@ def check_batch(harness, jobs, mark, targets, stages):
         else:
             errors = []
             aborted = verdict == "marked" or bool(harness.check_exact(job))
-            if aborted:
-                errors, decoded = harness.check_aborted(job)
-                harness.uncertain_softbufs(job)
-                stage = stage_at(harness.events(job), mark)
-                notes[-1] += f" while {stage}, {decoded} of {job.result.params.c} CBs decoded"
-                if verdict == "marked":
-                    stages.add(stage)
+            cut = False
             if not job.result.params.param_err:
-                cut = harness.writeback_beats(job) < harness.full_writeback_beats(job)
-                states[job.number] = "lost" if cut else "either"
+                cut = own_writeback_beats(harness, job) < harness.full_writeback_beats(job)
+                states[job.number] = "lost" if cut else "readable"
                 if cut and not aborted:
                     errors.append("write-back cut without ABORTED in the record")
+            if aborted:
+                job.extra["aborted"] = True
+                errors, decoded = harness.check_aborted(job)
+                if cut:
+                    harness.uncertain_softbufs(job)
+                stage = stage_at(harness.events(job), mark)
+                notes[-1] += (f" while {stage}, {decoded} of {job.result.params.c} CBs decoded,"
+                              f" context {states[job.number]}")
+                if verdict == "marked":
+                    stages.add(stage)
         failures += [f"job {job.number} ({job.name}, {verdict}): {e}" for e in errors]
     return failures, states, notes
 
@@ -188,6 +218,11 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
     elif mode == "one" and trigger != "output":
         shape = victim.extra["shape"][0]
         queued = harness.place(first_transmission(shape, victim.desc.ctx, seed + 9))
+    harness.memory.watch = None
+    if queued is not None:
+        params = victim.result.params
+        victim.extra["shared"] = True
+        harness.memory.watch_writes(cb_address(params, 0), cb_address(params, params.c))
     await harness.post()
     for job in jobs + ([queued] if queued else []):
         await block.send(job)
@@ -225,17 +260,18 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
         if states[victim.number] == "lost" and not lost:
             errors.append("combined the buffer of an aborted job whose write-back was cut")
         if states[victim.number] == "readable" and lost:
-            errors.append("HARQ_LOST after a job that was not aborted")
+            errors.append("HARQ_LOST after a job that wrote its buffer back in full")
         notes.append(f"queued job {queued.number} {'lost' if lost else 'combined'}")
         failures += [f"queued job {queued.number} ({queued.name}): {e}" for e in errors]
     failures += harness.check_softbufs()
     failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    assert not failures, f"abort at cycle {mark}:\n" + "\n".join(failures)
     cocotb.log.info("abort %s at cycle %d: %s", mode, mark, "; ".join(notes))
+    assert not failures, f"abort at cycle {mark}:\n" + "\n".join(failures)
 
     # follow-ups: retransmissions on the aborted contexts and one fresh job
     followups = [(job, states[job.number]) for job in jobs
-                 if states[job.number] != "readable" and not (queued and job is victim)]
+                 if job.extra.get("aborted") and not job.result.params.param_err
+                 and not (queued and job is victim)]
     if queued is not None and queue != "retransmission":
         followups.append((queued, "readable"))
     after = [harness.place(retransmission(job)) if state == "readable"
@@ -255,7 +291,7 @@ async def trial(harness, contexts, draw, seed, mode, stages, rejected=False, tri
         if state == "lost" and not job.result.status & record.HARQ_LOST:
             errors.append("combined the buffer of an aborted job whose write-back was cut")
         if state == "readable" and job.result.status & (record.HARQ_LOST | record.NEW_DATA):
-            errors.append("model: the retransmission after queued new data did not combine")
+            errors.append("did not combine the buffer of a context left readable")
         failures += [f"follow-up job {job.number} ({job.name}, {state}): {e}" for e in errors]
     failures += [f"job {fresh.number}: {e}" for e in harness.check_exact(fresh)]
     failures += harness.check_softbufs()

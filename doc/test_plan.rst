@@ -29,52 +29,62 @@ P = 64.
 The testbenches are listed in the next table. ``make test`` runs them all and
 ``make test T=<name>`` runs one.
 
-==================  =========================================================
-Test                Scope
-==================  =========================================================
-fifo, skid,         common blocks
+======================  =========================================================
+Test                    Scope
+======================  =========================================================
+fifo, skid,             common blocks
 seq_div, ram
-job_ctrl            registers, ring fetch, derived parameters, parameter
-                    errors, HARQ classification, retirement, descriptor read
-                    errors with RESUME and SKIP
-descrambler         descrambler alone, jump-ahead across the offset range
-fe                  layer demapper to CB splitter: every modulation, one and
-                    two layers, zero scale, clip levels, short and long
-                    packets, backpressure
-rr                  rate recovery, CB buffers and HARQ manager against the
-                    model's circular buffer and soft-buffer memory
-ldpc                decoder against the bit-exact model, cycles per iteration
-crc_deseg           CB CRC at every lifting size, TB CRC, payload packing
-out_dma             payload bursts, strobes, 4 KB splits, records, errors
-top_regs            register access through the top, first cycle after reset
-top_e2e_small       top level at P = 64: noiseless TBs of both graphs at
-                    every modulation, RV and layer count, noisy TBs, jobs
-                    in flight with AXI and stream backpressure, short and
-                    long packets, parameter errors, zero scale, register
-                    writes in flight, reset in mid-traffic
-top_e2e_large       top level at P = 384: TBs of two and three CBs with two
-                    E sizes, noisy multi-CB TBs, segmentation rejections
-top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
-                    random TB shapes, noise, decoder settings, ring sizes,
-                    memory latency and backpressure, on fixed seeds
-top_abort           top level at P = 64: ABORT of one index and of all jobs
-                    at random cycles, at the end of a packet and after a
-                    payload burst, and while the ring is halted, under AXI
-                    and stream backpressure, with records, payloads and
-                    every soft-buffer region checked against the model,
-                    queued and later retransmissions on the aborted
-                    contexts, later jobs bit-exact, and ABORT of retired
-                    and unfetched indices
-top_axi_errors      top level at P = 64: SLVERR and DECERR on descriptor
-                    reads (RESUME and SKIP), HARQ prefetch reads, write-back,
-                    payload and record writes, alone and together, beside
-                    traffic on other contexts, with records, STATUS, the
-                    interrupt, queued retransmissions and every soft-buffer
-                    region checked against the model
-top_throughput      decoded payload rate at Zc = 384 against the targets
-top_latency         last input beat to last record at Zc = 384, at carrier
-                    pace against the target and at full rate
-==================  =========================================================
+job_ctrl                registers, ring fetch, derived parameters, parameter
+                        errors, HARQ classification, retirement, descriptor read
+                        errors with RESUME and SKIP
+descrambler             descrambler alone, jump-ahead across the offset range
+fe                      layer demapper to CB splitter: every modulation, one and
+                        two layers, zero scale, clip levels, short and long
+                        packets, backpressure
+rr                      rate recovery, CB buffers and HARQ manager against the
+                        model's circular buffer and soft-buffer memory
+ldpc                    decoder against the bit-exact model, cycles per iteration
+crc_deseg               CB CRC at every lifting size, TB CRC, payload packing
+out_dma                 payload bursts, strobes, 4 KB splits, records, errors
+top_regs                register access through the top, first cycle after reset
+top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
+                        every modulation, RV and layer count, noisy TBs, jobs
+                        in flight with AXI and stream backpressure, short and
+                        long packets, parameter errors, zero scale, register
+                        writes in flight, reset in mid-traffic
+top_e2e_large           top level at P = 384: TBs of two and three CBs with two
+                        E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_random          top level at P = 64 and 96 (``top_e2e_random_p96``):
+                        random TB shapes, noise, decoder settings, ring sizes,
+                        memory latency and backpressure, on fixed seeds
+top_abort               top level at P = 64: ABORT of one index and of all jobs
+                        at random cycles, at the end of a packet and after a
+                        payload burst, and while the ring is halted, under AXI
+                        and stream backpressure, with records, payloads and
+                        every soft-buffer region checked against the model,
+                        queued and later retransmissions on the aborted
+                        contexts (combined exactly when the job wrote its
+                        buffer back in full), later jobs bit-exact, and ABORT
+                        of retired and unfetched indices
+top_axi_errors          top level at P = 64: SLVERR and DECERR on descriptor
+                        reads (RESUME and SKIP), HARQ prefetch reads, write-back,
+                        payload and record writes, alone and together, beside
+                        traffic on other contexts, with records, STATUS, the
+                        interrupt, queued retransmissions and every soft-buffer
+                        region checked against the model
+top_recovery_multi_cb   top level at P = 288 with TBs of three CBs: ABORT
+                        while the CBs are streaming, combining, being written
+                        back and being written out, with the per-CB record
+                        status, whole-CB write-back and the context's
+                        readable state checked, SLVERR on the second
+                        write-back burst of the middle CB with the last CB
+                        still written back and a queued retransmission
+                        becoming HARQ_LOST, DECERR on one CB's prefetch, and
+                        DECERR on a payload of several bursts
+top_throughput          decoded payload rate at Zc = 384 against the targets
+top_latency             last input beat to last record at Zc = 384, at carrier
+                        pace against the target and at full rate
+======================  =========================================================
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
@@ -97,8 +107,10 @@ N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl
 Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors
 Payload starting 32 to 512 bytes below 4 KB        out_dma
-Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors
-Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort
+Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
+                                                   top_recovery_multi_cb
+Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
+                                                   top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==========================
 

@@ -38,9 +38,10 @@ class Harness:
     region compare. Jobs are placed without the stale pattern of Block.
     """
 
-    def __init__(self, dut, p=64, **options):
+    def __init__(self, dut, p=64, seeded=SEEDED_BYTES, **options):
         self.dut = dut
         self.block = Block(dut, p, **options)
+        self.seeded = seeded
         self.jobs = []
         self.packets = 0
 
@@ -51,7 +52,7 @@ class Harness:
         self.log = PortLog(self.dut).start()
         draw = rng(salt)
         for ctx in contexts:
-            data = draw.randbytes(SEEDED_BYTES)
+            data = draw.randbytes(self.seeded)
             address = block.layout.softbuf(ctx)
             block.memory.write(address, data)
             block.model.memory.write(address, data)
@@ -77,12 +78,12 @@ class Harness:
         if faults:
             job.extra["faults"] = dict(faults)
         start = job.extra.get("softbuf_addr", block.layout.softbuf(job.desc.ctx))
-        old = model.memory.read(start, SEEDED_BYTES)
+        old = model.memory.read(start, self.seeded)
         block.place(job, stale=False)
         job.extra["before"] = {
             address: old[address - start:address - start + len(image)]
             for address, image in job.result.softbuf_writes
-            if start <= address and address + len(image) <= start + SEEDED_BYTES}
+            if start <= address and address + len(image) <= start + self.seeded}
         for address, image in job.result.softbuf_cut:
             model.memory.allow(address, image)
         job.extra["packet"] = self.packets
@@ -249,6 +250,32 @@ class Harness:
         for address, old in job.extra.get("before", {}).items():
             if old is not None:
                 self.block.model.memory.allow(address, old)
+
+    def writeback_bursts(self, job):
+        """Write-back bursts issued into each of the job's CBs, as {cb: [(cycle, offset, beats)]}."""
+        params = job.result.params
+        out = {}
+        for cb in range(params.c):
+            low = cb_address(params, cb)
+            out[cb] = [(cycle, address - low, beats) for cycle, _, address, beats
+                       in self.log.writes_to(low, low + params.cb_stride, WRITEBACK_ID)
+                       if cycle >= job.extra["posted"]]
+        return out
+
+    def settle_writeback(self, job, written):
+        """Give the model's memory the job's old bytes in every CB not in written.
+
+        Only for a job alone on its context since it was placed, whose CBs
+        were each written back in full or not at all.
+        """
+        params = job.result.params
+        before = job.extra.get("before", {})
+        for cb in range(params.c):
+            address = cb_address(params, cb)
+            if cb in written:
+                continue
+            assert address in before, f"CB {cb} of job {job.number} lies past the seeded bytes"
+            self.block.model.memory.write(address, before[address])
 
     def check_softbufs(self):
         """Every context's whole region against the model's memory."""

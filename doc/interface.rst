@@ -372,7 +372,8 @@ The class becomes final when the job's first CB is filled. Before that fill
 the block waits until every earlier job on the same context has received all
 its write-back responses, or stopped its write-back. A context is then
 readable only when the last job on it that passed its first fill wrote its
-soft buffer back completely. A retransmission on a context that is not
+soft buffer back completely. The CBs of an aborted job pass the fill as
+skipped CBs, so an aborted job always passes its first fill. A retransmission on a context that is not
 readable is combined as new data and flagged ``HARQ_LOST``. A write-back
 error or an abort of a job therefore never invalidates the data of a later
 new-data job, and a queued retransmission never combines a buffer that an
@@ -528,7 +529,8 @@ Two jobs on one HARQ context                    classed and combined in job orde
                                                 the earlier one's write-backs
 Write-back error or abort on a context with     the later job keeps new data; a
 a later job                                     later retransmission becomes new
-                                                data with HARQ_LOST
+                                                data with HARQ_LOST when the error
+                                                or abort stopped any write-back
 Register read and write in the same cycle       read returns the old value
 Payload and HARQ write-back on AXI              interleaved by burst, never within
                                                 a burst; each ID in its own order

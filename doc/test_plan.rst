@@ -29,52 +29,78 @@ P = 64.
 The testbenches are listed in the next table. ``make test`` runs them all and
 ``make test T=<name>`` runs one.
 
-==================  =========================================================
-Test                Scope
-==================  =========================================================
-fifo, skid,         common blocks
+======================  =========================================================
+Test                    Scope
+======================  =========================================================
+fifo, skid,             common blocks
 seq_div, ram
-job_ctrl            registers, ring fetch, derived parameters, parameter
-                    errors, HARQ classification, retirement, descriptor read
-                    errors with RESUME and SKIP
-descrambler         descrambler alone, jump-ahead across the offset range
-fe                  layer demapper to CB splitter: every modulation, one and
-                    two layers, zero scale, clip levels, short and long
-                    packets, backpressure
-rr                  rate recovery, CB buffers and HARQ manager against the
-                    model's circular buffer and soft-buffer memory
-ldpc                decoder against the bit-exact model, cycles per iteration
-crc_deseg           CB CRC at every lifting size, TB CRC, payload packing
-out_dma             payload bursts, strobes, 4 KB splits, records, errors
-top_regs            register access through the top, first cycle after reset
-top_e2e_small       top level at P = 64: noiseless TBs of both graphs at
-                    every modulation, RV and layer count, noisy TBs, jobs
-                    in flight with AXI and stream backpressure, short and
-                    long packets, parameter errors, zero scale, register
-                    writes in flight, reset in mid-traffic
-top_e2e_large       top level at P = 384: TBs of two and three CBs with two
-                    E sizes, noisy multi-CB TBs, segmentation rejections
-top_e2e_random      top level at P = 64 and 96 (``top_e2e_random_p96``):
-                    random TB shapes, noise, decoder settings, ring sizes,
-                    memory latency and backpressure, on fixed seeds
-top_abort           top level at P = 64: ABORT of one index and of all jobs
-                    at random cycles, at the end of a packet and after a
-                    payload burst, and while the ring is halted, under AXI
-                    and stream backpressure, with records, payloads and
-                    every soft-buffer region checked against the model,
-                    queued and later retransmissions on the aborted
-                    contexts, later jobs bit-exact, and ABORT of retired
-                    and unfetched indices
-top_axi_errors      top level at P = 64: SLVERR and DECERR on descriptor
-                    reads (RESUME and SKIP), HARQ prefetch reads, write-back,
-                    payload and record writes, alone and together, beside
-                    traffic on other contexts, with records, STATUS, the
-                    interrupt, queued retransmissions and every soft-buffer
-                    region checked against the model
-top_throughput      decoded payload rate at Zc = 384 against the targets
-top_latency         last input beat to last record at Zc = 384, at carrier
-                    pace against the target and at full rate
-==================  =========================================================
+=======
+job_ctrl                registers, ring fetch, derived parameters, parameter
+                        errors, HARQ classification, retirement, descriptor read
+                        errors with RESUME and SKIP
+descrambler             descrambler alone, jump-ahead across the offset range
+fe                      layer demapper to CB splitter: every modulation, one and
+                        two layers, zero scale, clip levels, short and long
+                        packets, backpressure
+rr                      rate recovery, CB buffers and HARQ manager against the
+                        model's circular buffer and soft-buffer memory
+ldpc                    decoder against the bit-exact model, cycles per iteration
+crc_deseg               CB CRC at every lifting size, TB CRC, payload packing
+out_dma                 payload bursts, strobes, 4 KB splits, records, errors
+top_regs                register access through the top, first cycle after reset
+top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
+                        every modulation, RV and layer count, noisy TBs, jobs
+                        in flight with AXI and stream backpressure, short and
+                        long packets, parameter errors, zero scale, register
+                        writes in flight, reset in mid-traffic
+top_e2e_large           top level at P = 384: TBs of two and three CBs with two
+                        E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_random          top level at P = 64 and 96 (``top_e2e_random_p96``):
+                        random TB shapes, noise, decoder settings, ring sizes,
+                        memory latency and backpressure, on fixed seeds
+top_abort               top level at P = 64: ABORT of one index and of all jobs
+                        at random cycles, at the end of a packet and after a
+                        payload burst, and while the ring is halted, under AXI
+                        and stream backpressure, with records, payloads and
+                        every soft-buffer region checked against the model,
+                        queued and later retransmissions on the aborted
+                        contexts (combined exactly when the job wrote its
+                        buffer back in full), later jobs bit-exact, and ABORT
+                        of retired and unfetched indices
+top_axi_errors          top level at P = 64: SLVERR and DECERR on descriptor
+                        reads (RESUME and SKIP), HARQ prefetch reads, write-back,
+                        payload and record writes, alone and together, beside
+                        traffic on other contexts, with records, STATUS, the
+                        interrupt, queued retransmissions and every soft-buffer
+                        region checked against the model
+top_recovery_multi_cb   top level at P = 288 with TBs of three CBs: ABORT
+                        while the CBs are streaming, combining, being written
+                        back and being written out, with the per-CB record
+                        status, whole-CB write-back and the context's
+                        readable state checked, SLVERR on the second
+                        write-back burst of the middle CB with the last CB
+                        still written back and a queued retransmission
+                        becoming HARQ_LOST, DECERR on one CB's prefetch, and
+                        DECERR on a payload of several bursts
+top_harq_combine        top level at P = 64: TBs that fail their TB CRC at RV0
+                        and pass after combining, on both graphs at a low and a
+                        high rate, with a modulation change and a limited buffer
+                        that the retransmissions wrap, each job's soft-buffer
+                        write-back compared with the model
+top_harq_random         top level at P = 64: random HARQ traffic on 18 contexts
+                        with random RV orders, NDI toggles, NEW_CTX reuse,
+                        limited buffer on and off, eight jobs in flight and
+                        random memory latency and backpressure, each job's
+                        soft-buffer write-back compared with the model
+top_lifting_sweep       top level at P = 384 (perf suite): noiseless TBs at all
+                        51 lifting sizes on both graphs, decoded in one
+                        iteration, and with early termination in one or two
+top_scr_offset          top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
+                        noiseless and noisy TBs and on retransmissions
+top_throughput          decoded payload rate at Zc = 384 against the targets
+top_latency             last input beat to last record at Zc = 384, at carrier
+                        pace against the target and at full rate
+======================  =========================================================
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
@@ -85,22 +111,27 @@ per-landing budget and run under ``make perf`` instead of ``make test``.
 The corner cases and review cases are listed in the next table with the test
 that carries each. A case whose test is not yet written is marked so.
 
-=================================================  ==========================
+=================================================  ==============================================
 Case                                               Test
-=================================================  ==========================
+=================================================  ==============================================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
-Limited buffer with k0 wrapping                    rr, top_e2e
-Retransmission changing the modulation order       rr, top_e2e
-NDI toggle on a context holding stale data         rr, top_e2e
+Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random
+Retransmission changing the modulation order       rr, top_e2e, top_harq_combine, top_harq_random
+NDI toggle on a context holding stale data         rr, top_e2e, top_harq_random
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
-Context reuse with equal NDI and NEW_CTX           job_ctrl
+Context reuse with equal NDI and NEW_CTX           job_ctrl, top_harq_random
+RV0 failure passing after combining                top_harq_combine
+Every lifting size on both graphs, noiseless       top_lifting_sweep (perf)
+SCR_OFFSET from 0 to 2^24 - 1                      descrambler, top_scr_offset
 Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors
 Payload starting 32 to 512 bytes below 4 KB        out_dma
-Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors
-Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort
+Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
+                                                   top_recovery_multi_cb
+Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
+                                                   top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
-=================================================  ==========================
+=================================================  ==============================================
 
 4. Cover points
 ===============
@@ -160,6 +191,34 @@ Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
 
+The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
+block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN
+and decoded twice with eight fixed iterations: by the bit-exact job model,
+and by float layered sum-product decoding of exact LLRs computed from the
+same samples. The SNR (Es/N0) at 10% BLER is searched on a 0.125 dB grid
+with 100 blocks per point. The two points on either side of each decoder's
+crossing, and the next point beyond each, are then run to at least 1,000
+blocks. The crossing is interpolated linearly in log10(BLER) between the
+points it falls between. Its 95% interval comes from a paired bootstrap,
+in which the blocks of every point are resampled and both decoders are
+scored on the same resampled blocks. A case passes when the upper end of
+the gap's interval is within 0.3 dB. The interval covers block sampling
+only, not the interpolation error across one grid step. The results are
+given in the next table.
+
+=============  =====  ========  ========  ========================
+Graph, rate    TBS    Model     Float     Gap, 95% interval
+=============  =====  ========  ========  ========================
+1, 1/3         1,000  4.44 dB   4.40 dB   +0.04 (+0.03, +0.07) dB
+1, 0.83        1,200  11.94 dB  11.86 dB  +0.08 (+0.05, +0.13) dB
+2, 1/5         600    1.64 dB   1.59 dB   +0.05 (+0.01, +0.08) dB
+2, 2/3         600    9.55 dB   9.54 dB   +0.01 (-0.01, +0.04) dB
+=============  =====  ========  ========  ========================
+
+Every gap is within the 0.3 dB target. The run takes about 22 minutes with
+two worker processes, and the seed is fixed, so a rerun gives the same
+figures.
+
 6. Planted faults
 =================
 
@@ -206,3 +265,86 @@ the unit's ports for 20,000 cycles while a batch of jobs runs. The longest
 quiet stretch in the passing cases is about 200 cycles, one memory round
 trip. Before this check, m30 left the unit idle and the test ran into the
 wall-clock limit before its 3,000,000-cycle watchdog.
+
+7. Formal proofs
+================
+
+``make formal`` runs every SymbiYosys job in ``formal/`` on one core, each
+under a time limit (``FORMAL_TIMEOUT``, 240 s by default). A job passes only
+when the solver reports PASS and the number of assertions in its model
+equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
+undecided result fails. Each harness assumes only on its own inputs, resets
+once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
+the bounded job uses bitwuzla.
+
+The proven properties are listed in the next table.
+
+=========================  ===============================================  ==========================
+Job                        Property                                         Mode
+=========================  ===============================================  ==========================
+alm_cb_buffer              A CB buffer is filled, combined, drained and     unbounded
+                           written back in that order, is refilled only
+                           after the decoder has released it and its
+                           write-back has ended, is free for refill two
+                           cycles after that, and carries its fill token
+                           to the combiner and into DRAIN once, in order
+alm_harq_table             A job's first HARQ fill is acknowledged only     unbounded
+                           after every earlier job on its context has
+                           reported its write-back, once per request
+alm_out_dma                Jobs retire exactly once, in job order, and a    bounded, depth 18
+                           job with CBs only after its write-back
+alm_axi_rd_mux             AR carries the granted request, R is routed by   unbounded
+                           RID, at most 16 reads are outstanding, no read
+                           is lost or duplicated
+alm_axi_rd_mux_progress    A read request is granted within 10 cycles       unbounded
+alm_axi_wr_mux             AW carries the granted request, W follows AW     unbounded
+                           order from one requester without interleaving,
+                           B is routed by BID
+alm_axi_wr_mux_beats       Every burst on the master side has exactly its   bounded, depth 10
+                           AWLEN + 1 beats
+alm_axi_wr_mux_progress    A write request is granted within 10 cycles      unbounded
+alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
+                           duplicated, for both output styles
+=========================  ===============================================  ==========================
+
+The sizes and environment of the new jobs are as follows.
+
+* ``alm_cb_buffer`` is built at P = 32 (one lane group) with three buffers of
+  66 words. The banks are replaced by a free read port, because no property
+  depends on the stored LLRs. The decoder and the write-back read and let go
+  only buffers that have entered DRAIN, which the bound checker asserts in
+  simulation.
+* ``alm_harq_table`` uses eight slots and jobs on HARQ contexts 0 and 1. The
+  harness drives the slot table as job control does: jobs are set up and
+  retired in order, a job retires only after its write-back, and the HARQ
+  manager asks for one job with CBs at a time and reports each job's
+  write-back once, after its fill. The wait logic lives in the context
+  table, so the HARQ manager is not part of the proof.
+* ``alm_out_dma`` uses eight slots, transport blocks of at most 2,048 bits
+  and at most two CBs per job. A rejected or written-off job has no CBs. The
+  memory answers only bursts whose data it has taken. The depth of 18 cycles
+  is reached in about 65 s, where a second job with CBs and a record already
+  retires by cycle 13. Deeper runs were not made part of CI because each
+  further cycle roughly doubles the time.
+* Both progress jobs assume that ARREADY and AWREADY follow a valid address
+  within two stalled cycles, that requesters hold a request until it is
+  granted, and that while bursts are outstanding one of them completes (RLAST
+  or WLAST taken) at least every four stalled cycles. Under these
+  assumptions a request waits fewer than 10 cycles. The bound is tight: the
+  same jobs fail with a bound of 9.
+* ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
+  three minutes, and pdr did not close the property within two minutes.
+
+Each new property is also written as concurrent SVA in a labelled group at
+the end of the unit's bound checker and runs in every simulation that binds
+it: ownership and rotation in the CB-buffer checker, the fill wait against
+write-back reports in the job-control checker, the retirement sequence in
+the output-DMA checker, and fairness and work conservation in the two
+sharing checkers. The progress bound itself is checked only formally,
+because the simulated memory has no bounded response time.
+
+CB tokens are proven to pass the buffer pool once and in order (fill to
+combine to DRAIN), and requests and responses to pass the AXI sharing blocks
+once. The other token boundaries (front end to CB splitter, CB splitter to
+rate recovery, decoder to CRC and desegmentation, and on to the output DMA)
+are checked only by the order assertions of their checkers in simulation.

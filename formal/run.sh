@@ -15,9 +15,14 @@ mkdir -p "$build"
 
 # sby file and task
 jobs=(
+  "alm_cb_buffer"
   "alm_axi_wr_mux"
   "alm_axi_wr_mux_beats"
+  "alm_axi_wr_mux_progress"
   "alm_axi_rd_mux"
+  "alm_axi_rd_mux_progress"
+  "alm_harq_table"
+  "alm_out_dma"
   "alm_fifo registered"
   "alm_fifo fall_through"
 )

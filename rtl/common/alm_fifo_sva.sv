@@ -23,6 +23,12 @@ module alm_fifo_sva #(
   endclocking
   default disable iff (rst_n !== 1'b1);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+
   // verilog_format: off
 
   // Occupancy
@@ -43,7 +49,7 @@ module alm_fifo_sva #(
   end
 
   // Reset state
-  a_reset_empty    : assert property (disable iff (1'b0) rst_n === 1'b0 |=> (count == '0) && in_ready);
+  a_reset_empty    : assert property (disable iff (1'b0) clock_low && rst_n === 1'b0 |=> (count == '0) && in_ready);
 
   // verilog_format: on
 

@@ -23,15 +23,23 @@ module alm_ram_1r1w_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The users clear their enables at the first clock edge of their reset, and
+  // the simulator may show a rising edge at time zero from the random start
+  // state, so the checks begin after one edge that follows a low clock.
+  bit clock_low = 1'b0;
+  bit clocked   = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low) clocked <= 1'b1;
+
   // verilog_format: off
 
-  a_read_known    : assert property (re === 1'b1 |-> !$isunknown(raddr));
-  a_write_known   : assert property (we === 1'b1 |-> !$isunknown(waddr));
-  a_read_range    : assert property (re === 1'b1 |-> {1'b0, raddr} < Words);
-  a_write_range   : assert property (we === 1'b1 |-> {1'b0, waddr} < Words);
+  a_read_known    : assert property (clocked && re === 1'b1 |-> !$isunknown(raddr));
+  a_write_known   : assert property (clocked && we === 1'b1 |-> !$isunknown(waddr));
+  a_read_range    : assert property (clocked && re === 1'b1 |-> {1'b0, raddr} < Words);
+  a_write_range   : assert property (clocked && we === 1'b1 |-> {1'b0, waddr} < Words);
 
   // Reading the word being written gives undefined data
-  a_no_collision  : assert property (re === 1'b1 && we === 1'b1 |-> raddr != waddr);
+  a_no_collision  : assert property (clocked && re === 1'b1 && we === 1'b1 |-> raddr != waddr);
 
   // verilog_format: on
 

@@ -22,10 +22,18 @@ module alm_ram_1rw_sva #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The users clear their enables at the first clock edge of their reset, and
+  // the simulator may show a rising edge at time zero from the random start
+  // state, so the checks begin after one edge that follows a low clock.
+  bit clock_low = 1'b0;
+  bit clocked   = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low) clocked <= 1'b1;
+
   // verilog_format: off
 
-  a_control_known : assert property (ce === 1'b1 |-> !$isunknown(we) && !$isunknown(addr));
-  a_addr_range    : assert property (ce === 1'b1 |-> {1'b0, addr} < Words);
+  a_control_known : assert property (clocked && ce === 1'b1 |-> !$isunknown(we) && !$isunknown(addr));
+  a_addr_range    : assert property (clocked && ce === 1'b1 |-> {1'b0, addr} < Words);
 
   // verilog_format: on
 

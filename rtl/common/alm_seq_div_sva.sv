@@ -34,6 +34,12 @@ module alm_seq_div_sva #(
   endclocking
   default disable iff (rst_n !== 1'b1);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+
   // verilog_format: off
 
   // Protocol
@@ -51,7 +57,7 @@ module alm_seq_div_sva #(
   a_div_by_zero  : assert property (done && (divisor_seen == '0) |-> (&quotient));
 
   // Reset state
-  a_reset_idle   : assert property (disable iff (1'b0) rst_n === 1'b0 |=> !busy && !done);
+  a_reset_idle   : assert property (disable iff (1'b0) clock_low && rst_n === 1'b0 |=> !busy && !done);
 
   // verilog_format: on
 

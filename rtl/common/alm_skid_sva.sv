@@ -21,6 +21,12 @@ module alm_skid_sva #(
   endclocking
   default disable iff (rst_n !== 1'b1);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+
   // verilog_format: off
 
   // Output held under backpressure
@@ -34,7 +40,7 @@ module alm_skid_sva #(
   a_skid_held    : assert property (skid_valid && !out_ready |=> skid_valid && $stable(skid_data));
 
   // Reset state
-  a_reset_idle   : assert property (disable iff (1'b0) rst_n === 1'b0 |=> !out_valid && in_ready);
+  a_reset_idle   : assert property (disable iff (1'b0) clock_low && rst_n === 1'b0 |=> !out_valid && in_ready);
 
   // verilog_format: on
 

@@ -25,6 +25,15 @@ module alm_descrambler_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   localparam int CwW = NRE_W + FE_CNT_W;
 
   logic [  SLOT_W-1:0] in_slot;
@@ -66,7 +75,7 @@ module alm_descrambler_sva
 
   a_in_stable    : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
   a_out_stable   : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet  : assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+  a_reset_quiet  : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
 
   // ---------------------------------------------------------------------------
   // Jobs and counts

@@ -27,6 +27,15 @@ module alm_layer_demap_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   // ---------------------------------------------------------------------------
   // Output bookkeeping
   // ---------------------------------------------------------------------------
@@ -114,7 +123,7 @@ module alm_layer_demap_sva
                                       |=> s_axis_tvalid
                                           && $stable({s_axis_tdata, s_axis_tuser, s_axis_tlast}));
   a_out_stable     : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet    : assert property (disable iff (1'b0) !rst_n |-> !s_axis_tready);
+  a_reset_quiet    : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !s_axis_tready);
 
   // ---------------------------------------------------------------------------
   // REs per job

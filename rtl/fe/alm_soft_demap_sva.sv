@@ -20,6 +20,15 @@ module alm_soft_demap_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   // Beats inside the unit: nine pipeline stages and a two-entry FIFO
   localparam int InFlight = 11;
   localparam int QueueDepth = 16;
@@ -94,7 +103,7 @@ module alm_soft_demap_sva
 
   a_in_stable   : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
   a_out_stable  : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet : assert property (disable iff (1'b0) !rst_n |-> !in_ready);
+  a_reset_quiet : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
 
   // ---------------------------------------------------------------------------
   // One LLR beat per symbol beat, in order

@@ -30,6 +30,15 @@ module alm_axi_rd_mux_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   localparam int CountWidth = $clog2(MAX_READS + 1) + 1;
 
   // ---------------------------------------------------------------------------
@@ -104,9 +113,9 @@ module alm_axi_rd_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_rready);
+  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !m_axi_rready);
 
   a_reset_clears :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid);
+  assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_arvalid);
 
 endmodule

@@ -35,6 +35,15 @@ module alm_axi_wr_mux_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   // Cycles from an accepted AW, with W free for it, to its first WVALID
   localparam int WStartBound = 4;
   localparam int Depth = 8;
@@ -164,9 +173,9 @@ module alm_axi_wr_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_bready);
+  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !m_axi_bready);
 
   a_reset_clears :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
+  assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
 endmodule

@@ -52,6 +52,15 @@ module alm_job_ctrl_sva
   endclocking
   default disable iff (!rst_n);
 
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the reset checks take only the edges that
+  // follow a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+
   function automatic logic has_cbs(job_tag_t tag);
     return param[tag_slot(tag)].c != '0;
   endfunction
@@ -180,11 +189,11 @@ module alm_job_ctrl_sva
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axil_awready && !s_axil_wready
+  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !s_axil_awready && !s_axil_wready
                    && !s_axil_arready);
 
   a_reset_clears :
-  assert property (disable iff (1'b0) !rst_n |=> !s_axil_bvalid && !s_axil_rvalid
+  assert property (disable iff (1'b0) clock_low && !rst_n |=> !s_axil_bvalid && !s_axil_rvalid
                    && !desc_ar_valid);
 
   a_ready_after_reset :

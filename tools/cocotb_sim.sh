@@ -32,10 +32,17 @@ for param in ${ALM_PARAMS:-}; do
   args+=(-G "$param")
 done
 
+# Random start: the test's top and everything below it run in two states from
+# values drawn with the test's seed, as after power-up. Tests that look for
+# unknown values learn this from ALM_RANDOM_START.
+export ALM_RANDOM_START=1
+
 # Assertions stay on; a failing concurrent assertion is an $error that the
 # simulator reports and cocotb sees as a failed test through the log check.
 exec poppy sim "${args[@]}" \
   --top "$ALM_TOP" \
   --timescale 1ns/1ps \
   --seed "${ALM_SEED:-1}" \
+  --two-state=random:"${ALM_SEED:-1}" \
+  --two-state-module "$ALM_TOP" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)"

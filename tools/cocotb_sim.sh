@@ -37,12 +37,13 @@ done
 # unknown values learn this from ALM_RANDOM_START.
 export ALM_RANDOM_START=1
 
-# Assertions stay on; a failing concurrent assertion is an $error that the
-# simulator reports and cocotb sees as a failed test through the log check.
+# Assertions stay on. The first failing concurrent assertion ends the run, so
+# a broken design fails in seconds instead of running to the wall-clock limit.
 exec poppy sim "${args[@]}" \
   --top "$ALM_TOP" \
   --timescale 1ns/1ps \
   --seed "${ALM_SEED:-1}" \
   --two-state=random:"${ALM_SEED:-1}" \
   --two-state-module "$ALM_TOP" \
+  --stop-after-errors 1 \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)"

@@ -37,3 +37,28 @@ async def largest_lifting_size(dut):
             errors.append(f"model: TBS {tx.desc.tbs} does not decode noiseless")
     bench.watchdog.stop()
     assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test()
+async def graph_2_extremes(dut):
+    """Graph 2 at Zc = 384 with RV 1 and a limited buffer, and at Zc = 3, the smallest usable."""
+    bench = Bench(dut, 12, busy=0.1)
+    await bench.start(watchdog=1_000_000)
+    assert bench.p == 384, f"this test needs the default build, CONFIG.P is {bench.p}"
+    draw = np.random.default_rng(bench.draw.getrandbits(32))
+    transmissions = []
+    for n, (tbs, zc, mod, rv, rate, tbs_lbrm) in enumerate([
+            (3816, 384, 2, 1, 0.45, 4000),
+            (8, 3, 1, 0, 0.3, 0)]):
+        tb = vectors.encode_tb(tbs, 1, zc, seed=int(draw.integers(1 << 30)))
+        n_re = vectors.n_re_for_rate(tb, rate, mod, 1)
+        transmissions.append(vectors.transmit(tb, n_re, mod, 1, rv, rnti=0x2222 * (n + 1),
+                                              n_id=600 + n, iter_max=8, et_en=1, new_ctx=1,
+                                              tbs_lbrm=tbs_lbrm))
+    expected = await bench.run(transmissions)
+    errors = bench.check(transmissions, expected)
+    for tx, result in zip(transmissions, expected):
+        if not result.tb_crc_ok:
+            errors.append(f"model: TBS {tx.desc.tbs} does not decode noiseless")
+    bench.watchdog.stop()
+    assert not errors, "\n".join(errors[:20])

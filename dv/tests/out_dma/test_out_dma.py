@@ -130,7 +130,8 @@ def make_job(tag, draw, index, tbs=None, c=None, out_addr=None, zc=None):
     job = Job(tag, params, payload, statuses)
     job.tb_crc_ok = tb_ok
     job.slot_status = int(draw.choice([0, record.NEW_DATA, record.INPUT_SHORT | record.NEW_DATA,
-                                       record.HARQ_LOST | record.NEW_DATA, record.INPUT_LONG]))
+                                       record.HARQ_LOST | record.NEW_DATA, record.INPUT_LONG,
+                                       record.HARQ_RD_ERR | record.NEW_DATA, record.HARQ_WR_ERR]))
     return job
 
 

@@ -114,12 +114,14 @@ test-list:
 SIM_CMD_VERILATOR ?= $(ROOT)/dv/cocotb_verilator.sh
 
 test-verilator:
-	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator -j $(JOBS) $(T)
+	python3 dv/run_tests.py --sim "$(SIM_CMD_VERILATOR)" --build $(BUILD)/tests-verilator \
+	  --model-cache $(BUILD)/tests-verilator/models -j $(JOBS) $(T)
 
-# Line and branch coverage of the shipped RTL under Verilator, reported in build/coverage
+# Line and branch coverage of the shipped RTL and the cover points under Verilator,
+# reported in build/coverage
 .PHONY: coverage
 coverage:
-	python3 dv/coverage.py --build $(BUILD)/coverage -j $(JOBS)
+	python3 dv/coverage.py --build $(BUILD)/coverage -j $(JOBS) $(T)
 
 # Measurements too long for every landing: the folders marked SUITE = perf
 .PHONY: perf

@@ -5,9 +5,9 @@
 #
 # Same interface as the project's simulator command (see dv/run_tests.py):
 # settings arrive in ALM_* variables and results.xml is left in the current
-# folder. With ALM_COVERAGE=1 the model counts line and branch coverage into
-# coverage.dat, and ALM_COVERAGE_TOGGLE=1 adds toggle coverage. ALM_BUILD_ONLY=1
-# stops after the build.
+# folder. With ALM_COVERAGE=1 the model counts line and branch coverage and the
+# cover points of dv/cover into coverage.dat, and ALM_COVERAGE_TOGGLE=1 adds
+# toggle coverage. ALM_BUILD_ONLY=1 stops after the build.
 
 set -euo pipefail
 
@@ -30,6 +30,10 @@ done
 if [ "${ALM_COVERAGE:-0}" = 1 ]; then
   args+=(--coverage-line --coverage-user)
   [ "${ALM_COVERAGE_TOGGLE:-0}" = 1 ] && args+=(--coverage-toggle)
+  # Cover points ride on the builds that bind the checkers
+  case " $ALM_FILELISTS " in
+    *" rtl/alm_sva.f "*) args+=(-F "$ALM_ROOT/dv/cover/alm_cover.f") ;;
+  esac
 fi
 
 # Shared model
@@ -53,7 +57,10 @@ verilator -cc --exe -Mdir "$model_dir" --top-module "$ALM_TOP" \
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
   "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \
   || { cat build.log; exit 1; }
-make -s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk >> build.log 2>&1 || { cat build.log; exit 1; }
+# -O1 instead of the default -Os: the full-size top compiles in about two
+# thirds of the CPU time, and its runs take about a fifth longer
+make -s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk OPT_FAST=-O1 OPT_GLOBAL=-O1 \
+  >> build.log 2>&1 || { cat build.log; exit 1; }
 [ -n "${ALM_MODEL_CACHE:-}" ] && exec 9>&-
 [ "${ALM_BUILD_ONLY:-0}" = 1 ] && exit 0
 

@@ -8,7 +8,9 @@ Every test folder of the test suite runs except those named in
 dv/coverage_skips.txt, each with its reason, and a folder of another suite must
 be named there too. Only passing runs are merged. Line and branch figures are taken
 from the merged Verilator data for the shipped RTL files, after the exclusions
-in dv/coverage_waivers.txt, and the target is 90 % of each in total.
+in dv/coverage_waivers.txt, and the target is 90 % of each in total. Every
+cover point of the checkers and of dv/cover is reported by name and must be
+hit, except those listed in dv/coverage_missed.txt as known issues.
 """
 
 import argparse
@@ -29,8 +31,8 @@ RUNNER = ROOT / "dv" / "run_tests.py"
 SIM = ROOT / "dv" / "cocotb_verilator.sh"
 SKIPS = ROOT / "dv" / "coverage_skips.txt"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+MISSED = ROOT / "dv" / "coverage_missed.txt"
 TARGET_PERCENT = 90.0
-BUILD_TIMEOUT_S = 1800
 
 RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
 BRANCH_COMMENTS = {"if", "else", "cond_then", "cond_else", "case", "elsif"}
@@ -173,6 +175,37 @@ def summarize(merged):
 
 
 # -----------------------------------------------------------------------------
+# Cover points
+# -----------------------------------------------------------------------------
+
+COVER = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
+
+
+def declared_covers():
+    """Cover points named in the checkers and dv/cover, as module-file.label."""
+    files = [p for p in (ROOT / "rtl").rglob("*_sva.sv")] + list((ROOT / "dv" / "cover").glob("*.sv"))
+    names = {}
+    for path in sorted(files):
+        for label in COVER.findall(strip_comments(path.read_text())):
+            names[f"{path.stem}.{label}"] = path.relative_to(ROOT).as_posix()
+    return names
+
+
+def cover_report(covers, known_misses):
+    """Rows of (name, count or None, known reason) for every declared cover point."""
+    counts = defaultdict(int)
+    seen = set()
+    for (name, _line, label), count in covers.items():
+        key = f"{Path(name).stem}.{label}"
+        counts[key] += count
+        seen.add(key)
+    rows = []
+    for key in sorted(declared_covers()):
+        rows.append((key, counts[key] if key in seen else None, known_misses.get(key)))
+    return rows
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 
@@ -245,43 +278,11 @@ def format_table(table, total):
 # Main
 # -----------------------------------------------------------------------------
 
-def build_models(names, build, cache, jobs):
-    """Build each distinct model once, ahead of the runs, so no run's time limit includes a build."""
-    builds = {}
-    for name in names:
-        config = read_config(ROOT / "dv" / "tests" / name / "test.cfg")
-        key = tuple(config.get(k, "") for k in ("TOP", "FILELISTS", "DEFINES", "PARAMS"))
-        builds.setdefault(key, (name, config))
-    order = sorted(builds.values(), key=lambda item: item[1]["TOP"] != "alm_top")
-
-    def build_one(item):
-        name, config = item
-        folder = build / "builds" / name
-        folder.mkdir(parents=True, exist_ok=True)
-        env = dict(os.environ, ALM_COVERAGE="1", ALM_MODEL_CACHE=str(cache), ALM_BUILD_ONLY="1",
-                   ALM_BUILD_JOBS="2", ALM_ROOT=str(ROOT),
-                   ALM_TEST_DIR=str(ROOT / "dv" / "tests" / name), ALM_TEST_NAME=name,
-                   ALM_TOP=config["TOP"], ALM_MODULE=config.get("MODULE") or f"test_{name}",
-                   ALM_FILELISTS=config["FILELISTS"], ALM_DEFINES=config.get("DEFINES", ""),
-                   ALM_PARAMS=config.get("PARAMS", ""))
-        start = time.monotonic()
-        try:
-            code = subprocess.run([str(SIM)], cwd=folder, env=env, stdout=subprocess.DEVNULL,
-                                  stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT_S).returncode
-        except subprocess.TimeoutExpired:
-            code = "time-out"
-        seconds = time.monotonic() - start
-        status = "built" if code == 0 else f"build failed ({code})"
-        print(f"{status:11s} {name:32s} {seconds:7.1f} s  log: {folder / 'build.log'}", flush=True)
-
-    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        list(pool.map(build_one, order))
-
-
 def run_tests(names, build, cache, jobs):
-    env = dict(os.environ, ALM_COVERAGE="1", ALM_MODEL_CACHE=str(cache))
+    """Run the tests through the runner, one shared model per build; return run -> status."""
+    env = dict(os.environ, ALM_COVERAGE="1")
     command = [sys.executable, str(RUNNER), "--sim", str(SIM), "--build", str(build),
-               "-j", str(jobs), *names]
+               "--model-cache", str(cache), "-j", str(jobs), *names]
     results = {}
     with subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True) as process:
@@ -312,8 +313,14 @@ def main():
     try:
         skips = read_skips(SKIPS)
         waivers = read_waivers(WAIVERS)
+        known_misses = read_skips(MISSED)
     except ListError as error:
         print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    stale = sorted(set(known_misses) - set(declared_covers()))
+    if stale:
+        print(f"error: {MISSED.name} names cover points that do not exist: {', '.join(stale)}")
         print("0 passed, 1 failed")
         return 1
 
@@ -357,9 +364,7 @@ def main():
                 results[folder.name] = "PASS" if ok else "FAIL"
                 print(f"{results[folder.name]:11s} {folder.name:32s} (earlier run)")
     else:
-        cache = build / "models"
-        build_models(names, build, cache, args.jobs)
-        results = run_tests(names, tests_build, cache, args.jobs)
+        results = run_tests(names, tests_build, build / "models", args.jobs)
     ran = {run.split(".")[0] for run in results}
     for name in names:
         if name not in ran:
@@ -418,9 +423,12 @@ def main():
         report += [f"  {name}" for name in empty] + [""]
     report += ["Excluded:"] + ([f"  {name}:{line} {kind} (count {count}): {reason}"
                                 for name, line, kind, count, reason in waived] or ["  none"])
-    report += ["", "User cover points:"]
-    report += [f"  {name}:{line} {comment}: {count}"
-               for (name, line, comment), count in sorted(covers.items())] or ["  none"]
+    cover_rows = cover_report(covers, known_misses)
+    report += ["", "Cover points (hits summed over instances and runs):"]
+    for key, count, reason in cover_rows:
+        state = "no data" if count is None else ("missed" if count == 0 else f"{count}")
+        note = f"  [known issue: {reason}]" if reason else ""
+        report.append(f"  {key:52s} {state}{note}")
     report += ["", "Missed lines and branches:"] + (detail or ["  none"])
     (build / "report.txt").write_text("\n".join(report) + "\n")
 
@@ -452,6 +460,22 @@ def main():
     if missing:
         print(f"FAIL        {len(missing)} shipped files have no coverage data")
         failed += 1
+    hit = [key for key, count, _ in cover_rows if count]
+    print(f"cover points: {len(hit)} of {len(cover_rows)} hit")
+    for key, count, reason in cover_rows:
+        if count and reason:
+            print(f"KNOWN PASS  cover point {key} is hit, so its known-issue line can go")
+        elif not count and reason:
+            print(f"KNOWN ISSUE cover point {key} {'missed' if count == 0 else 'has no data'}: {reason}")
+        elif count == 0:
+            print(f"FAIL        cover point {key} missed")
+            failed += 1
+        elif count is None:
+            print(f"FAIL        cover point {key} has no data (no passing run builds it)")
+            failed += 1
+    if cover_rows and all(count or reason for _, count, reason in cover_rows):
+        print(f"PASS        every cover point hit or listed in {MISSED.name}")
+        passed += 1
     if known:
         print(f"known issues: {known} runs failed as listed and were not merged")
     print(f"run time {time.monotonic() - start:.0f} s")

@@ -9,6 +9,12 @@ ALM_SIM_CMD. It is started in build/tests/<name>[.seed]/ with the test's
 settings in ALM_* environment variables and must leave cocotb's results.xml
 there. A test passes only if that file exists, parses, holds at least one test
 case and no failure or error, and the command exited 0 within its time limit.
+
+With --model-cache the command is first called once per distinct build with
+ALM_BUILD_ONLY=1, and every run finds its model in that folder through
+ALM_MODEL_CACHE, so runs of one build share one model. The wall and CPU time
+of every run are written to times.tsv in the build folder, and their totals
+end the listing.
 """
 
 import argparse
@@ -28,6 +34,7 @@ TESTS = ROOT / "dv" / "tests"
 KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS", "KNOWN_ISSUE",
         "SUITE"}
 DEFAULT_TIMEOUT_S = 600
+BUILD_TIMEOUT_S = 1800
 
 
 class ConfigError(Exception):
@@ -50,6 +57,7 @@ class Result:
     detail: str
     seconds: float
     cases: list = field(default_factory=list)
+    cpu: float = 0.0
 
 
 # Configuration
@@ -136,12 +144,20 @@ def read_results(path):
 # Running
 
 
-def run_one(test, command, build_root, rtl_root=None):
-    folder = build_root / test.run_name
-    folder.mkdir(parents=True, exist_ok=True)
-    results = folder / "results.xml"
-    if results.exists():
-        results.unlink()
+def wait_timed(process, timeout):
+    """Wait for a child; return (exit code, CPU seconds of it and its children) or None on time-out."""
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None
+        time.sleep(0.1)
+
+
+def test_env(test, rtl_root):
     config = test.config
     env = dict(os.environ)
     env.update(
@@ -155,24 +171,76 @@ def run_one(test, command, build_root, rtl_root=None):
         ALM_PARAMS=config.get("PARAMS", ""),
         ALM_SEED=str(test.seed),
     )
-    timeout = float(config.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
+    return env
+
+
+def run_one(test, command, build_root, rtl_root=None, extra_env=None):
+    folder = build_root / test.run_name
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    if results.exists():
+        results.unlink()
+    env = test_env(test, rtl_root)
+    env.update(extra_env or {})
+    timeout = float(test.config.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
     start = time.monotonic()
     with open(folder / "sim.log", "w") as log:
         process = subprocess.Popen(
             command, cwd=folder, env=env, stdout=log, stderr=subprocess.STDOUT,
             start_new_session=True,
         )
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        finished = wait_timed(process, timeout)
+        if finished is None:
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return Result(test, False, f"time-out after {timeout:.0f} s", time.monotonic() - start)
+            finished = wait_timed(process, 60) or (-9, 0.0)
+            return Result(test, False, f"time-out after {timeout:.0f} s", time.monotonic() - start,
+                          cpu=finished[1])
+    code, cpu = finished
     seconds = time.monotonic() - start
     ok, detail, cases = read_results(results)
     if code != 0:
-        return Result(test, False, f"simulator exit {code}; {detail}", seconds, cases)
-    return Result(test, ok, detail, seconds, cases)
+        return Result(test, False, f"simulator exit {code}; {detail}", seconds, cases, cpu)
+    return Result(test, ok, detail, seconds, cases, cpu)
+
+
+def build_key(test):
+    return tuple(test.config.get(k, "") for k in ("TOP", "FILELISTS", "DEFINES", "PARAMS"))
+
+
+def build_models(tests, command, build_root, cache, jobs, rtl_root=None):
+    """Build each distinct model once; return (build key -> error or None, CPU seconds)."""
+    firsts = {}
+    for test in tests:
+        firsts.setdefault(build_key(test), test)
+    # The largest builds go first so that they do not finish last
+    order = sorted(firsts.values(), key=lambda t: t.config["TOP"] != "alm_top")
+    extra = dict(ALM_MODEL_CACHE=str(cache), ALM_BUILD_ONLY="1", ALM_BUILD_JOBS="2")
+
+    def build_one(test):
+        folder = build_root / "builds" / test.name
+        folder.mkdir(parents=True, exist_ok=True)
+        env = test_env(test, rtl_root)
+        env.update(extra)
+        start = time.monotonic()
+        with open(folder / "build.log", "w") as log:
+            process = subprocess.Popen(command, cwd=folder, env=env, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            finished = wait_timed(process, BUILD_TIMEOUT_S)
+            if finished is None:
+                os.killpg(process.pid, signal.SIGKILL)
+                finished = wait_timed(process, 60) or (-9, 0.0)
+                error = f"build time-out after {BUILD_TIMEOUT_S} s"
+            else:
+                error = None if finished[0] == 0 else f"build failed ({finished[0]})"
+        seconds = time.monotonic() - start
+        status = "built" if error is None else "BUILD FAIL"
+        print(f"{status:11s} {test.name:32s} {seconds:7.1f} s {finished[1]:7.1f} s cpu  "
+              f"log: {folder / 'build.log'}", flush=True)
+        return build_key(test), error, finished[1]
+
+    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        outcome = list(pool.map(build_one, order))
+    return {key: error for key, error, _ in outcome}, sum(cpu for _, _, cpu in outcome)
 
 
 def main():
@@ -188,6 +256,8 @@ def main():
                              "folders named on the command line run whatever their suite")
     parser.add_argument("--rtl-root", type=Path,
                         help="take the file lists under rtl/ from this copy of rtl/")
+    parser.add_argument("--model-cache", type=Path,
+                        help="build each distinct model once in this folder, ahead of the runs")
     args = parser.parse_args()
     rtl_root = args.rtl_root.resolve() if args.rtl_root else None
 
@@ -219,10 +289,30 @@ def main():
     command = shlex.split(args.sim)
     build_root = Path(args.build)
     passed = failed = known_failed = known_passed = 0
+    start = time.monotonic()
+    cpu_total = 0.0
+    extra_env = {}
+    build_errors = {}
+    if args.model_cache:
+        cache = args.model_cache.resolve()
+        cache.mkdir(parents=True, exist_ok=True)
+        extra_env["ALM_MODEL_CACHE"] = str(cache)
+        build_errors, build_cpu = build_models(tests, command, build_root, cache, args.jobs, rtl_root)
+        cpu_total += build_cpu
+
+    timings = ["run\tstatus\twall_s\tcpu_s"]
+
+    def run_or_skip(test):
+        error = build_errors.get(build_key(test))
+        if error:
+            return Result(test, False, f"not run: {error}", 0.0)
+        return run_one(test, command, build_root, rtl_root, extra_env)
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, t, command, build_root, rtl_root) for t in tests]
+        futures = [pool.submit(run_or_skip, t) for t in tests]
         for future in futures:
             result = future.result()
+            cpu_total += result.cpu
             known = result.test.config.get("KNOWN_ISSUE")
             if result.passed and known:
                 status = "KNOWN PASS"
@@ -244,9 +334,14 @@ def main():
                 note = f"  [known issue: {known}]"
             print(f"{status:11s} {result.test.run_name:32s} {result.seconds:7.1f} s  {result.detail}{note}",
                   flush=True)
+            timings.append(f"{result.test.run_name}\t{status}\t{result.seconds:.1f}\t{result.cpu:.1f}")
             if status == "FAIL":
                 print(f"{'':11s} log: {build_root / result.test.run_name / 'sim.log'}")
 
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "times.tsv").write_text("\n".join(timings) + "\n")
+    print(f"time: {time.monotonic() - start:.0f} s wall, {cpu_total:.0f} s cpu, {args.jobs} jobs "
+          f"(each run in {build_root / 'times.tsv'})")
     if known_failed or known_passed:
         print(f"known issues: {known_failed} failing as listed, {known_passed} now passing")
     print(f"{passed} passed, {failed} failed")

@@ -1,0 +1,2 @@
+alm_unit_cover.sv
+alm_top_cover.sv

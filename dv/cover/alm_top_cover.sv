@@ -21,7 +21,13 @@ module alm_top_cover
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the points take only the edges that follow a
+  // low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (!rst_n || !clock_low);
 
   // ---------------------------------------------------------------------------
   // Retired jobs that passed the parameter checks

@@ -49,7 +49,13 @@ module alm_harq_mgr_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the checks take only the edges that follow a
+  // low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (rst_n !== 1'b1 || !clock_low);
 
   logic [AXI_LEN_W:0] w_count;
   logic [AXI_LEN_W:0] w_expected;

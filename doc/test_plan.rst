@@ -88,15 +88,109 @@ Abort in mid-job, later jobs bit-exact             rr, out_dma; top: not yet
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==========================
 
-4. Cover points
-===============
+4. Coverage
+===========
 
-The cover points are: every modulation with one and two layers; both base
-graphs at the smallest and largest lifting size and one in each lifting set;
-every RV with and without limited buffer; repetition (E larger than
-Ncb - F); a CB boundary inside an output beat; each record flag set at least
-once; a scoreboard stall in the decoder; a HARQ fill that waits for an
-earlier job's write-back; every AXI error case of the error table.
+``make coverage`` runs every test folder of the regular suite under Verilator
+with line, branch and user coverage and merges the runs that pass. The two
+perf folders are left out because each is allowed an hour, and ``ldpc_full``
+because the ``ldpc`` run and the full-size top-level runs reach the same
+lines and cover points while it costs a tenth of the step (the list with
+reasons is ``dv/coverage_skips.txt``). Every run starts
+from a random state (``+verilator+rand+reset+2``), as the simulator runs of
+``make test`` do. Each distinct build is compiled once and shared by the runs
+that use it. The step fails when line or branch coverage of the shipped RTL
+is below 90 %, when a shipped file has no data, or when a cover point is
+missed that is not listed as a known issue.
+
+4.1 Line and branch coverage
+----------------------------
+
+The shipped RTL is every ``rtl/**/*.sv`` file except the checkers
+(``*_sva.sv``), their bind files and the macro models. A line counts as hit
+when a line or branch point whose statements include it was hit. Branches
+are the arms of ``if``, ``else``, ``case`` items and ``?:``. Continuous
+assignments carry no points in Verilator and are not counted. The exclusions
+are listed with their reasons in ``dv/coverage_waivers.txt`` and given in the
+next table.
+
+=================================================  ================================
+Excluded code                                      Reason
+=================================================  ================================
+``tile_cost`` and ``pick_macro`` of both RAM       run only to choose the macro
+wrappers                                           localparam at elaboration
+``step``, ``ladder`` and ``x1_start`` of the       run only to build the jump-ahead
+descrambler                                        localparams
+``column_matrix``, ``word_matrix`` and             run only to build the CRC and
+``state_matrix`` of the output package             packer localparam matrices
+=================================================  ================================
+
+4.2 Cover points
+----------------
+
+The cover points are ``cover property`` statements, counted from Verilator's
+user coverage and reported by name. The job-level points sit in a module bound
+into ``alm_top`` and are taken when a job that passed the parameter checks
+retires, so only top-level runs hit them. The error, record and decoder points
+are bound into their units, so unit and top-level runs both count. The points
+are given in the next table.
+
+==============================  ===============================================
+Point (module)                  Hit when
+==============================  ===============================================
+``c_<mod>_<n>_layer(s)``        a job of each modulation on one and on two
+(top)                           layers retires (8 points)
+``c_bg1_zc_2``,                 a job of each base graph at its smallest
+``c_bg2_zc_3``,                 usable lifting size and at Zc = 384 retires
+``c_bg<g>_zc_384`` (top)
+                                (4 points). Graph 2 starts at Zc = 3, because
+                                K = 10 Zc must hold the 24 bits of the
+                                smallest TB with its CRC16.
+``c_bg<g>_set_<i>`` (top)       a job of each base graph in each of the eight
+                                lifting sets retires (16 points)
+``c_rv<r>_full``,               a job of each RV without and with limited-buffer
+``c_rv<r>_lbrm`` (top)          rate matching retires (8 points)
+``c_repetition`` (top)          a job with E1 > Ncb - F retires
+``c_cb_in_beat`` (top)          a job of two or more CBs with K' - 24 not a
+                                multiple of 64 retires, so the first CB
+                                boundary falls inside a 64-bit payload beat
+``c_fill_waits`` (top)          a HARQ fill request is held while an earlier
+                                job on the same context owes write-back
+``c_flag_<name>`` (output DMA)  a record is issued with each of the ten status
+                                flags set (10 points)
+``c_desc_read_error``           a descriptor read beat returns SLVERR or DECERR
+(descriptor fetch)
+``c_harq_read_error``,          a prefetch read beat or a write-back response
+``c_harq_write_error`` (HARQ)   returns an error
+``c_payload_write_error``,      a payload or record write response returns an
+``c_record_write_error`` (DMA)  error
+``c_scoreboard_stall``          the decoder's next layer read waits for a
+(LDPC sequencer)                pending write of its column
+==============================  ===============================================
+
+The checkers carry cover points of their own (stalls, short and long
+packets, skipped CBs and others), which are reported and judged the same way.
+A point that no test reaches is listed with its reason in
+``dv/coverage_missed.txt`` and reported as a known issue. The list is empty.
+
+4.3 Results
+-----------
+
+The figures of the last full ``make coverage`` run are given in the next
+table. That run merged 33 passing runs. One further run
+(``top_e2e_random_p96`` seed 5) failed at time zero on a checker that was
+not yet held off at the simulator's time-zero edge. The checkers have since
+been fixed, and both seeds of that folder then passed under Verilator
+without coverage (``make test-verilator``). The full coverage run has not
+been repeated since that fix.
+
+=====================  ==================  ==========  ==============
+Measure                Result              Target      Make target
+=====================  ==================  ==========  ==============
+Line coverage          98.0 % (3145/3210)  90 %        make coverage
+Branch coverage        97.1 % (1986/2046)  90 %        make coverage
+Cover points           67 of 67 hit        all         make coverage
+=====================  ==================  ==========  ==============
 
 5. Measurements
 ===============
@@ -145,3 +239,42 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+6. Run time
+===========
+
+A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
+on eight cores and about 70 minutes on two. The make targets take their job
+count from ``nproc``, and ``.ci/run`` prints the wall and CPU time of every
+step. The figures below were taken on an eight-core machine shared with
+other work, so wall times were inflated, and the budget is judged on CPU
+time. A step's time on two cores is estimated as its CPU time over two. On
+eight cores the longest chain bounds it instead: the ``ldpc`` run (about
+240 s) for test, the full-size top build (462 s) and the longest run for
+coverage, and the ``ldpc`` baseline followed by its longest mutant for
+mutants.
+
+=========  ==========  ======================================  ========  ========
+Step       CPU s       How measured                            2 cores   8 cores
+=========  ==========  ======================================  ========  ========
+lint       23          ``make lint``                           0.2 min   0.2 min
+test       1,255       ``make test JOBS=1``, 34 runs           10.5 min  4 min
+elab       3           ``make elab``                           0.1 min   0.1 min
+model      47          ``make model``                          0.4 min   0.4 min
+coverage   3,010       ``make coverage JOBS=2``, less the      25 min    10 min
+                       285 s of ``ldpc_full``
+formal     53          ``make formal``                         0.5 min   0.5 min
+mutants    3,600       estimated, see below                    30 min    11 min
+total      8,000                                               67 min    26 min
+=========  ==========  ======================================  ========  ========
+
+The coverage step spent 2,330 s of its CPU time on the 22 Verilator builds,
+each built once and shared by its runs. The mutant step was not measured
+whole. Its estimate takes the committed mutant results, whose 6,348 s
+include three 900 s runs (m19, m27, m29) that a failed assertion now ends
+at once (m27 was measured at 9 s) and the 900 s time-out of m30, now cut to
+the rate-recovery test's 400 s limit, and adds the nine unmutated runs
+(about 435 s), so both mutant figures are estimates. The apt and pip
+installs were not measured. The test figure
+was taken before the two graph-2 cases were added to ``top_e2e_full``, which
+take about 12 s more.

@@ -57,8 +57,8 @@ verilator -cc --exe -Mdir "$model_dir" --top-module "$ALM_TOP" \
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
   "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \
   || { cat build.log; exit 1; }
-# -O1 instead of the default -Os: the full-size top compiles in about two
-# thirds of the CPU time, and its runs take about a fifth longer
+# -O1 instead of the default -Os: the top's coverage build takes about half
+# (P = 384) to two thirds (P = 64) of the CPU time, and a run about a fifth more
 make -s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk OPT_FAST=-O1 OPT_GLOBAL=-O1 \
   >> build.log 2>&1 || { cat build.log; exit 1; }
 [ -n "${ALM_MODEL_CACHE:-}" ] && exec 9>&-

@@ -258,7 +258,7 @@ mutants.
 Step       CPU s       How measured                            2 cores   8 cores
 =========  ==========  ======================================  ========  ========
 lint       23          ``make lint``                           0.2 min   0.2 min
-test       1,255       ``make test JOBS=1``, 34 runs           10.5 min  4 min
+test       1,240       ``make test JOBS=2``, 34 runs, 651 s    10.5 min  4 min
 elab       3           ``make elab``                           0.1 min   0.1 min
 model      47          ``make model``                          0.4 min   0.4 min
 coverage   3,010       ``make coverage JOBS=2``, less the      25 min    10 min
@@ -275,6 +275,4 @@ include three 900 s runs (m19, m27, m29) that a failed assertion now ends
 at once (m27 was measured at 9 s) and the 900 s time-out of m30, now cut to
 the rate-recovery test's 400 s limit, and adds the nine unmutated runs
 (about 435 s), so both mutant figures are estimates. The apt and pip
-installs were not measured. The test figure
-was taken before the two graph-2 cases were added to ``top_e2e_full``, which
-take about 12 s more.
+installs were not measured.

@@ -180,9 +180,10 @@ The figures of the last full ``make coverage`` run are given in the next
 table. That run merged 33 passing runs. One further run
 (``top_e2e_random_p96`` seed 5) failed at time zero on a checker that was
 not yet held off at the simulator's time-zero edge. The checkers have since
-been fixed, and both seeds of that folder then passed under Verilator
-without coverage (``make test-verilator``). The full coverage run has not
-been repeated since that fix.
+been fixed, and both seeds of that folder then passed under Verilator with
+and without coverage (``make coverage T=top_e2e_random_p96`` and
+``make test-verilator``). The full coverage run has not been repeated since
+that fix.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target

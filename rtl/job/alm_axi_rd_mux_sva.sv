@@ -28,7 +28,16 @@ module alm_axi_rd_mux_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so every check takes only the edges that follow
+  // a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+  default disable iff (!rst_n || !clock_low);
 
   localparam int CountWidth = $clog2(MAX_READS + 1) + 1;
 
@@ -104,10 +113,10 @@ module alm_axi_rd_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_rready);
+  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !m_axi_rready);
 
   a_reset_clears :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axi_arvalid);
+  assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_arvalid);
 
   // ===========================================================================
   // Arbitration progress (cycle bound proven formally with a bounded memory)
@@ -127,7 +136,7 @@ module alm_axi_rd_mux_sva
   end
 
   // A free slot with a credit left is never idle while a request waits
-  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n)
+  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                       (desc_ar_valid || harq_ar_valid)
                                       && (!m_axi_arvalid || m_axi_arready)
                                       && (in_flight + CountWidth'(m_axi_arvalid)
@@ -135,7 +144,7 @@ module alm_axi_rd_mux_sva
                                       |-> desc_ar_ready || harq_ar_ready);
 
   // A waiting request is passed over at most once
-  a_progress_desc  : assert property (@(posedge clk) disable iff (!rst_n) passed_desc <= 2'd1);
-  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n) passed_harq <= 2'd1);
+  a_progress_desc  : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_desc <= 2'd1);
+  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_harq <= 2'd1);
 
 endmodule

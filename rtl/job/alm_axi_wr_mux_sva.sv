@@ -33,7 +33,16 @@ module alm_axi_wr_mux_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so every check takes only the edges that follow
+  // a low clock. Outputs held in reset are checked once one such edge
+  // has reset the registers.
+  bit clock_low   = 1'b0;
+  bit reset_taken = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
+  default disable iff (!rst_n || !clock_low);
 
   // Cycles from an accepted AW, with W free for it, to its first WVALID
   localparam int WStartBound = 4;
@@ -164,10 +173,10 @@ module alm_axi_wr_mux_sva
   // ---------------------------------------------------------------------------
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) !rst_n |-> !m_axi_bready);
+  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !m_axi_bready);
 
   a_reset_clears :
-  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
+  assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);
 
   // ===========================================================================
   // Arbitration progress (cycle bound proven formally with a bounded memory)
@@ -190,7 +199,7 @@ module alm_axi_wr_mux_sva
   end
 
   // A free slot with queue room is never idle while a request waits
-  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n)
+  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                       (harq_aw_valid || out_aw_valid)
                                       && (!m_axi_awvalid || m_axi_awready)
                                       && (pending + CountWidth'(m_axi_awvalid)
@@ -198,7 +207,7 @@ module alm_axi_wr_mux_sva
                                       |-> harq_aw_ready || out_aw_ready);
 
   // A waiting request is passed over at most once
-  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n) passed_harq <= 2'd1);
-  a_progress_out   : assert property (@(posedge clk) disable iff (!rst_n) passed_out <= 2'd1);
+  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_harq <= 2'd1);
+  a_progress_out   : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_out <= 2'd1);
 
 endmodule

@@ -41,7 +41,13 @@ module alm_cb_buffer_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_n !== 1'b1);
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the checks take only the edges that follow a
+  // low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (rst_n !== 1'b1 || !clock_low);
 
   // Token order: next CB of the job, or CB 0 after a last CB
   function automatic logic follows(cb_token_t previous, cb_token_t current);
@@ -192,26 +198,26 @@ module alm_cb_buffer_sva
   // verilog_format: off
 
   // Neighbours read and let go only the buffers they were handed
-  a_own_dec_read    : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_dec_read    : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        dec_req |-> own_dec[dec_req_buffer]);
-  a_own_dec_release : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_dec_release : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        release_valid |-> own_dec[release_buffer]);
-  a_own_wb_read     : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_wb_read     : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        wb_rd_valid |-> own_wb[wb_rd_buffer]);
-  a_own_wb_done     : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_wb_done     : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        wb_done |-> own_wb[wb_buffer]);
 
   // Filled, combined, drained and written back in that order
-  a_own_fill        : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_fill        : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        fill_free |-> fill_ptr == own_fill
                                                      && own_state[own_fill] == OwnFree);
-  a_own_refill      : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_refill      : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        own_state[own_fill] == OwnFree && own_age[own_fill] >= 2'd2
                                        |-> fill_free);
-  a_own_combine     : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_combine     : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        rmw_ready |-> combine_ptr == own_combine
                                                      && own_state[own_combine] == OwnFilled);
-  a_own_enter       : assert property (@(posedge clk) disable iff (!rst_n)
+  a_own_enter       : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        enter |-> own_state[own_enter] == OwnCombined
                                                  && enter_token.buffer == own_enter
                                                  && enter_token.job == own_token[own_enter].job

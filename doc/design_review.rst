@@ -33,14 +33,17 @@ it. A test named "not yet written" does not exist in the repository.
      - The first fill of a job waits until every earlier job on its context
        has all write-back responses; the record waits for all of the job's
        write-back responses.
-     - rr: back_to_back_on_one_context; job_ctrl: fill_waits_for_earlier_write_back; out_dma: record_waits_for_writeback
+     - rr: back_to_back_on_one_context; job_ctrl: fill_waits_for_earlier_write_back; out_dma: record_waits_for_writeback;
+       top_harq_random (several jobs on one context in flight, each job's
+       write-back compared with the model); formal: alm_harq_table
    * - 2
      - A new TB on a context with a stale, longer buffer; its RV2
        retransmission raises the high-water column and reads columns the new
        TB never wrote.
      - serious
      - The slot keeps hw_old and hw_new; fill reads to hw_old only.
-     - rr: stale_context_after_ndi_toggle; top_e2e: retransmissions_and_corner_cases
+     - rr: stale_context_after_ndi_toggle; top_e2e: retransmissions_and_corner_cases;
+       top_harq_random
    * - 3
      - The output DMA wins AW for a burst whose data depends on the next CB,
        holds W, and starves the write-back that would free that CB's buffer.
@@ -63,7 +66,7 @@ it. A test named "not yet written" does not exist in the repository.
        last job that passed its first fill.
      - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors and
        abort_mid_job; top_axi_errors: write_back_error; top_abort:
-       retransmission on every aborted context
+       retransmission on every aborted context; top_recovery_multi_cb
    * - 6
      - Units sampling an abort at different CB boundaries shift one CB's LLRs
        into the next job.
@@ -71,7 +74,8 @@ it. A test named "not yet written" does not exist in the repository.
      - A flag never changes how much data a token carries; every unit samples
        abort at its own boundary.
      - rr: abort_mid_job; out_dma: aborted_before_first_cb; top_abort:
-       abort_one_job_at_random_cycles and abort_all_at_random_cycles
+       abort_one_job_at_random_cycles and abort_all_at_random_cycles;
+       top_recovery_multi_cb (abort of three-CB jobs)
    * - 7
      - Chaining fixed powers of the CRC matrix gives A^(a + 2^j), so the CB
        CRC fails at all but one lifting size.

@@ -63,8 +63,8 @@ endmodule
 bind alm_harq_mgr alm_harq_mgr_cover u_alm_harq_mgr_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .prefetch_error  (r_fire && (harq_rd.r_resp != alm_pkg::RESP_OKAY)),
-    .write_back_error(b_error)
+    .prefetch_error  (u_prefetch.r_fire && (harq_rd.r_resp != alm_pkg::RESP_OKAY)),
+    .write_back_error(u_writeback.b_error)
 );
 
 // =============================================================================

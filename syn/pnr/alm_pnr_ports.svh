@@ -361,4 +361,158 @@
   `ALM_PNR_OUT(n, done_ready) \
   `ALM_PNR_IN(n, done)
 
+// -----------------------------------------------------------------------------
+// Code-block buffer pool
+// -----------------------------------------------------------------------------
+
+`define ALM_PNR_CBB_FILL_MANAGER_PORTS(n) \
+    input  logic                              n``_free, \
+    input  logic [BUF_W-1:0]                  n``_buffer, \
+    output logic                              n``_clear, \
+    output logic                              n``_wr_valid, \
+    output logic [WORD_W-1:0]                 n``_wr_word, \
+    output logic [GROUP_W-1:0]                n``_wr_group, \
+    output logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    output logic                              n``_done, \
+    output cb_token_t                         n``_token
+
+`define ALM_PNR_CBB_FILL_MANAGER_WIRES(n) \
+  alm_cbb_fill_if n (); \
+  `ALM_PNR_IN(n, free) \
+  `ALM_PNR_IN(n, buffer) \
+  `ALM_PNR_OUT(n, clear) \
+  `ALM_PNR_OUT(n, wr_valid) \
+  `ALM_PNR_OUT(n, wr_word) \
+  `ALM_PNR_OUT(n, wr_group) \
+  `ALM_PNR_OUT(n, wr_llr) \
+  `ALM_PNR_OUT(n, done) \
+  `ALM_PNR_OUT(n, token)
+
+`define ALM_PNR_CBB_FILL_POOL_PORTS(n) \
+    output logic                              n``_free, \
+    output logic [BUF_W-1:0]                  n``_buffer, \
+    input  logic                              n``_clear, \
+    input  logic                              n``_wr_valid, \
+    input  logic [WORD_W-1:0]                 n``_wr_word, \
+    input  logic [GROUP_W-1:0]                n``_wr_group, \
+    input  logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    input  logic                              n``_done, \
+    input  cb_token_t                         n``_token
+
+`define ALM_PNR_CBB_FILL_POOL_WIRES(n) \
+  alm_cbb_fill_if n (); \
+  `ALM_PNR_OUT(n, free) \
+  `ALM_PNR_OUT(n, buffer) \
+  `ALM_PNR_IN(n, clear) \
+  `ALM_PNR_IN(n, wr_valid) \
+  `ALM_PNR_IN(n, wr_word) \
+  `ALM_PNR_IN(n, wr_group) \
+  `ALM_PNR_IN(n, wr_llr) \
+  `ALM_PNR_IN(n, done) \
+  `ALM_PNR_IN(n, token)
+
+`define ALM_PNR_CBB_RMW_COMBINER_PORTS(n) \
+    input  logic                                               n``_ready, \
+    input  cb_token_t                                          n``_token, \
+    output logic [LANE_GROUPS-1:0]                             n``_rd, \
+    output logic [LANE_GROUPS-1:0]                             n``_wr, \
+    output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
+    output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
+    output logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
+    input  logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_rdata, \
+    output logic                                               n``_done, \
+    output logic                                               n``_skip
+
+`define ALM_PNR_CBB_RMW_COMBINER_WIRES(n) \
+  alm_cbb_rmw_if n (); \
+  `ALM_PNR_IN(n, ready) \
+  `ALM_PNR_IN(n, token) \
+  `ALM_PNR_OUT(n, rd) \
+  `ALM_PNR_OUT(n, wr) \
+  `ALM_PNR_OUT(n, rd_addr) \
+  `ALM_PNR_OUT(n, wr_addr) \
+  `ALM_PNR_OUT(n, wdata) \
+  `ALM_PNR_IN(n, rdata) \
+  `ALM_PNR_OUT(n, done) \
+  `ALM_PNR_OUT(n, skip)
+
+`define ALM_PNR_CBB_RMW_POOL_PORTS(n) \
+    output logic                                               n``_ready, \
+    output cb_token_t                                          n``_token, \
+    input  logic [LANE_GROUPS-1:0]                             n``_rd, \
+    input  logic [LANE_GROUPS-1:0]                             n``_wr, \
+    input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
+    input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
+    input  logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
+    output logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_rdata, \
+    input  logic                                               n``_done, \
+    input  logic                                               n``_skip
+
+`define ALM_PNR_CBB_RMW_POOL_WIRES(n) \
+  alm_cbb_rmw_if n (); \
+  `ALM_PNR_OUT(n, ready) \
+  `ALM_PNR_OUT(n, token) \
+  `ALM_PNR_IN(n, rd) \
+  `ALM_PNR_IN(n, wr) \
+  `ALM_PNR_IN(n, rd_addr) \
+  `ALM_PNR_IN(n, wr_addr) \
+  `ALM_PNR_IN(n, wdata) \
+  `ALM_PNR_OUT(n, rdata) \
+  `ALM_PNR_IN(n, done) \
+  `ALM_PNR_IN(n, skip)
+
+`define ALM_PNR_CBB_DRAIN_MANAGER_PORTS(n) \
+    input  logic                              n``_enter, \
+    input  cb_token_t                         n``_token, \
+    output logic                              n``_rd_valid, \
+    input  logic                              n``_rd_ready, \
+    output logic [BUF_W-1:0]                  n``_rd_buffer, \
+    output logic [WORD_W-1:0]                 n``_rd_word, \
+    output logic [GROUP_W-1:0]                n``_rd_group, \
+    input  logic                              n``_rsp_valid, \
+    input  logic [GROUP_LANES-1:0][LLR_W-1:0] n``_rsp_llr, \
+    output logic                              n``_wb_done, \
+    output logic [BUF_W-1:0]                  n``_wb_buffer
+
+`define ALM_PNR_CBB_DRAIN_MANAGER_WIRES(n) \
+  alm_cbb_drain_if n (); \
+  `ALM_PNR_IN(n, enter) \
+  `ALM_PNR_IN(n, token) \
+  `ALM_PNR_OUT(n, rd_valid) \
+  `ALM_PNR_IN(n, rd_ready) \
+  `ALM_PNR_OUT(n, rd_buffer) \
+  `ALM_PNR_OUT(n, rd_word) \
+  `ALM_PNR_OUT(n, rd_group) \
+  `ALM_PNR_IN(n, rsp_valid) \
+  `ALM_PNR_IN(n, rsp_llr) \
+  `ALM_PNR_OUT(n, wb_done) \
+  `ALM_PNR_OUT(n, wb_buffer)
+
+`define ALM_PNR_CBB_DRAIN_POOL_PORTS(n) \
+    output logic                              n``_enter, \
+    output cb_token_t                         n``_token, \
+    input  logic                              n``_rd_valid, \
+    output logic                              n``_rd_ready, \
+    input  logic [BUF_W-1:0]                  n``_rd_buffer, \
+    input  logic [WORD_W-1:0]                 n``_rd_word, \
+    input  logic [GROUP_W-1:0]                n``_rd_group, \
+    output logic                              n``_rsp_valid, \
+    output logic [GROUP_LANES-1:0][LLR_W-1:0] n``_rsp_llr, \
+    input  logic                              n``_wb_done, \
+    input  logic [BUF_W-1:0]                  n``_wb_buffer
+
+`define ALM_PNR_CBB_DRAIN_POOL_WIRES(n) \
+  alm_cbb_drain_if n (); \
+  `ALM_PNR_OUT(n, enter) \
+  `ALM_PNR_OUT(n, token) \
+  `ALM_PNR_IN(n, rd_valid) \
+  `ALM_PNR_OUT(n, rd_ready) \
+  `ALM_PNR_IN(n, rd_buffer) \
+  `ALM_PNR_IN(n, rd_word) \
+  `ALM_PNR_IN(n, rd_group) \
+  `ALM_PNR_OUT(n, rsp_valid) \
+  `ALM_PNR_OUT(n, rsp_llr) \
+  `ALM_PNR_IN(n, wb_done) \
+  `ALM_PNR_IN(n, wb_buffer)
+
 `endif

@@ -2,6 +2,8 @@
 # test_ram_1rw_stage.py : alm_ram_1rw with registered controls
 # =============================================================================
 
+import os
+
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -9,7 +11,9 @@ from tb.clock_reset import start_clock
 from tb.seeds import param, rng
 from tb.watchdog import Watchdog
 
-FOUR_STATE = "verilator" not in cocotb.SIM_NAME.lower()
+# Unwritten words read as unknown only in a four-state run from an unknown start
+FOUR_STATE = ("verilator" not in cocotb.SIM_NAME.lower()
+              and os.environ.get("ALM_RANDOM_START", "0") != "1")
 
 
 async def start(dut):

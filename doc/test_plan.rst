@@ -104,6 +104,10 @@ top_latency             last input beat to last record at Zc = 384, at carrier
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
 
+The unit testbench wrappers take their job-slot table and their flat AXI
+ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
+Python tests write and read through the same handles as before.
+
 3. Directed cases
 =================
 
@@ -220,21 +224,18 @@ A point that no test reaches is listed with its reason in
 4.3 Results
 -----------
 
-The figures of the last full ``make coverage`` run are given in the next
-table. That run merged 33 passing runs. One further run
-(``top_e2e_random_p96`` seed 5) failed at time zero on a checker that was
-not yet held off at the simulator's time-zero edge. The checkers have since
-been fixed, and both seeds of that folder then passed under Verilator with
-and without coverage (``make coverage T=top_e2e_random_p96`` and
-``make test-verilator``). The full coverage run has not been repeated since
-that fix.
+The figures of the last full ``make coverage`` run, on the released RTL,
+are given in the next table. The run merged 49 passing runs. The
+lifting-size sweep of the perf suite was not yet listed in
+``dv/coverage_skips.txt`` then, which failed the step, and it has been
+listed since.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.0 % (3145/3210)  90 %        make coverage
-Branch coverage        97.1 % (1986/2046)  90 %        make coverage
-Cover points           67 of 67 hit        all         make coverage
+Line coverage          98.0 % (3207/3274)  90 %        make coverage
+Branch coverage        97.2 % (1992/2050)  90 %        make coverage
+Cover points           69 of 69 hit        all         make coverage
 =====================  ==================  ==========  ==============
 
 5. Measurements
@@ -448,34 +449,31 @@ are checked only by the order assertions of their checkers in simulation.
 
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
-count from ``nproc``, and ``.ci/run`` prints the wall and CPU time of every
-step. The figures below were taken on an eight-core machine shared with
-other work, so wall times were inflated, and the budget is judged on CPU
-time. A step's time on two cores is estimated as its CPU time over two. On
-eight cores the longest chain bounds it instead: the ``ldpc`` run (about
-240 s) for test, the full-size top build (462 s) and the longest run for
-coverage, and the ``ldpc`` baseline followed by its longest mutant for
-mutants.
+count from ``nproc``, each simulation model is built once and shared by the
+runs that use it, and ``.ci/run`` prints the wall and CPU time of every
+step. The figures below come from one whole run of ``.ci/run`` from a clean
+clone on the eight-core machine, while a second CI run and the perf suite
+shared the machine, so both wall and CPU times are inflated. A step's time
+on two cores is estimated as its CPU time over two. In that run the test and
+coverage steps failed on four RAM tests and on the unlisted perf folder,
+both since mended, so their figures cover every run of the suite.
 
-=========  ==========  ======================================  ========  ========
-Step       CPU s       How measured                            2 cores   8 cores
-=========  ==========  ======================================  ========  ========
-lint       23          ``make lint``                           0.2 min   0.2 min
-test       1,240       ``make test JOBS=2``, 34 runs, 651 s    10.5 min  4 min
-elab       3           ``make elab``                           0.1 min   0.1 min
-model      47          ``make model``                          0.4 min   0.4 min
-coverage   3,010       ``make coverage JOBS=2``, less the      25 min    10 min
-                       285 s of ``ldpc_full``
-formal     53          ``make formal``                         0.5 min   0.5 min
-mutants    3,600       estimated, see below                    30 min    11 min
-total      8,000                                               67 min    26 min
-=========  ==========  ======================================  ========  ========
+=========  ========  =======  ========
+Step       CPU s     Wall s   2 cores
+=========  ========  =======  ========
+lint       25        24       0.2 min
+test       2,355     550      20 min
+elab       3         3        0.1 min
+model      85        62       0.7 min
+coverage   4,500     898      38 min
+formal     221       219      2 min
+mutants    3,251     835      27 min
+total      10,449    2,602    87 min
+=========  ========  =======  ========
 
-The coverage step spent 2,330 s of its CPU time on the 22 Verilator builds,
-each built once and shared by its runs. The mutant step was not measured
-whole. Its estimate takes the committed mutant results, whose 6,348 s
-include three 900 s runs (m19, m27, m29) that a failed assertion now ends
-at once (m27 was measured at 9 s) and the 900 s time-out of m30, now cut to
-the rate-recovery test's 400 s limit, and adds the nine unmutated runs
-(about 435 s), so both mutant figures are estimates. The apt and pip
-installs were not measured.
+The whole run took 43 minutes on eight cores under that load. The estimate
+for two cores, about 87 minutes, is inside the 120-minute limit but above
+the 70-minute aim. Most of the CPU time of the top-level runs is spent in
+the Python model and vector generation, and the coverage step repeats every
+run of the test step under Verilator. The apt and pip installs took under
+ten seconds with the packages already present.

@@ -224,11 +224,9 @@ A point that no test reaches is listed with its reason in
 4.3 Results
 -----------
 
-The figures of the last full ``make coverage`` run, on the released RTL,
-are given in the next table. The run merged 49 passing runs. The
-lifting-size sweep of the perf suite was not yet listed in
-``dv/coverage_skips.txt`` then, which failed the step, and it has been
-listed since.
+The figures of the last full ``make coverage`` run, on the released RTL
+within the CI run of section 8, are given in the next table. The run merged
+49 passing runs and no run failed.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
@@ -452,28 +450,27 @@ on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each simulation model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. The figures below come from one whole run of ``.ci/run`` from a clean
-clone on the eight-core machine, while a second CI run and the perf suite
-shared the machine, so both wall and CPU times are inflated. A step's time
-on two cores is estimated as its CPU time over two. In that run the test and
-coverage steps failed on four RAM tests and on the unlisted perf folder,
-both since mended, so their figures cover every run of the suite.
+clone with an empty home folder on the eight-core machine. Another CI run
+shared the machine for its first half, so both wall and CPU times are
+inflated there. A step's time on two cores is estimated as its CPU time
+over two.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       25        24       0.2 min
-test       2,355     550      20 min
-elab       3         3        0.1 min
-model      85        62       0.7 min
-coverage   4,500     898      38 min
-formal     221       219      2 min
-mutants    3,251     835      27 min
-total      10,449    2,602    87 min
+lint       22        21       0.2 min
+test       2,351     668      20 min
+elab       3         2        0.1 min
+model      74        58       0.6 min
+coverage   4,231     752      35 min
+formal     264       267      2 min
+mutants    3,438     751      29 min
+total      10,390    2,531    87 min
 =========  ========  =======  ========
 
-The whole run took 43 minutes on eight cores under that load. The estimate
-for two cores, about 87 minutes, is inside the 120-minute limit but above
-the 70-minute aim. Most of the CPU time of the top-level runs is spent in
-the Python model and vector generation, and the coverage step repeats every
-run of the test step under Verilator. The apt and pip installs took under
-ten seconds with the packages already present.
+Every step passed, and the whole run took 42 minutes on eight cores. The
+estimate for two cores, about 87 minutes, is inside the 120-minute limit
+but above the 70-minute aim. Most of the CPU time of the top-level runs is
+spent in the Python model and vector generation, and the coverage step
+repeats every run of the test step under Verilator. The apt and pip
+installs took under ten seconds with the packages already present.

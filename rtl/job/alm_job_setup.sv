@@ -513,10 +513,10 @@ module alm_job_setup
 
       // First filler-free position of the RV
       SETUP_Q0: begin
-        if (k0 <= fill_start) begin
-          q0 <= (k0 == ncb_free) ? '0 : k0;
+        if (k0 < fill_start) begin
+          q0 <= k0;
         end else if (k0 < fill_start + NCB_W'(f)) begin
-          // Fillers that end the buffer put the start at ncb_free, which wraps to 0
+          // A start at fill_start equal to ncb_free wraps to 0
           q0 <= (fill_start == ncb_free) ? '0 : fill_start;
         end else begin
           q0 <= k0 - NCB_W'(f);

@@ -71,14 +71,14 @@ module alm_top_cover
   // Modulation and layers
   // ---------------------------------------------------------------------------
 
-  c_qpsk_1_layer    : cover property (decoded && job.qm == 4'd2 && !job.two_layers);
-  c_qpsk_2_layers   : cover property (decoded && job.qm == 4'd2 &&  job.two_layers);
-  c_16qam_1_layer   : cover property (decoded && job.qm == 4'd4 && !job.two_layers);
-  c_16qam_2_layers  : cover property (decoded && job.qm == 4'd4 &&  job.two_layers);
-  c_64qam_1_layer   : cover property (decoded && job.qm == 4'd6 && !job.two_layers);
-  c_64qam_2_layers  : cover property (decoded && job.qm == 4'd6 &&  job.two_layers);
-  c_256qam_1_layer  : cover property (decoded && job.qm == 4'd8 && !job.two_layers);
-  c_256qam_2_layers : cover property (decoded && job.qm == 4'd8 &&  job.two_layers);
+  c_qpsk_1_layer    : cover property (decoded && job.qm == 4'd2 && !job.layers_minus_1[0]);
+  c_qpsk_2_layers   : cover property (decoded && job.qm == 4'd2 &&  job.layers_minus_1[0]);
+  c_16qam_1_layer   : cover property (decoded && job.qm == 4'd4 && !job.layers_minus_1[0]);
+  c_16qam_2_layers  : cover property (decoded && job.qm == 4'd4 &&  job.layers_minus_1[0]);
+  c_64qam_1_layer   : cover property (decoded && job.qm == 4'd6 && !job.layers_minus_1[0]);
+  c_64qam_2_layers  : cover property (decoded && job.qm == 4'd6 &&  job.layers_minus_1[0]);
+  c_256qam_1_layer  : cover property (decoded && job.qm == 4'd8 && !job.layers_minus_1[0]);
+  c_256qam_2_layers : cover property (decoded && job.qm == 4'd8 &&  job.layers_minus_1[0]);
 
   // ---------------------------------------------------------------------------
   // Base graph and lifting size

@@ -122,7 +122,7 @@ package alm_pkg;
     logic [TBS_W-1:0]      tbs;
     logic [NRE_W-1:0]      n_re;
     logic                  bg2;
-    logic                  two_layers;
+    logic [1:0]            layers_minus_1;
     logic [1:0]            rv;
     logic                  ndi;
     logic                  et_en;

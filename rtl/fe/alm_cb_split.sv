@@ -47,7 +47,7 @@ module alm_cb_split
   always_ff @(posedge clk) begin
     if (advance) begin
       stage_beat       <= in_beat;
-      stage_two_layers <= slots.param[in_slot].two_layers;
+      stage_two_layers <= slots.param[in_slot].layers_minus_1[0];
       stage_first_e1   <= slots.param[in_slot].first_e1;
       stage_e0         <= slots.param[in_slot].e0;
       stage_e1         <= slots.param[in_slot].e1;

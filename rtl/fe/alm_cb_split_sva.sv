@@ -92,7 +92,7 @@ module alm_cb_split_sva
   // ---------------------------------------------------------------------------
 
   a_symbols      : assert property (out_valid |-> out_data.symbols
-                                                  == (slots.param[out_slot].two_layers ? 2'd2 : 2'd1));
+                                                  == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
   a_first        : assert property (out_valid |-> out_data.first == !cb_open);
   a_cb_length    : assert property (out_valid |-> cb_llrs + E_W'(beat_llrs) <= cb_e);
   a_cb_last      : assert property (out_valid |-> out_data.last == (cb_llrs + E_W'(beat_llrs) == cb_e));

@@ -59,7 +59,7 @@ module alm_descrambler_sva
 
   always_comb begin
     expected_count = FE_CNT_W'(slots.param[in_slot].qm);
-    if (slots.param[in_slot].two_layers) begin
+    if (slots.param[in_slot].layers_minus_1[0]) begin
       expected_count = expected_count << 1;
     end
     expected_llrs = CwW'(slots.param[in_slot].n_re) * CwW'(expected_count);

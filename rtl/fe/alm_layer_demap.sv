@@ -61,7 +61,7 @@ module alm_layer_demap
   assign job_slot       = tag_slot(job);
   assign job_rejected   = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
   assign job_n_re       = slots.param[job_slot].n_re;
-  assign job_two_layers = slots.param[job_slot].two_layers;
+  assign job_two_layers = slots.param[job_slot].layers_minus_1[0];
   assign at_last_re     = (re_count == last_re);
 
   // ---------------------------------------------------------------------------

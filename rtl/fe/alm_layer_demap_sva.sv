@@ -133,7 +133,7 @@ module alm_layer_demap_sva
   a_out_accepted   : assert property (out_valid |-> !slots.param[out_slot].param_err
                                                     && !slots.param[out_slot].no_record);
   a_out_symbols    : assert property (out_valid |-> out_data.count
-                                                    == (slots.param[out_slot].two_layers ? 2'd2 : 2'd1));
+                                                    == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
   a_out_re_bound   : assert property (out_valid |-> out_res < slots.param[out_slot].n_re);
   a_out_last       : assert property (out_valid |-> out_data.last
                                                     == (out_res == slots.param[out_slot].n_re - 1'b1));

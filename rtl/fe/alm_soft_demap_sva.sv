@@ -80,7 +80,7 @@ module alm_soft_demap_sva
     logic signed [LLR_W-1:0] value;
     logic signed [LLR_W-1:0] clip;
     expected_count = FE_CNT_W'(slots.param[out_slot].qm);
-    if (slots.param[out_slot].two_layers) begin
+    if (slots.param[out_slot].layers_minus_1[0]) begin
       expected_count = expected_count << 1;
     end
     clip     = LLR_W'(slots.param[out_slot].llr_clip);

@@ -149,7 +149,7 @@ module alm_job_setup
         desc.tbs          <= word[0][23:0];
         desc.n_re         <= word[1][15:0];
         desc.bg2          <= word[1][16];
-        desc.two_layers   <= word[1][17];
+        desc.layers_minus_1 <= {1'b0, word[1][17]};
         desc.rv           <= word[1][19:18];
         desc.ndi          <= word[1][20];
         desc.et_en        <= word[1][21];
@@ -477,10 +477,10 @@ module alm_job_setup
       end
 
       SETUP_E: begin
-        e0           <= symbols_to_llrs(re_quotient, desc.qm, desc.two_layers);
-        e1           <= symbols_to_llrs(re_ceil, desc.qm, desc.two_layers);
-        row_symbols0 <= desc.two_layers ? {re_quotient, 1'b0} : {1'b0, re_quotient};
-        row_symbols1 <= 17'(re_ceil) << desc.two_layers;
+        e0           <= symbols_to_llrs(re_quotient, desc.qm, desc.layers_minus_1[0]);
+        e1           <= symbols_to_llrs(re_ceil, desc.qm, desc.layers_minus_1[0]);
+        row_symbols0 <= desc.layers_minus_1[0] ? {re_quotient, 1'b0} : {1'b0, re_quotient};
+        row_symbols1 <= 17'(re_ceil) << desc.layers_minus_1[0];
         ncb          <= n_size;
       end
 

@@ -246,7 +246,7 @@ module alm_rate_recover
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
       skip <= beat.skip || rmw.token.skip || slots.abort[head_slot];
-      two_symbols <= head_param.two_layers;
+      two_symbols <= head_param.layers_minus_1[0];
       qm <= head_param.qm;
       ncb_free <= head_param.ncb_free;
       fill_start <= head_param.fill_start;

@@ -443,7 +443,7 @@ def job_param_fields(params):
     d = params.desc
     values = {
         "desc_index": params.desc_index, "tbs": d.tbs, "n_re": d.n_re, "bg2": d.bg2,
-        "two_layers": d.two_layers, "rv": d.rv, "ndi": d.ndi, "et_en": d.et_en,
+        "layers_minus_1": d.layers - 1, "rv": d.rv, "ndi": d.ndi, "et_en": d.et_en,
         "new_ctx": d.new_ctx, "qm": d.qm, "iter_max": d.iter_max, "zc": d.zc, "ctx": d.ctx,
         "tbs_lbrm": d.tbs_lbrm, "rnti": d.rnti, "n_id": d.n_id, "scr_offset": d.scr_offset,
         "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr,

@@ -30,7 +30,7 @@ ID_VALUE = 0x414C4D01
 P_BUILD = 384
 SLOTS = 8
 RING_BASE = 0x12_3456_7000
-DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "two_layers", "rv", "ndi", "et_en",
+DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv", "ndi", "et_en",
                      "new_ctx", "qm", "iter_max", "zc", "ctx", "tbs_lbrm", "rnti", "n_id",
                      "softbuf_addr", "out_addr", "record_addr", "user_tag", "llr_clip",
                      "ms_offset", "param_err", "no_record")

@@ -79,22 +79,22 @@ module alm_harq_table
     end
   end
 
+  // Stage 1 loads every cycle, because stage 2 alone reads it. A load enable
+  // gave each bit a feedback path too short for hold at the fast corner.
   always_ff @(posedge clk) begin
-    if (classify_valid) begin
-      stored_valid <= entry_valid[classify_ctx];
-      stored <= entry[classify_ctx];
-      request_ctx <= classify_ctx;
-      request_new_ctx <= classify_new_ctx;
-      request <= '{
-          rnti: classify_rnti,
-          ndi: classify_ndi,
-          bg2: classify_bg2,
-          zc: classify_zc,
-          c: classify_c,
-          ncb: classify_ncb,
-          hw: classify_hw
-      };
-    end
+    stored_valid <= entry_valid[classify_ctx];
+    stored <= entry[classify_ctx];
+    request_ctx <= classify_ctx;
+    request_new_ctx <= classify_new_ctx;
+    request <= '{
+        rnti: classify_rnti,
+        ndi: classify_ndi,
+        bg2: classify_bg2,
+        zc: classify_zc,
+        c: classify_c,
+        ncb: classify_ncb,
+        hw: classify_hw
+    };
   end
 
   assign mismatch = (stored.rnti != request.rnti) || (stored.bg2 != request.bg2)

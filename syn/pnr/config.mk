@@ -56,6 +56,23 @@ export HOLD_SLACK_MARGIN   = 20
 export SETUP_SLACK_MARGIN  = 0
 
 # -----------------------------------------------------------------------------
+# Per-build floorplans
+# -----------------------------------------------------------------------------
+
+# macros_<unit>.tcl, where it exists, places that build's macros, and
+# PNR_PIN_EXCLUDE_<unit> lists the die edges (edge:begin-end or edge:*) kept
+# free of port pins.
+PNR_MACRO_TCL             := $(wildcard $(PNR_CONFIG_DIR)/macros_$(PNR_UNIT).tcl)
+ifneq ($(PNR_MACRO_TCL),)
+export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL)
+endif
+
+# The datapath's macros stand on the left, right and bottom edges
+PNR_PIN_EXCLUDE_ldpc_dp    = left:* right:* bottom:*
+
+export PLACE_PINS_ARGS     = $(foreach edge,$(PNR_PIN_EXCLUDE_$(PNR_UNIT)),-exclude $(edge))
+
+# -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 

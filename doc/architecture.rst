@@ -51,8 +51,9 @@ Soft demapper               alm_soft_demap                     max-log LLRs, sca
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_cb_buffer, alm_harq_mgr,       CB buffers, soft-buffer traffic
-                            alm_harq_prefetch,
+                            alm_rr_row_start, alm_rr_row,      CB buffers, soft-buffer traffic
+                            alm_rr_bank, alm_cb_buffer,
+                            alm_harq_mgr, alm_harq_prefetch,
                             alm_harq_writeback
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
                             alm_ldpc_dp
@@ -162,6 +163,21 @@ gathered per row in a write-combining register and flushed to their bank as
 read-modify-writes through per-bank queues, with forwarding between flushes
 to the same word. Accumulation is exact, so the result does not depend on
 flush order.
+
+``alm_rate_recover`` holds the input queue, the CB sequencing and the per-CB
+configuration read from the job slot, and instantiates its parts, which are
+listed in the next table.
+
+====================  ==========  ==================================================
+Module                Instances   Contents
+====================  ==========  ==================================================
+alm_rr_row_start      1           row start positions, filler mapping and the
+                                  one-bit-per-stage division into word and lane
+alm_rr_row            8           address walk, write-combining register and a
+                                  two-entry flush queue of one interleaver row
+alm_rr_bank           P/32        lowest-row-first arbitration of the row queues and
+                                  the read-modify-write pipeline with forwarding
+====================  ==========  ==================================================
 
 The write-back unit reads a drained buffer line by line and writes it to the
 context's soft buffer in bursts of up to 16 beats. The lines wait in a

@@ -13,6 +13,9 @@ out/alm_out_dma_sva.sv
 out/alm_out_bind.sv
 rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv
+rr/alm_rr_row_start_sva.sv
+rr/alm_rr_row_sva.sv
+rr/alm_rr_bank_sva.sv
 rr/alm_harq_prefetch_sva.sv
 rr/alm_harq_writeback_sva.sv
 rr/alm_harq_mgr_sva.sv

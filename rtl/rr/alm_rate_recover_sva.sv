@@ -17,9 +17,6 @@ module alm_rate_recover_sva
     input logic                             streaming,
     input logic                             two_symbols,
     input logic                             skip,
-    input logic                             setup_first,
-    input logic      [      NCB_W-1:0]      gen_q,
-    input logic      [      NCB_W-1:0]      ncb_free,
     input logic                             rmw_ready,
     input cb_token_t                        rmw_token,
     input logic      [LANE_GROUPS-1:0]      rmw_rd,
@@ -83,19 +80,10 @@ module alm_rate_recover_sva
   a_skip_fill      : assert property (beat_fire && rmw_token.skip |-> skip);
   a_fire_streaming : assert property (beat_fire |-> streaming);
 
-  // Job setup has already wrapped q0, so the first row starts inside the buffer
-  a_q0_range       : assert property (setup_first && !skip |-> gen_q < ncb_free);
-
   // Every flush reaches its bank before the buffer is handed on
   a_no_flush_lost  : assert property (rmw_done |-> outstanding == 0 && pushed == 0);
   a_flush_count    : assert property (outstanding >= 0);
   a_skip_no_write  : assert property (skip && streaming |-> rmw_rd == '0 && rmw_wr == '0);
-
-  // Bank pipeline: one access per cycle, a write two cycles after its read
-  a_one_access     : assert property ((rmw_rd & rmw_wr) == '0);
-  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_bank
-    a_write_follows : assert property (rmw_wr[g] == $past(rmw_rd[g], 2));
-  end
 
   // verilog_format: on
 

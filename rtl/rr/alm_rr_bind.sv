@@ -46,9 +46,6 @@ bind alm_rate_recover alm_rate_recover_sva #(
     .streaming(state == ST_STREAM),
     .two_symbols(two_symbols),
     .skip(skip),
-    .setup_first(state == ST_SETUP && setup_count == '0),
-    .gen_q(gen_q),
-    .ncb_free(ncb_free),
     .rmw_ready(rmw.ready),
     .rmw_token(rmw.token),
     .rmw_rd(rmw.rd),
@@ -64,6 +61,39 @@ bind alm_rate_recover alm_rate_recover_sva #(
       row_pushes[1],
       row_pushes[0]
     })
+);
+
+bind alm_rr_row_start alm_rr_row_start_sva u_alm_rr_row_start_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .setup_first(setup && setup_count == '0),
+    .skip       (skip),
+    .gen_q      (gen_q),
+    .ncb_free   (ncb_free),
+    .load_valid (load_valid),
+    .load_word  (load_pos.word),
+    .load_lane  (load_pos.lane),
+    .zc         (zc)
+);
+
+bind alm_rr_row alm_rr_row_sva u_alm_rr_row_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fifo_count(fifo_count),
+    .fifo_write(fifo_write),
+    .fifo_read (fifo_read),
+    .pushes    (pushes)
+);
+
+bind alm_rr_bank alm_rr_bank_sva #(
+    .MAX_ROWS(MAX_ROWS)
+) u_alm_rr_bank_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(request),
+    .grant  (grant),
+    .rd     (rd),
+    .wr     (wr)
 );
 
 bind alm_harq_prefetch alm_harq_prefetch_sva u_alm_harq_prefetch_sva (

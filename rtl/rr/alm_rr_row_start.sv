@@ -1,0 +1,111 @@
+// =============================================================================
+// alm_rr_row_start.sv : interleaver row start positions for one CB
+// =============================================================================
+
+module alm_rr_row_start
+  import alm_pkg::*;
+  import alm_rr_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   idle,
+    input  logic                   setup,
+    input  logic                   skip,
+    input  logic [            3:0] qm,
+    input  logic [      NCB_W-1:0] start_q,
+    input  logic [      NCB_W-1:0] row_offset,
+    input  logic [      NCB_W-1:0] ncb_free,
+    input  logic [      NCB_W-1:0] fill_start,
+    input  logic [        K_W-1:0] filler,
+    input  logic [       ZC_W-1:0] zc,
+    output logic                   done,
+    output logic                   load_valid,
+    output logic [ROW_INDEX_W-1:0] load_row,
+    output pos_t                   load_pos
+);
+
+  localparam int QUOTIENT_W = 7;
+  localparam int SETUP_DEPTH = QUOTIENT_W + 1;
+  localparam int DIVIDEND_W = NCB_W + 1;
+
+  logic [  ROW_INDEX_W:0] gen_count;
+  logic [      NCB_W-1:0] gen_q;
+  logic [            4:0] setup_count;
+  logic                   stage_valid   [SETUP_DEPTH];
+  logic [ROW_INDEX_W-1:0] stage_row     [SETUP_DEPTH];
+  logic [      NCB_W-1:0] stage_q       [SETUP_DEPTH];
+  logic [ DIVIDEND_W-1:0] stage_rem     [SETUP_DEPTH];
+  logic [ QUOTIENT_W-1:0] stage_quotient[SETUP_DEPTH];
+
+  assign done = (setup_count == 5'(SETUP_DEPTH) + 5'(qm));
+
+  // Row i starts at (q0 + i * E/Qm) mod ncb_free. The rows are generated one
+  // per cycle by repeated addition, mapped past the fillers, and split into
+  // word and lane by a restoring division with one quotient bit per stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_count   <= '0;
+      setup_count <= '0;
+    end else if (setup) begin
+      setup_count <= setup_count + 1'b1;
+      if (gen_count != (ROW_INDEX_W + 1)'(qm)) begin
+        gen_count <= gen_count + 1'b1;
+      end
+    end else begin
+      gen_count   <= '0;
+      setup_count <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (idle) begin
+      gen_q <= start_q;
+    end else if (setup) begin
+      gen_q <= ((gen_q + row_offset) >= ncb_free) ? gen_q + row_offset - ncb_free
+                                                  : gen_q + row_offset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < SETUP_DEPTH; s++) begin
+        stage_valid[s] <= 1'b0;
+      end
+    end else begin
+      stage_valid[0] <= setup && !skip && (gen_count != (ROW_INDEX_W + 1)'(qm));
+      for (int s = 1; s < SETUP_DEPTH; s++) begin
+        stage_valid[s] <= stage_valid[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // filler-free to circular-buffer position
+    stage_row[0] <= gen_count[ROW_INDEX_W-1:0];
+    stage_q[0] <= gen_q;
+    stage_rem[0]      <= (gen_q < fill_start) ? DIVIDEND_W'(gen_q)
+                                              : DIVIDEND_W'(gen_q) + DIVIDEND_W'(filler);
+    stage_quotient[0] <= '0;
+
+    // quotient bits, most significant first
+    for (int s = 1; s < SETUP_DEPTH; s++) begin
+      stage_row[s]      <= stage_row[s-1];
+      stage_q[s]        <= stage_q[s-1];
+      stage_rem[s]      <= stage_rem[s-1];
+      stage_quotient[s] <= stage_quotient[s-1];
+      if (s <= QUOTIENT_W) begin
+        if (stage_rem[s-1] >= (DIVIDEND_W'(zc) << (QUOTIENT_W - s))) begin
+          stage_rem[s]                    <= stage_rem[s-1] - (DIVIDEND_W'(zc) << (QUOTIENT_W - s));
+          stage_quotient[s][QUOTIENT_W-s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign load_valid    = stage_valid[SETUP_DEPTH-1];
+  assign load_row      = stage_row[SETUP_DEPTH-1];
+  assign load_pos.q    = stage_q[SETUP_DEPTH-1];
+  assign load_pos.word = WORD_W'(stage_quotient[SETUP_DEPTH-1]);
+  assign load_pos.lane = ZC_W'(stage_rem[SETUP_DEPTH-1]);
+
+endmodule

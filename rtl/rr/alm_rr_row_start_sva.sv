@@ -1,0 +1,41 @@
+// =============================================================================
+// alm_rr_row_start_sva.sv : row start range checks for rate recovery
+// =============================================================================
+
+module alm_rr_row_start_sva
+  import alm_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              setup_first,
+    input logic              skip,
+    input logic [ NCB_W-1:0] gen_q,
+    input logic [ NCB_W-1:0] ncb_free,
+    input logic              load_valid,
+    input logic [WORD_W-1:0] load_word,
+    input logic [  ZC_W-1:0] load_lane,
+    input logic [  ZC_W-1:0] zc
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the checks take only the edges that follow a
+  // low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (rst_n !== 1'b1 || !clock_low);
+
+  // verilog_format: off
+
+  // Job setup has already wrapped q0, so the first row starts inside the buffer
+  a_q0_range   : assert property (setup_first && !skip |-> gen_q < ncb_free);
+
+  // The division leaves a lane below Zc and a word inside the buffer
+  a_load_lane  : assert property (load_valid |-> load_lane < zc);
+  a_load_word  : assert property (load_valid |-> load_word < WORD_W'(CB_WORDS));
+
+  // verilog_format: on
+
+endmodule

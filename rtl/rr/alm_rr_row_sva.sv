@@ -1,0 +1,33 @@
+// =============================================================================
+// alm_rr_row_sva.sv : flush queue checks for one rate recovery row
+// =============================================================================
+
+module alm_rr_row_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [1:0] fifo_count,
+    input logic       fifo_write,
+    input logic       fifo_read,
+    input logic [1:0] pushes
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so the checks take only the edges that follow a
+  // low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (rst_n !== 1'b1 || !clock_low);
+
+  // verilog_format: off
+
+  // Two entries at most, never read empty, never written past full
+  a_queue_count : assert property (fifo_count <= 2'd2);
+  a_queue_read  : assert property (fifo_read |-> fifo_count != 2'd0);
+  a_queue_room  : assert property (fifo_write |-> 3'(fifo_count) + 3'(pushes) <= 3'd2);
+
+  // verilog_format: on
+
+endmodule

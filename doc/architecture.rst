@@ -162,7 +162,9 @@ starts at q0, which job setup has already reduced below Ncb - F. LLRs are
 gathered per row in a write-combining register and flushed to their bank as
 read-modify-writes through per-bank queues, with forwarding between flushes
 to the same word. Accumulation is exact, so the result does not depend on
-flush order.
+flush order. Each beat holds one or two symbols, and its own count sets how
+far the rows step. The beats of one CB may therefore mix the two counts, as
+they do with three layers, and the rate recovery never reads the layer count.
 
 ``alm_rate_recover`` holds the input queue, the CB sequencing and the per-CB
 configuration read from the job slot, and instantiates its parts, which are

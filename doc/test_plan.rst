@@ -134,6 +134,9 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
+Rate-recovery beats of two and one symbols in      rr
+turn, and of one symbol throughout, at any slot
+layer count, and at one beat per cycle
 =================================================  ==============================================
 
 4. Coverage

@@ -28,11 +28,12 @@ module alm_rate_recover
   logic                                       beat_valid;
   logic                                       beat_ready;
   logic                                       beat_fire;
+  logic                                       two_symbols;
   logic       [     SLOT_W-1:0]               head_slot;
   logic       [            1:0]               input_count;
   logic                                       input_ready;
 
-  // The symbol fields of a beat and most job fields are read only by the
+  // The symbol index of a beat and most job fields are read only by the
   // bound checker or by other units.
   // verilator lint_off UNUSEDSIGNAL
   cb_beat_t                                   beat;
@@ -44,7 +45,6 @@ module alm_rate_recover
   // per-CB configuration
   walk_t                                      walk;
   logic                                       skip;
-  logic                                       two_symbols;
   logic       [            3:0]               qm;
   logic       [      NCB_W-1:0]               ncb_free;
   logic       [      NCB_W-1:0]               fill_start;
@@ -107,6 +107,10 @@ module alm_rate_recover
   assign beat_ready = beat_fire;
   assign final_fire = (state == ST_FINAL) && (&final_ok);
 
+  // Each beat carries its own symbol count, because with three layers the
+  // beats of one CB alternate two and one symbols.
+  assign two_symbols = (beat.symbols == 2'd2);
+
   // ---------------------------------------------------------------------------
   // CB sequencing
   // ---------------------------------------------------------------------------
@@ -155,7 +159,6 @@ module alm_rate_recover
   always_ff @(posedge clk) begin
     if (state == ST_IDLE) begin
       skip <= beat.skip || rmw.token.skip || slots.abort[head_slot];
-      two_symbols <= head_param.layers_minus_1[0];
       qm <= head_param.qm;
       ncb_free <= head_param.ncb_free;
       fill_start <= head_param.fill_start;

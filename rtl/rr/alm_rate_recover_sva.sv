@@ -15,7 +15,6 @@ module alm_rate_recover_sva
     input logic                             beat_fire,
     input cb_beat_t                         beat,
     input logic                             streaming,
-    input logic                             two_symbols,
     input logic                             skip,
     input logic                             rmw_ready,
     input cb_token_t                        rmw_token,
@@ -74,7 +73,7 @@ module alm_rate_recover_sva
   // Beats belong to the filled CB, in symbol order
   a_beat_token     : assert property (beat_fire |-> rmw_ready && beat.job == rmw_token.job
                                                     && beat.cb == rmw_token.cb);
-  a_beat_symbols   : assert property (beat_fire |-> beat.symbols == (two_symbols ? 2'd2 : 2'd1));
+  a_beat_symbols   : assert property (beat_fire |-> beat.symbols inside {2'd1, 2'd2});
   a_beat_index     : assert property (beat_fire |-> beat.symbol_index == symbol_count);
   a_beat_first     : assert property (beat_fire |-> beat.first == !in_cb);
   a_skip_fill      : assert property (beat_fire && rmw_token.skip |-> skip);

@@ -44,7 +44,6 @@ bind alm_rate_recover alm_rate_recover_sva #(
     .beat_fire(beat_fire),
     .beat(beat),
     .streaming(state == ST_STREAM),
-    .two_symbols(two_symbols),
     .skip(skip),
     .rmw_ready(rmw.ready),
     .rmw_token(rmw.token),

@@ -81,24 +81,31 @@ class Job:
         self.skip_from = None
         self.read_ranges = []
         self.write_ranges = []
+        self.pattern = None
 
     def word(self):
         return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
 
     def beats(self, cb):
+        """Beats of one CB, symbols per beat from the pattern (the layer count by default).
+
+        The pattern restarts at every CB, and the last beat takes what is left.
+        """
         params = self.params
-        qm, layers = params.qm, params.layers
-        e = params.e_of(cb)
+        qm = params.qm
+        pattern = self.pattern or (params.layers,)
+        symbols = params.e_of(cb) // qm
         llrs = self.llrs[cb]
-        count = e // (qm * layers)
         out = []
-        for index in range(count):
-            j = index * layers
-            out.append({"cb_job": self.tag, "cb_cb": cb, "cb_symbols": layers,
+        j = 0
+        while j < symbols:
+            count = min(pattern[len(out) % len(pattern)], symbols - j)
+            out.append({"cb_job": self.tag, "cb_cb": cb, "cb_symbols": count,
                         "cb_symbol_index": j,
-                        "cb_llr": pack_lanes(llrs[j * qm:(j + layers) * qm], qm * layers),
-                        "cb_first": int(index == 0), "cb_last": int(index == count - 1),
+                        "cb_llr": pack_lanes(llrs[j * qm:(j + count) * qm], qm * count),
+                        "cb_first": int(j == 0), "cb_last": int(j + count == symbols),
                         "cb_skip": 0})
+            j += count
         return out
 
 
@@ -691,6 +698,78 @@ async def input_stalls_at_largest_lifting_size(dut):
     # bank contention, which the flush paths must avoid.
     dut._log.info("E, C, CB, beats, stall cycles in the first %d beats, stall cycles after: %s",
                   STARTUP_BEATS, results)
+    assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
+
+
+@cocotb.test()
+async def alternating_two_and_one_symbols(dut):
+    """Beats of two and one symbols in turn, as three layers give, whatever the slot's layer count."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    draw = bench.draw
+    descs = []
+    for zc in (3, 5, 8):
+        descs.append(random_job_descriptor(draw, ctx=len(descs), zc=zc, bg2=1))
+    for index in range(7):
+        descs.append(random_job_descriptor(draw, ctx=len(descs), limited=index % 2 == 0,
+                                           repetition=index % 3 == 2))
+    jobs = [bench.add(d) for d in descs]
+    for job in jobs:
+        job.pattern = (2, 1)
+        dut._log.info("job %d: %s", job.number, job.params.desc)
+    assert any(job.params.layers == 1 for job in jobs) and any(job.params.layers == 2 for job in jobs)
+    await bench.run(jobs)
+    retx = bench.add(P.Descriptor(**{**descs[-1].__dict__, "rv": 2}), stored=60)
+    retx.pattern = (2, 1)
+    await bench.run([retx])
+    assert not retx.as_new
+
+
+@cocotb.test()
+async def one_symbol_per_beat(dut):
+    """One symbol in every beat, also for jobs whose slot gives two layers."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    draw = bench.draw
+    descs = []
+    for index in range(8):
+        desc = random_job_descriptor(draw, ctx=index, limited=index % 2 == 1,
+                                     repetition=index % 4 == 3)
+        descs.append(desc)
+    jobs = [bench.add(d) for d in descs]
+    for job in jobs:
+        job.pattern = (1,)
+        dut._log.info("job %d: %s", job.number, job.params.desc)
+    assert any(job.params.layers == 2 for job in jobs)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def alternating_symbols_at_full_rate(dut):
+    """At Zc = 384 beats of two and one symbols in turn are taken one per cycle inside a CB."""
+    if P_BUILD < 384:
+        raise AssertionError("this case needs a build with P = 384")
+    bench = Bench(dut, 13, memory_stall=0.0, input_gap=0.0, decoder_stall=0.0, latency=20)
+    await bench.start()
+    draw = bench.draw
+    results = []
+    # E = 9216 with Qm = 8 is 1152 symbols, 384 REs of three layers
+    for tbs in (8240, 16000):
+        c = P.derive(descriptor(draw, tbs=tbs, zc=384, n_re=1, mod=4)).c
+        desc = descriptor(draw, tbs=tbs, bg2=0, zc=384, mod=4, two_layers=1, n_re=c * 9216 // 16,
+                          ctx=30 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
+        job = bench.add(desc)
+        job.pattern = (2, 1)
+        assert job.params.e0 == job.params.e1 == 9216
+        bench.stalls.clear()
+        await bench.run([job])
+        for cb, (beats, stalled) in enumerate(bench.stalls):
+            startup = sum(1 for beat in stalled if beat < STARTUP_BEATS)
+            results.append((job.params.c, cb, beats, startup, len(stalled) - startup))
+
+    dut._log.info("C, CB, beats, stall cycles in the first %d beats, stall cycles after: %s",
+                  STARTUP_BEATS, results)
+    assert all(beats == 768 for _, _, beats, *_ in results), results
     assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
 
 

@@ -24,6 +24,11 @@ module alm_out_dma_formal
 );
 
   alm_slot_if                          slots ();
+  alm_slot_view_if                     slot_view ();
+  alm_slot_rd_if #(.T(out_front_slot_t))  front_rd ();
+  alm_slot_rd_if #(.T(out_burst_slot_t))  burst_rd ();
+  alm_slot_rd_if #(.T(out_record_slot_t)) record_rd ();
+  alm_slot_rd_if #(.T(status_t))          status_rd ();
   alm_stream_if #(.T(payload_beat_t))  payload (.clk(clk), .rst_n(rst_n));
   alm_stream_if #(.T(cb_status_t))     cb_status (.clk(clk), .rst_n(rst_n));
   alm_axi_wr_if                        out_wr ();
@@ -67,10 +72,15 @@ module alm_out_dma_formal
 
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      slots.param[s]  = param[s];
-      slots.status[s] = '0;
+      slot_view.param[s]  = param[s];
+      slot_view.status[s] = '0;
     end
   end
+
+  assign front_rd.fields  = out_front_slot(param[front_rd.slot]);
+  assign burst_rd.fields  = out_burst_slot(param[burst_rd.slot]);
+  assign record_rd.fields = out_record_slot(param[record_rd.slot]);
+  assign status_rd.fields = '0;
 
   assign slots.ready   = ready;
   assign slots.lap     = lap;

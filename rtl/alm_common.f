@@ -4,6 +4,8 @@ ldpc/alm_ldpc_pkg.sv
 out/alm_out_pkg.sv
 common/alm_stream_if.sv
 common/alm_slot_if.sv
+common/alm_slot_rd_if.sv
+common/alm_slot_view_if.sv
 common/alm_flag_if.sv
 common/alm_retire_if.sv
 common/alm_harq_if.sv

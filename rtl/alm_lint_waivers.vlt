@@ -18,3 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'tag'
 // ABORT is the register's name in the specification; the C++ word clash only
 // matters inside Verilator's own generated model, which handles it.
 lint_off -rule SYMRSVDWORD -file "*alm_slot_if.sv" -match "*'abort'*"
+
+// The projections of the slot read ports keep only the fields of one unit.
+lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'param'*"
+
+// The whole-table view is read by the bound checkers only.
+lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'param'*"
+lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'status'*"

@@ -85,6 +85,7 @@ module alm_top
   // ---------------------------------------------------------------------------
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
   alm_harq_if harq ();
@@ -125,6 +126,23 @@ module alm_top
       .rst_n(rst_n)
   );
 
+  // Job-slot table read ports
+  alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
+  alm_slot_rd_if #(.T(soft_demap_slot_t))  soft_demap_rd ();
+  alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
+  alm_slot_rd_if #(.T(cb_split_slot_t))    cb_split_rd ();
+  alm_slot_rd_if #(.T(rr_slot_t))          rr_rd ();
+  alm_slot_rd_if #(.T(prefetch_slot_t))    prefetch_rd ();
+  alm_slot_rd_if #(.T(writeback_slot_t))   writeback_rd ();
+  alm_slot_rd_if #(.T(ldpc_slot_t))        ldpc_rd ();
+  alm_slot_rd_if #(.T(crc_slot_t))         crc_rd ();
+  alm_slot_rd_if #(.T(unpack_slot_t))      unpack_rd ();
+  alm_slot_rd_if #(.T(pack_slot_t))        pack_rd ();
+  alm_slot_rd_if #(.T(out_front_slot_t))   front_rd ();
+  alm_slot_rd_if #(.T(out_burst_slot_t))   burst_rd ();
+  alm_slot_rd_if #(.T(out_record_slot_t))  record_rd ();
+  alm_slot_rd_if #(.T(status_t))           status_rd ();
+
   // ---------------------------------------------------------------------------
   // Job control and AXI sharing
   // ---------------------------------------------------------------------------
@@ -153,6 +171,22 @@ module alm_top
       .s_axil_rready (s_axil_rready),
       .desc_rd       (desc_rd),
       .slots         (slots),
+      .slot_view     (slot_view),
+      .layer_demap_rd(layer_demap_rd),
+      .soft_demap_rd (soft_demap_rd),
+      .descrambler_rd(descrambler_rd),
+      .cb_split_rd   (cb_split_rd),
+      .rr_rd         (rr_rd),
+      .prefetch_rd   (prefetch_rd),
+      .writeback_rd  (writeback_rd),
+      .ldpc_rd       (ldpc_rd),
+      .crc_rd        (crc_rd),
+      .unpack_rd     (unpack_rd),
+      .pack_rd       (pack_rd),
+      .front_rd      (front_rd),
+      .burst_rd      (burst_rd),
+      .record_rd     (record_rd),
+      .status_rd     (status_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),
@@ -220,32 +254,39 @@ module alm_top
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .slots        (slots),
+      .slot_rd      (layer_demap_rd),
+      .slot_view    (slot_view),
       .flag         (fe_flag),
       .sym_out      (sym)
   );
 
   alm_soft_demap u_soft_demap (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .slots  (slots),
-      .sym_in (sym),
-      .llr_out(llr_demapped)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot_rd  (soft_demap_rd),
+      .slot_view(slot_view),
+      .sym_in   (sym),
+      .llr_out  (llr_demapped)
   );
 
   alm_descrambler u_descrambler (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .slots  (slots),
-      .llr_in (llr_demapped),
-      .llr_out(llr_descrambled)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .slot_rd  (descrambler_rd),
+      .slot_view(slot_view),
+      .llr_in   (llr_demapped),
+      .llr_out  (llr_descrambled)
   );
 
   alm_cb_split u_cb_split (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .slots (slots),
-      .llr_in(llr_descrambled),
-      .cb_out(cb_llr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .slot_rd  (cb_split_rd),
+      .slot_view(slot_view),
+      .llr_in   (llr_descrambled),
+      .cb_out   (cb_llr)
   );
 
   // ---------------------------------------------------------------------------
@@ -253,16 +294,19 @@ module alm_top
   // ---------------------------------------------------------------------------
 
   alm_rr u_rr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slots    (slots),
-      .cb_in    (cb_llr),
-      .harq     (harq),
-      .flag     (harq_flag),
-      .harq_rd  (harq_rd),
-      .harq_wr  (harq_wr),
-      .dec_token(dec_token),
-      .dec_col  (dec_col)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slots       (slots),
+      .rr_rd       (rr_rd),
+      .prefetch_rd (prefetch_rd),
+      .writeback_rd(writeback_rd),
+      .cb_in       (cb_llr),
+      .harq        (harq),
+      .flag        (harq_flag),
+      .harq_rd     (harq_rd),
+      .harq_wr     (harq_wr),
+      .dec_token   (dec_token),
+      .dec_col     (dec_col)
   );
 
   // ---------------------------------------------------------------------------
@@ -275,6 +319,7 @@ module alm_top
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .slot_rd  (ldpc_rd),
       .dec_token(dec_token),
       .dec_col  (dec_col),
       .readout  (readout)
@@ -287,7 +332,10 @@ module alm_top
   alm_crc_deseg u_crc_deseg (
       .clk      (clk),
       .rst_n    (rst_n),
-      .slots    (slots),
+      .crc_rd   (crc_rd),
+      .unpack_rd(unpack_rd),
+      .pack_rd  (pack_rd),
+      .slot_view(slot_view),
       .readout  (readout),
       .payload  (payload),
       .cb_status(cb_status)
@@ -297,6 +345,11 @@ module alm_top
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .front_rd (front_rd),
+      .burst_rd (burst_rd),
+      .record_rd(record_rd),
+      .status_rd(status_rd),
+      .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
       .out_wr   (out_wr),

@@ -143,7 +143,7 @@ bind alm_top alm_top_cover u_alm_top_cover (
     .ready       (slots.ready),
     .lap         (slots.lap),
     .wb_done     (slots.wb_done),
-    .param       (slots.param),
+    .param       (slot_view.param),
     .fill_req    (harq.fill_req),
     .fill_job    (harq.fill_job)
 );

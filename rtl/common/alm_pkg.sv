@@ -174,6 +174,286 @@ package alm_pkg;
   } job_param_t;
 
   // ---------------------------------------------------------------------------
+  // Slot read ports
+  // ---------------------------------------------------------------------------
+
+  // Fields keep their job_param_t names, in job_param_t order
+
+  // layer demapper
+  typedef struct packed {
+    logic [NRE_W-1:0] n_re;
+    logic [1:0]       layers_minus_1;
+    logic             param_err;
+    logic             no_record;
+  } layer_demap_slot_t;
+
+  // soft demapper
+  typedef struct packed {
+    logic [3:0]        qm;
+    logic [CLIP_W-1:0] llr_clip;
+  } soft_demap_slot_t;
+
+  // descrambler
+  typedef struct packed {
+    logic [15:0]             rnti;
+    logic [9:0]              n_id;
+    logic [SCR_OFFSET_W-1:0] scr_offset;
+    logic                    param_err;
+    logic                    no_record;
+  } descrambler_slot_t;
+
+  // CB splitter
+  typedef struct packed {
+    logic [1:0]          layers_minus_1;
+    logic [E_W-1:0]      e0;
+    logic [E_W-1:0]      e1;
+    logic [CB_CNT_W-1:0] first_e1;
+  } cb_split_slot_t;
+
+  // rate recovery
+  typedef struct packed {
+    logic                bg2;
+    logic [1:0]          layers_minus_1;
+    logic [3:0]          qm;
+    logic [ZC_W-1:0]     zc;
+    logic [K_W-1:0]      f;
+    logic [CB_CNT_W-1:0] first_e1;
+    logic [NCB_W-1:0]    q0;
+    logic [NCB_W-1:0]    fill_start;
+    logic [NCB_W-1:0]    ncb_free;
+    logic [NCB_W-1:0]    row_off0;
+    logic [NCB_W-1:0]    row_off1;
+  } rr_slot_t;
+
+  // HARQ prefetch
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] softbuf_addr;
+    logic                  param_err;
+    logic                  no_record;
+    logic [CB_CNT_W-1:0]   c;
+    logic                  hw_old_valid;
+    logic [COL_W-1:0]      hw_old;
+    logic                  harq_retx;
+    logic                  harq_lost;
+    logic [GROUP_W:0]      groups;
+    logic [19:0]           cb_stride;
+  } prefetch_slot_t;
+
+  // HARQ write-back
+  typedef struct packed {
+    logic [ZC_W-1:0]       zc;
+    logic [AXI_ADDR_W-1:0] softbuf_addr;
+    logic [COL_W-1:0]      hw_new;
+    logic [GROUP_W:0]      groups;
+    logic [19:0]           cb_stride;
+  } writeback_slot_t;
+
+  // LDPC sequencer
+  typedef struct packed {
+    logic                bg2;
+    logic                et_en;
+    logic [ITER_W-1:0]   iter_max;
+    logic [ZC_W-1:0]     zc;
+    logic [OFFSET_W-1:0] ms_offset;
+    logic [2:0]          i_ls;
+    logic [K_W-1:0]      k_prime;
+    logic [COL_W-1:0]    hw_new;
+    logic [ROW_W-1:0]    rows;
+  } ldpc_slot_t;
+
+  // CB CRC check
+  typedef struct packed {
+    logic [ZC_W-1:0]     zc;
+    logic [CB_CNT_W-1:0] c;
+    logic [K_W-1:0]      k_prime;
+    logic                tb_crc24;
+    crc_matrix_t         crc_azc;
+  } crc_slot_t;
+
+  // desegmentation unpacker
+  typedef struct packed {
+    logic [ZC_W-1:0]     zc;
+    logic [CB_CNT_W-1:0] c;
+    logic [K_W-1:0]      k_prime;
+  } unpack_slot_t;
+
+  // desegmentation packer
+  typedef struct packed {
+    logic [TBS_W-1:0] tbs;
+    logic             tb_crc24;
+  } pack_slot_t;
+
+  // output DMA intake
+  typedef struct packed {
+    logic                param_err;
+    logic                no_record;
+    logic [CB_CNT_W-1:0] c;
+  } out_front_slot_t;
+
+  // output DMA payload bursts
+  typedef struct packed {
+    logic [TBS_W-1:0]      tbs;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic                  param_err;
+    logic                  no_record;
+    logic [CB_CNT_W-1:0]   c;
+  } out_burst_slot_t;
+
+  // output DMA records
+  typedef struct packed {
+    logic [15:0]           desc_index;
+    logic [TBS_W-1:0]      tbs;
+    logic [AXI_ADDR_W-1:0] record_addr;
+    logic [31:0]           user_tag;
+    logic                  no_record;
+    logic [CB_CNT_W-1:0]   c;
+  } out_record_slot_t;
+
+  function automatic layer_demap_slot_t layer_demap_slot(job_param_t param);
+    layer_demap_slot_t fields;
+    fields.n_re           = param.n_re;
+    fields.layers_minus_1 = param.layers_minus_1;
+    fields.param_err      = param.param_err;
+    fields.no_record      = param.no_record;
+    return fields;
+  endfunction
+
+  function automatic soft_demap_slot_t soft_demap_slot(job_param_t param);
+    soft_demap_slot_t fields;
+    fields.qm       = param.qm;
+    fields.llr_clip = param.llr_clip;
+    return fields;
+  endfunction
+
+  function automatic descrambler_slot_t descrambler_slot(job_param_t param);
+    descrambler_slot_t fields;
+    fields.rnti       = param.rnti;
+    fields.n_id       = param.n_id;
+    fields.scr_offset = param.scr_offset;
+    fields.param_err  = param.param_err;
+    fields.no_record  = param.no_record;
+    return fields;
+  endfunction
+
+  function automatic cb_split_slot_t cb_split_slot(job_param_t param);
+    cb_split_slot_t fields;
+    fields.layers_minus_1 = param.layers_minus_1;
+    fields.e0             = param.e0;
+    fields.e1             = param.e1;
+    fields.first_e1       = param.first_e1;
+    return fields;
+  endfunction
+
+  function automatic rr_slot_t rr_slot(job_param_t param);
+    rr_slot_t fields;
+    fields.bg2            = param.bg2;
+    fields.layers_minus_1 = param.layers_minus_1;
+    fields.qm             = param.qm;
+    fields.zc             = param.zc;
+    fields.f              = param.f;
+    fields.first_e1       = param.first_e1;
+    fields.q0             = param.q0;
+    fields.fill_start     = param.fill_start;
+    fields.ncb_free       = param.ncb_free;
+    fields.row_off0       = param.row_off0;
+    fields.row_off1       = param.row_off1;
+    return fields;
+  endfunction
+
+  function automatic prefetch_slot_t prefetch_slot(job_param_t param);
+    prefetch_slot_t fields;
+    fields.softbuf_addr = param.softbuf_addr;
+    fields.param_err    = param.param_err;
+    fields.no_record    = param.no_record;
+    fields.c            = param.c;
+    fields.hw_old_valid = param.hw_old_valid;
+    fields.hw_old       = param.hw_old;
+    fields.harq_retx    = param.harq_retx;
+    fields.harq_lost    = param.harq_lost;
+    fields.groups       = param.groups;
+    fields.cb_stride    = param.cb_stride;
+    return fields;
+  endfunction
+
+  function automatic writeback_slot_t writeback_slot(job_param_t param);
+    writeback_slot_t fields;
+    fields.zc           = param.zc;
+    fields.softbuf_addr = param.softbuf_addr;
+    fields.hw_new       = param.hw_new;
+    fields.groups       = param.groups;
+    fields.cb_stride    = param.cb_stride;
+    return fields;
+  endfunction
+
+  function automatic ldpc_slot_t ldpc_slot(job_param_t param);
+    ldpc_slot_t fields;
+    fields.bg2       = param.bg2;
+    fields.et_en     = param.et_en;
+    fields.iter_max  = param.iter_max;
+    fields.zc        = param.zc;
+    fields.ms_offset = param.ms_offset;
+    fields.i_ls      = param.i_ls;
+    fields.k_prime   = param.k_prime;
+    fields.hw_new    = param.hw_new;
+    fields.rows      = param.rows;
+    return fields;
+  endfunction
+
+  function automatic crc_slot_t crc_slot(job_param_t param);
+    crc_slot_t fields;
+    fields.zc       = param.zc;
+    fields.c        = param.c;
+    fields.k_prime  = param.k_prime;
+    fields.tb_crc24 = param.tb_crc24;
+    fields.crc_azc  = param.crc_azc;
+    return fields;
+  endfunction
+
+  function automatic unpack_slot_t unpack_slot(job_param_t param);
+    unpack_slot_t fields;
+    fields.zc      = param.zc;
+    fields.c       = param.c;
+    fields.k_prime = param.k_prime;
+    return fields;
+  endfunction
+
+  function automatic pack_slot_t pack_slot(job_param_t param);
+    pack_slot_t fields;
+    fields.tbs      = param.tbs;
+    fields.tb_crc24 = param.tb_crc24;
+    return fields;
+  endfunction
+
+  function automatic out_front_slot_t out_front_slot(job_param_t param);
+    out_front_slot_t fields;
+    fields.param_err = param.param_err;
+    fields.no_record = param.no_record;
+    fields.c         = param.c;
+    return fields;
+  endfunction
+
+  function automatic out_burst_slot_t out_burst_slot(job_param_t param);
+    out_burst_slot_t fields;
+    fields.tbs       = param.tbs;
+    fields.out_addr  = param.out_addr;
+    fields.param_err = param.param_err;
+    fields.no_record = param.no_record;
+    fields.c         = param.c;
+    return fields;
+  endfunction
+
+  function automatic out_record_slot_t out_record_slot(job_param_t param);
+    out_record_slot_t fields;
+    fields.desc_index  = param.desc_index;
+    fields.tbs         = param.tbs;
+    fields.record_addr = param.record_addr;
+    fields.user_tag    = param.user_tag;
+    fields.no_record   = param.no_record;
+    fields.c           = param.c;
+    return fields;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stream beats between units
   // ---------------------------------------------------------------------------
 
@@ -264,6 +544,12 @@ package alm_pkg;
 
   function automatic job_tag_t tag_next(job_tag_t tag);
     return tag + 1'b1;
+  endfunction
+
+  // A tag is live when its slot is ready and the lap bits agree
+  function automatic logic tag_live(job_tag_t tag, logic [JOB_SLOTS-1:0] ready,
+                                    logic [JOB_SLOTS-1:0] lap);
+    return ready[tag[SLOT_W-1:0]] && (lap[tag[SLOT_W-1:0]] == tag[SLOT_W]);
   endfunction
 
 endpackage

@@ -5,11 +5,13 @@
 module alm_cb_split
   import alm_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-          alm_slot_if.reader   slots,
-          alm_stream_if.sink   llr_in,
-          alm_stream_if.source cb_out
+    input logic                    clk,
+    input logic                    rst_n,
+          alm_slot_if.reader       slots,
+          alm_slot_rd_if.reader    slot_rd,
+          alm_slot_view_if.monitor slot_view,
+          alm_stream_if.sink       llr_in,
+          alm_stream_if.source     cb_out
 );
 
   localparam int OutDepth = 2;
@@ -33,6 +35,7 @@ module alm_cb_split
 
   assign in_beat      = llr_in.data;
   assign in_slot      = tag_slot(in_beat.job);
+  assign slot_rd.slot = in_slot;
   assign advance      = !stage_valid || out_ready;
   assign llr_in.ready = advance && rst_n;
 
@@ -47,10 +50,10 @@ module alm_cb_split
   always_ff @(posedge clk) begin
     if (advance) begin
       stage_beat       <= in_beat;
-      stage_two_layers <= slots.param[in_slot].layers_minus_1[0];
-      stage_first_e1   <= slots.param[in_slot].first_e1;
-      stage_e0         <= slots.param[in_slot].e0;
-      stage_e1         <= slots.param[in_slot].e1;
+      stage_two_layers <= slot_rd.fields.layers_minus_1[0];
+      stage_first_e1   <= slot_rd.fields.first_e1;
+      stage_e0         <= slot_rd.fields.e0;
+      stage_e1         <= slot_rd.fields.e1;
     end
   end
 

@@ -7,7 +7,7 @@ module alm_cb_split_sva
 (
     input logic                         clk,
     input logic                         rst_n,
-          alm_slot_if.reader            slots,
+          alm_slot_view_if.monitor          slot_view,
     input logic                         in_valid,
     input logic                         in_ready,
     input llr_beat_t                    in_data,
@@ -49,12 +49,12 @@ module alm_cb_split_sva
 
   assign out_slot = tag_slot(out_data.job);
   assign out_take = out_valid && out_ready;
-  assign cb_e     = (CB_CNT_W'(out_data.cb) >= slots.param[out_slot].first_e1)
-                  ? slots.param[out_slot].e1 : slots.param[out_slot].e0;
-  assign last_cb = (CB_CNT_W'(out_data.cb) == slots.param[out_slot].c - 1'b1);
+  assign cb_e     = (CB_CNT_W'(out_data.cb) >= slot_view.param[out_slot].first_e1)
+                  ? slot_view.param[out_slot].e1 : slot_view.param[out_slot].e0;
+  assign last_cb = (CB_CNT_W'(out_data.cb) == slot_view.param[out_slot].c - 1'b1);
 
   always_comb begin
-    beat_llrs = FE_CNT_W'(slots.param[out_slot].qm);
+    beat_llrs = FE_CNT_W'(slot_view.param[out_slot].qm);
     if (out_data.symbols == 2'd2) begin
       beat_llrs = beat_llrs << 1;
     end
@@ -92,11 +92,11 @@ module alm_cb_split_sva
   // ---------------------------------------------------------------------------
 
   a_symbols      : assert property (out_valid |-> out_data.symbols
-                                                  == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
+                                                  == (slot_view.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
   a_first        : assert property (out_valid |-> out_data.first == !cb_open);
   a_cb_length    : assert property (out_valid |-> cb_llrs + E_W'(beat_llrs) <= cb_e);
   a_cb_last      : assert property (out_valid |-> out_data.last == (cb_llrs + E_W'(beat_llrs) == cb_e));
-  a_cb_bound     : assert property (out_valid |-> CB_CNT_W'(out_data.cb) < slots.param[out_slot].c);
+  a_cb_bound     : assert property (out_valid |-> CB_CNT_W'(out_data.cb) < slot_view.param[out_slot].c);
   a_job_start    : assert property (out_valid && !job_open |-> out_data.cb == '0);
   a_cb_next      : assert property (out_valid && job_open && !cb_open
                                     |-> (out_data.job == open_job) && (out_data.cb == open_cb + 1'b1));
@@ -107,12 +107,12 @@ module alm_cb_split_sva
   a_symbol_next  : assert property (out_valid && cb_open |-> out_data.symbol_index == next_symbol);
   a_job_end      : assert property (push |-> push_job_last
                                             == (push_cb_last && (CB_CNT_W'(push_cb)
-                                                == slots.param[tag_slot(push_job)].c - 1'b1)));
+                                                == slot_view.param[tag_slot(push_job)].c - 1'b1)));
 
   c_skip         : cover property (out_take && out_data.first && out_data.skip);
   c_e1           : cover property (out_take && out_data.last
-                                   && (CB_CNT_W'(out_data.cb) >= slots.param[out_slot].first_e1)
-                                   && (slots.param[out_slot].e1 != slots.param[out_slot].e0));
+                                   && (CB_CNT_W'(out_data.cb) >= slot_view.param[out_slot].first_e1)
+                                   && (slot_view.param[out_slot].e1 != slot_view.param[out_slot].e0));
 
   // verilog_format: on
 

@@ -6,11 +6,13 @@ module alm_descrambler
   import alm_pkg::*;
   import alm_descrambler_ladder_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-          alm_slot_if.reader   slots,
-          alm_stream_if.sink   llr_in,
-          alm_stream_if.source llr_out
+    input logic                    clk,
+    input logic                    rst_n,
+          alm_slot_if.reader       slots,
+          alm_slot_rd_if.reader    slot_rd,
+          alm_slot_view_if.monitor slot_view,
+          alm_stream_if.sink       llr_in,
+          alm_stream_if.source     llr_out
 );
 
   // ---------------------------------------------------------------------------
@@ -93,10 +95,11 @@ module alm_descrambler
   logic                                         head_ready;
 
   assign issue_slot     = tag_slot(issue_job);
-  assign issue_live     = slots.live(issue_job);
-  assign issue_rejected = slots.param[issue_slot].param_err || slots.param[issue_slot].no_record;
+  assign slot_rd.slot   = issue_slot;
+  assign issue_live     = tag_live(issue_job, slots.ready, slots.lap);
+  assign issue_rejected = slot_rd.fields.param_err || slot_rd.fields.no_record;
   assign issue          = issue_live && !issue_rejected && !restart;
-  assign c_init         = {slots.param[issue_slot].rnti, 5'd0, slots.param[issue_slot].n_id};
+  assign c_init         = {slot_rd.fields.rnti, 5'd0, slot_rd.fields.n_id};
 
   // A rejected tag sends no beats and is passed over. When the first beat of
   // a job waits with nothing in the pipeline, the walk moves straight to that
@@ -138,7 +141,7 @@ module alm_descrambler
   always_ff @(posedge clk) begin
     if (issue) begin
       stage_job[0]    <= issue_job;
-      stage_offset[0] <= slots.param[issue_slot].scr_offset;
+      stage_offset[0] <= slot_rd.fields.scr_offset;
       stage_x2[0]     <= apply(X2_START, c_init);
     end
   end

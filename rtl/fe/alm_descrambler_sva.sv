@@ -10,6 +10,7 @@ module alm_descrambler_sva
     input logic                              clk,
     input logic                              rst_n,
           alm_slot_if.reader                 slots,
+          alm_slot_view_if.monitor               slot_view,
     input logic                              in_valid,
     input logic                              in_ready,
     input llr_beat_t                         in_data,
@@ -58,11 +59,11 @@ module alm_descrambler_sva
   assign in_slot = tag_slot(in_data.job);
 
   always_comb begin
-    expected_count = FE_CNT_W'(slots.param[in_slot].qm);
-    if (slots.param[in_slot].layers_minus_1[0]) begin
+    expected_count = FE_CNT_W'(slot_view.param[in_slot].qm);
+    if (slot_view.param[in_slot].layers_minus_1[0]) begin
       expected_count = expected_count << 1;
     end
-    expected_llrs = CwW'(slots.param[in_slot].n_re) * CwW'(expected_count);
+    expected_llrs = CwW'(slot_view.param[in_slot].n_re) * CwW'(expected_count);
     sign_only     = 1'b1;
     for (int n = 0; n < FE_LLRS; n++) begin
       if ((beat.llr[n] != in_data.llr[n]) && (beat.llr[n] != -in_data.llr[n])) begin
@@ -98,9 +99,9 @@ module alm_descrambler_sva
   a_head_next    : assert property (at_start && in_valid && stage_valid[Head]
                                     |-> stage_job[Head] == in_data.job);
   a_head_bound   : assert property (at_start && in_valid |-> ##[0:JumpBound] head_ready);
-  a_issue_live   : assert property (issue |-> slots.live(issue_job)
-                                              && !slots.param[tag_slot(issue_job)].param_err
-                                              && !slots.param[tag_slot(issue_job)].no_record);
+  a_issue_live   : assert property (issue |-> tag_live(issue_job, slots.ready, slots.lap)
+                                              && !slot_view.param[tag_slot(issue_job)].param_err
+                                              && !slot_view.param[tag_slot(issue_job)].no_record);
   a_restart_idle : assert property (restart |-> !issue && !(|stage_valid));
   a_beat_count   : assert property (take |-> in_data.count == expected_count);
   a_job_llrs     : assert property (take |-> job_llrs + CwW'(in_data.count) <= expected_llrs);
@@ -127,7 +128,7 @@ module alm_descrambler_sva
   end
 
   for (genvar s = 0; s <= Head; s++) begin : g_stage
-    a_stage_live : assert property (stage_valid[s] |-> slots.live(stage_job[s]));
+    a_stage_live : assert property (stage_valid[s] |-> tag_live(stage_job[s], slots.ready, slots.lap));
     for (genvar t = s + 1; t <= Head; t++) begin : g_pair
       a_stage_once : assert property (stage_valid[s] && stage_valid[t]
                                       |-> stage_job[s] != stage_job[t]);

@@ -11,6 +11,7 @@ bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .slots        (slots),
+    .slot_view    (slot_view),
     .out_valid    (sym_out.valid),
     .out_ready    (sym_out.ready),
     .out_data     (sym_out.data),
@@ -24,7 +25,7 @@ bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
 bind alm_soft_demap alm_soft_demap_sva u_alm_soft_demap_sva (
     .clk      (clk),
     .rst_n    (rst_n),
-    .slots    (slots),
+    .slot_view(slot_view),
     .in_valid (sym_in.valid),
     .in_ready (sym_in.ready),
     .in_data  (sym_in.data),
@@ -39,6 +40,7 @@ bind alm_descrambler alm_descrambler_sva #(
     .clk        (clk),
     .rst_n      (rst_n),
     .slots      (slots),
+    .slot_view  (slot_view),
     .in_valid   (llr_in.valid),
     .in_ready   (llr_in.ready),
     .in_data    (llr_in.data),
@@ -61,7 +63,7 @@ bind alm_descrambler alm_descrambler_sva #(
 bind alm_cb_split alm_cb_split_sva u_alm_cb_split_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .slots        (slots),
+    .slot_view    (slot_view),
     .in_valid     (llr_in.valid),
     .in_ready     (llr_in.ready),
     .in_data      (llr_in.data),

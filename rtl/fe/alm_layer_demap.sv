@@ -5,16 +5,18 @@
 module alm_layer_demap
   import alm_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                [AXIS_DATA_W-1:0] s_axis_tdata,
-    input  logic                [AXIS_USER_W-1:0] s_axis_tuser,
-    input  logic                                  s_axis_tlast,
-    input  logic                                  s_axis_tvalid,
-    output logic                                  s_axis_tready,
-           alm_slot_if.reader                     slots,
-           alm_flag_if.source                     flag,
-           alm_stream_if.source                   sym_out
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                    [AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic                    [AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                                      s_axis_tlast,
+    input  logic                                      s_axis_tvalid,
+    output logic                                      s_axis_tready,
+           alm_slot_if.reader                         slots,
+           alm_slot_rd_if.reader                      slot_rd,
+           alm_slot_view_if.monitor                   slot_view,
+           alm_flag_if.source                         flag,
+           alm_stream_if.source                       sym_out
 );
 
   typedef enum logic [2:0] {
@@ -59,9 +61,10 @@ module alm_layer_demap
   // ---------------------------------------------------------------------------
 
   assign job_slot       = tag_slot(job);
-  assign job_rejected   = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
-  assign job_n_re       = slots.param[job_slot].n_re;
-  assign job_two_layers = slots.param[job_slot].layers_minus_1[0];
+  assign slot_rd.slot   = job_slot;
+  assign job_rejected   = slot_rd.fields.param_err || slot_rd.fields.no_record;
+  assign job_n_re       = slot_rd.fields.n_re;
+  assign job_two_layers = slot_rd.fields.layers_minus_1[0];
   assign at_last_re     = (re_count == last_re);
 
   // ---------------------------------------------------------------------------
@@ -135,7 +138,7 @@ module alm_layer_demap
       unique case (state)
         S_WAIT: begin
           re_count <= '0;
-          if (slots.live(job)) begin
+          if (tag_live(job, slots.ready, slots.lap)) begin
             state <= job_rejected ? S_DROP : S_PASS;
           end else if (seen[job_slot]) begin
             state <= S_DROP;

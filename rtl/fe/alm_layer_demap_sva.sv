@@ -13,6 +13,7 @@ module alm_layer_demap_sva
     input logic                                s_axis_tvalid,
     input logic                                s_axis_tready,
           alm_slot_if.reader                   slots,
+          alm_slot_view_if.monitor                 slot_view,
     input logic                                out_valid,
     input logic                                out_ready,
     input sym_beat_t                           out_data,
@@ -77,9 +78,9 @@ module alm_layer_demap_sva
     order_ok = '0;
     for (int k = 0; k < 2 ** SEQ_W; k++) begin
       slot          = tag_slot(tag);
-      accepted      = !slots.param[slot].param_err && !slots.param[slot].no_record;
+      accepted      = !slot_view.param[slot].param_err && !slot_view.param[slot].no_record;
       order_ok[tag] = !blocked;
-      blocked       = blocked || (slots.live(tag) && accepted);
+      blocked       = blocked || (tag_live(tag, slots.ready, slots.lap) && accepted);
       tag           = tag_next(tag);
     end
   end
@@ -97,7 +98,7 @@ module alm_layer_demap_sva
   always_ff @(posedge clk) begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (window_live[s]) begin
-        window_rejected[s] <= slots.param[s].param_err || slots.param[s].no_record;
+        window_rejected[s] <= slot_view.param[s].param_err || slot_view.param[s].no_record;
       end
     end
   end
@@ -129,14 +130,14 @@ module alm_layer_demap_sva
   // REs per job
   // ---------------------------------------------------------------------------
 
-  a_out_live       : assert property (out_valid |-> slots.live(out_data.job));
-  a_out_accepted   : assert property (out_valid |-> !slots.param[out_slot].param_err
-                                                    && !slots.param[out_slot].no_record);
+  a_out_live       : assert property (out_valid |-> tag_live(out_data.job, slots.ready, slots.lap));
+  a_out_accepted   : assert property (out_valid |-> !slot_view.param[out_slot].param_err
+                                                    && !slot_view.param[out_slot].no_record);
   a_out_symbols    : assert property (out_valid |-> out_data.count
-                                                    == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
-  a_out_re_bound   : assert property (out_valid |-> out_res < slots.param[out_slot].n_re);
+                                                    == (slot_view.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
+  a_out_re_bound   : assert property (out_valid |-> out_res < slot_view.param[out_slot].n_re);
   a_out_last       : assert property (out_valid |-> out_data.last
-                                                    == (out_res == slots.param[out_slot].n_re - 1'b1));
+                                                    == (out_res == slot_view.param[out_slot].n_re - 1'b1));
   a_out_job_open   : assert property (out_valid && (out_res != '0) |-> out_data.job == open_job);
   a_out_job_order  : assert property (out_valid && (out_res == '0) |-> order_ok[out_data.job]);
 

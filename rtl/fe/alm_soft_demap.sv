@@ -11,7 +11,8 @@ module alm_soft_demap
 (
     input logic                clk,
     input logic                rst_n,
-          alm_slot_if.reader   slots,
+          alm_slot_rd_if.reader    slot_rd,
+          alm_slot_view_if.monitor slot_view,
           alm_stream_if.sink   sym_in,
           alm_stream_if.source llr_out
 );
@@ -89,8 +90,9 @@ module alm_soft_demap
   assign advance      = !stage_valid[Stages-1] || out_ready;
   assign sym_in.ready = advance && rst_n;
   assign in_beat      = sym_in.data;
-  assign in_qm        = slots.param[tag_slot(in_beat.job)].qm[2:1];
-  assign in_clip      = slots.param[tag_slot(in_beat.job)].llr_clip;
+  assign slot_rd.slot = tag_slot(in_beat.job);
+  assign in_qm        = slot_rd.fields.qm[2:1];
+  assign in_clip      = slot_rd.fields.llr_clip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -7,7 +7,7 @@ module alm_soft_demap_sva
 (
     input logic              clk,
     input logic              rst_n,
-          alm_slot_if.reader slots,
+          alm_slot_view_if.monitor slot_view,
     input logic              in_valid,
     input logic              in_ready,
     input sym_beat_t         in_data,
@@ -79,11 +79,11 @@ module alm_soft_demap_sva
   always_comb begin
     logic signed [LLR_W-1:0] value;
     logic signed [LLR_W-1:0] clip;
-    expected_count = FE_CNT_W'(slots.param[out_slot].qm);
-    if (slots.param[out_slot].layers_minus_1[0]) begin
+    expected_count = FE_CNT_W'(slot_view.param[out_slot].qm);
+    if (slot_view.param[out_slot].layers_minus_1[0]) begin
       expected_count = expected_count << 1;
     end
-    clip     = LLR_W'(slots.param[out_slot].llr_clip);
+    clip     = LLR_W'(slot_view.param[out_slot].llr_clip);
     lanes_ok = 1'b1;
     for (int n = 0; n < FE_LLRS; n++) begin
       value = out_data.llr[n];

@@ -3,16 +3,39 @@
 // =============================================================================
 
 bind alm_job_ctrl alm_job_ctrl_sva u_alm_job_ctrl_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .oldest_slot   (oldest_slot),
+    .ready         (slots.ready),
+    .lap           (slots.lap),
+    .wb_done       (slots.wb_done),
+    .slot_ctx      (slot_ctx),
+    .param         (slot_view.param),
+    .alloc         (alloc),
+    .setup_write   (setup_write),
+    .fill_req      (harq.fill_req),
+    .fill_job      (harq.fill_job),
+    .fill_ack      (harq.fill_ack),
+    .wb_valid      (harq.wb_valid),
+    .wb_job        (harq.wb_job),
+    .desc_ar_valid (desc_rd.ar_valid),
+    .desc_ar_ready (desc_rd.ar_ready),
+    .desc_ar_addr  (desc_rd.ar_addr),
+    .desc_ar_len   (desc_rd.ar_len),
+    .desc_valid    (desc_valid)
+);
+
+bind alm_job_slots alm_job_slots_sva u_alm_job_slots_sva (
     .clk            (clk),
     .rst_n          (rst_n),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
     .alloc_tag      (alloc_tag),
     .retire_tag     (retire_tag),
     .setup_tag      (setup_tag),
@@ -20,8 +43,6 @@ bind alm_job_ctrl alm_job_ctrl_sva u_alm_job_ctrl_sva (
     .ready          (ready),
     .lap            (lap),
     .wb_done        (wb_done),
-    .slot_ctx       (slot_ctx),
-    .param          (param),
     .alloc          (alloc),
     .setup_write    (setup_write),
     .retire_valid   (retire.valid),
@@ -29,17 +50,7 @@ bind alm_job_ctrl alm_job_ctrl_sva u_alm_job_ctrl_sva (
     .fe_flag_valid  (fe_flag.valid),
     .fe_flag_job    (fe_flag.job),
     .harq_flag_valid(harq_flag.valid),
-    .harq_flag_job  (harq_flag.job),
-    .fill_req       (harq.fill_req),
-    .fill_job       (harq.fill_job),
-    .fill_ack       (harq.fill_ack),
-    .wb_valid       (harq.wb_valid),
-    .wb_job         (harq.wb_job),
-    .desc_ar_valid  (desc_rd.ar_valid),
-    .desc_ar_ready  (desc_rd.ar_ready),
-    .desc_ar_addr   (desc_rd.ar_addr),
-    .desc_ar_len    (desc_rd.ar_len),
-    .desc_valid     (desc_valid)
+    .harq_flag_job  (harq_flag.job)
 );
 
 bind alm_axi_rd_mux alm_axi_rd_mux_sva u_alm_axi_rd_mux_sva (

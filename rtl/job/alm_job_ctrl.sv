@@ -1,40 +1,56 @@
 // =============================================================================
-// alm_job_ctrl.sv : job control, slot table and retirement
+// alm_job_ctrl.sv : registers, descriptor fetch, job setup and slots
 // =============================================================================
 
 module alm_job_ctrl
   import alm_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // AXI4-Lite slave
-    input  logic                [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  logic                [            2:0] s_axil_awprot,
-    input  logic                                  s_axil_awvalid,
-    output logic                                  s_axil_awready,
-    input  logic                [AXIL_DATA_W-1:0] s_axil_wdata,
-    input  logic                [            3:0] s_axil_wstrb,
-    input  logic                                  s_axil_wvalid,
-    output logic                                  s_axil_wready,
-    output logic                [            1:0] s_axil_bresp,
-    output logic                                  s_axil_bvalid,
-    input  logic                                  s_axil_bready,
-    input  logic                [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  logic                [            2:0] s_axil_arprot,
-    input  logic                                  s_axil_arvalid,
-    output logic                                  s_axil_arready,
-    output logic                [AXIL_DATA_W-1:0] s_axil_rdata,
-    output logic                [            1:0] s_axil_rresp,
-    output logic                                  s_axil_rvalid,
-    input  logic                                  s_axil_rready,
+    input  logic                   [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                   [            2:0] s_axil_awprot,
+    input  logic                                     s_axil_awvalid,
+    output logic                                     s_axil_awready,
+    input  logic                   [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic                   [            3:0] s_axil_wstrb,
+    input  logic                                     s_axil_wvalid,
+    output logic                                     s_axil_wready,
+    output logic                   [            1:0] s_axil_bresp,
+    output logic                                     s_axil_bvalid,
+    input  logic                                     s_axil_bready,
+    input  logic                   [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                   [            2:0] s_axil_arprot,
+    input  logic                                     s_axil_arvalid,
+    output logic                                     s_axil_arready,
+    output logic                   [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic                   [            1:0] s_axil_rresp,
+    output logic                                     s_axil_rvalid,
+    input  logic                                     s_axil_rready,
     // units
-           alm_axi_rd_if.master                   desc_rd,
-           alm_slot_if.owner                      slots,
-           alm_flag_if.sink                       fe_flag,
-           alm_flag_if.sink                       harq_flag,
-           alm_harq_if.contexts                   harq,
-           alm_retire_if.sink                     retire,
-    output logic                                  irq
+           alm_axi_rd_if.master                      desc_rd,
+           alm_slot_if.owner                         slots,
+           alm_slot_view_if.owner                    slot_view,
+           alm_slot_rd_if.provider                   layer_demap_rd,
+           alm_slot_rd_if.provider                   soft_demap_rd,
+           alm_slot_rd_if.provider                   descrambler_rd,
+           alm_slot_rd_if.provider                   cb_split_rd,
+           alm_slot_rd_if.provider                   rr_rd,
+           alm_slot_rd_if.provider                   prefetch_rd,
+           alm_slot_rd_if.provider                   writeback_rd,
+           alm_slot_rd_if.provider                   ldpc_rd,
+           alm_slot_rd_if.provider                   crc_rd,
+           alm_slot_rd_if.provider                   unpack_rd,
+           alm_slot_rd_if.provider                   pack_rd,
+           alm_slot_rd_if.provider                   front_rd,
+           alm_slot_rd_if.provider                   burst_rd,
+           alm_slot_rd_if.provider                   record_rd,
+           alm_slot_rd_if.provider                   status_rd,
+           alm_flag_if.sink                          fe_flag,
+           alm_flag_if.sink                          harq_flag,
+           alm_harq_if.contexts                      harq,
+           alm_retire_if.sink                        retire,
+    output logic                                     irq
 );
 
   // ---------------------------------------------------------------------------
@@ -172,7 +188,6 @@ module alm_job_ctrl
   // Setup and HARQ contexts
   // ---------------------------------------------------------------------------
 
-  job_tag_t                  setup_tag;
   logic                      setup_write;
   job_param_t                setup_param;
   logic                      classify_valid;
@@ -257,154 +272,53 @@ module alm_job_ctrl
   );
 
   // ---------------------------------------------------------------------------
-  // Slot allocation and retirement
+  // Slot table and retirement
   // ---------------------------------------------------------------------------
 
-  // Tags are allocated at fetch completion and retired by the output DMA,
-  // both in order, so the slots in use form a ring from retire_tag.
-  job_tag_t                   alloc_tag;
-  job_tag_t                   retire_tag;
-  job_tag_t                   in_use;
-  logic       [JOB_SLOTS-1:0] occupied;
-  logic       [         15:0] slot_index [JOB_SLOTS];
-  logic       [JOB_SLOTS-1:0] ready;
-  logic       [JOB_SLOTS-1:0] lap;
-  logic       [JOB_SLOTS-1:0] abort;
-  logic       [JOB_SLOTS-1:0] wb_done;
-  job_param_t                 param      [JOB_SLOTS];
-  status_t                    status     [JOB_SLOTS];
+  job_tag_t in_use;
 
-  assign in_use      = alloc_tag - retire_tag;
-  assign slot_free   = (in_use != job_tag_t'(JOB_SLOTS));
-  assign jobs        = 4'(in_use);
-  assign busy        = (in_use != '0) || reading;
-  assign oldest_slot = tag_slot(retire_tag);
+  assign jobs = 4'(in_use);
+  assign busy = (in_use != '0) || reading;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_tag  <= '0;
-      retire_tag <= '0;
-      setup_tag  <= '0;
-    end else begin
-      if (alloc) begin
-        alloc_tag <= tag_next(alloc_tag);
-      end
-      if (retire.valid) begin
-        retire_tag <= tag_next(retire_tag);
-      end
-      if (setup_write) begin
-        setup_tag <= tag_next(setup_tag);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Slot table
-  // ---------------------------------------------------------------------------
-
-  logic    [SLOT_W-1:0] alloc_slot;
-  logic    [SLOT_W-1:0] setup_slot;
-  logic    [SLOT_W-1:0] retire_slot;
-  logic    [SLOT_W-1:0] fe_slot;
-  logic    [SLOT_W-1:0] harq_slot;
-  status_t              setup_flags;
-  logic                 setup_wb_done;
-
-  assign alloc_slot    = tag_slot(alloc_tag);
-  assign setup_slot    = tag_slot(setup_tag);
-  assign retire_slot   = tag_slot(retire.job);
-  assign fe_slot       = tag_slot(fe_flag.job);
-  assign harq_slot     = tag_slot(harq_flag.job);
-  assign setup_wb_done = (setup_param.c == '0);
-
-  always_comb begin
-    setup_flags                 = '0;
-    setup_flags[FLAG_PARAM_ERR] = setup_param.param_err;
-    setup_flags[FLAG_HARQ_LOST] = setup_param.harq_lost;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      occupied <= '0;
-      ready    <= '0;
-      lap      <= '0;
-      abort    <= '0;
-      wb_done  <= '0;
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        status[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        // Abort by descriptor index, only for jobs in slots
-        if (abort_valid && occupied[s] && (abort_all || (slot_index[s] == abort_index))) begin
-          abort[s] <= 1'b1;
-        end
-
-        // Flags raised by the units
-        status[s] <= status[s]
-            | ((fe_flag.valid && (fe_slot == SLOT_W'(s))) ? fe_flag.flags : '0)
-            | ((harq_flag.valid && (harq_slot == SLOT_W'(s))) ? harq_flag.flags : '0);
-
-        if (wb_set && (wb_set_slot == SLOT_W'(s))) begin
-          wb_done[s] <= 1'b1;
-        end
-
-        if (setup_write && (setup_slot == SLOT_W'(s))) begin
-          ready[s]   <= 1'b1;
-          lap[s]     <= setup_tag[SLOT_W];
-          wb_done[s] <= setup_wb_done;
-          status[s]  <= setup_flags;
-        end
-
-        if (retire.valid && (retire_slot == SLOT_W'(s))) begin
-          occupied[s] <= 1'b0;
-          ready[s]    <= 1'b0;
-        end
-
-        if (alloc && (alloc_slot == SLOT_W'(s))) begin
-          occupied[s] <= 1'b1;
-          abort[s]    <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Slots are separate registers, written once at setup, because every unit
-  // reads all of them in parallel.
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (alloc && (alloc_slot == SLOT_W'(s))) begin
-        slot_index[s] <= alloc_index;
-      end
-      if (setup_write && (setup_slot == SLOT_W'(s))) begin
-        param[s] <= setup_param;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Slot view
-  // ---------------------------------------------------------------------------
-
-  always_comb begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      slot_ctx[s]     = param[s].ctx;
-      slot_retx[s]    = param[s].harq_retx;
-      slot_lost[s]    = param[s].harq_lost;
-      slot_pending[s] = occupied[s] && ready[s] && !wb_done[s];
-    end
-  end
-
-  assign slots.ready   = ready;
-  assign slots.lap     = lap;
-  assign slots.abort   = abort;
-  assign slots.wb_done = wb_done;
-
-  always_comb begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      slots.param[s]  = param[s];
-      slots.status[s] = status[s] | (STATUS_W'(abort[s]) << FLAG_ABORTED);
-    end
-  end
+  alm_job_slots u_job_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc         (alloc),
+      .alloc_index   (alloc_index),
+      .slot_free     (slot_free),
+      .in_use        (in_use),
+      .setup_write   (setup_write),
+      .setup_param   (setup_param),
+      .abort_valid   (abort_valid),
+      .abort_index   (abort_index),
+      .abort_all     (abort_all),
+      .slot_pending  (slot_pending),
+      .oldest_slot   (oldest_slot),
+      .slot_ctx      (slot_ctx),
+      .slot_retx     (slot_retx),
+      .slot_lost     (slot_lost),
+      .wb_set        (wb_set),
+      .wb_set_slot   (wb_set_slot),
+      .fe_flag       (fe_flag),
+      .harq_flag     (harq_flag),
+      .retire        (retire),
+      .slots         (slots),
+      .slot_view     (slot_view),
+      .layer_demap_rd(layer_demap_rd),
+      .soft_demap_rd (soft_demap_rd),
+      .descrambler_rd(descrambler_rd),
+      .cb_split_rd   (cb_split_rd),
+      .rr_rd         (rr_rd),
+      .prefetch_rd   (prefetch_rd),
+      .writeback_rd  (writeback_rd),
+      .ldpc_rd       (ldpc_rd),
+      .crc_rd        (crc_rd),
+      .unpack_rd     (unpack_rd),
+      .pack_rd       (pack_rd),
+      .front_rd      (front_rd),
+      .burst_rd      (burst_rd),
+      .record_rd     (record_rd),
+      .status_rd     (status_rd)
+  );
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// alm_job_ctrl_sva.sv : slot order, handshake and register port checks
+// alm_job_ctrl_sva.sv : HARQ order, handshake and register port checks
 // =============================================================================
 
 module alm_job_ctrl_sva
@@ -17,10 +17,7 @@ module alm_job_ctrl_sva
     input logic                         s_axil_rready,
     input logic       [AXIL_DATA_W-1:0] s_axil_rdata,
     // slot table
-    input job_tag_t                     alloc_tag,
-    input job_tag_t                     retire_tag,
-    input job_tag_t                     setup_tag,
-    input logic       [  JOB_SLOTS-1:0] occupied,
+    input logic       [     SLOT_W-1:0] oldest_slot,
     input logic       [  JOB_SLOTS-1:0] ready,
     input logic       [  JOB_SLOTS-1:0] lap,
     input logic       [  JOB_SLOTS-1:0] wb_done,
@@ -28,13 +25,7 @@ module alm_job_ctrl_sva
     input job_param_t                   param          [JOB_SLOTS],
     input logic                         alloc,
     input logic                         setup_write,
-    // unit reports
-    input logic                         retire_valid,
-    input job_tag_t                     retire_job,
-    input logic                         fe_flag_valid,
-    input job_tag_t                     fe_flag_job,
-    input logic                         harq_flag_valid,
-    input job_tag_t                     harq_flag_job,
+    // HARQ manager
     input logic                         fill_req,
     input job_tag_t                     fill_job,
     input logic                         fill_ack,
@@ -70,19 +61,20 @@ module alm_job_ctrl_sva
   endfunction
 
   function automatic logic live(job_tag_t tag);
-    return ready[tag_slot(tag)] && (lap[tag_slot(tag)] == tag[SLOT_W]);
+    return tag_live(tag, ready, lap);
   endfunction
 
   function automatic logic [SLOT_W-1:0] age(logic [SLOT_W-1:0] slot);
-    return slot - tag_slot(retire_tag);
+    return slot - oldest_slot;
   endfunction
 
-  // An earlier job on the same context that still owes write-back responses
+  // An earlier job on the same context that still owes write-back responses.
+  // A ready slot is occupied, which the slot table checker asserts.
   function automatic logic earlier_pending(job_tag_t tag);
     logic found;
     found = 1'b0;
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (occupied[s] && ready[s] && !wb_done[s] && (age(
+      if (ready[s] && !wb_done[s] && (age(
               SLOT_W'(s)
           ) < age(
               tag_slot(tag)
@@ -96,57 +88,17 @@ module alm_job_ctrl_sva
   endfunction
 
   // Results are formed as signals so that the assertions see sampled values
-  logic retire_live;
-  logic fe_live;
-  logic harq_live;
   logic fill_live;
   logic fill_earlier_pending;
   logic wb_owed;
 
-  assign retire_live          = live(retire_job);
-  assign fe_live              = live(fe_flag_job);
-  assign harq_live            = live(harq_flag_job);
   assign fill_live            = live(fill_job) && has_cbs(fill_job);
   assign fill_earlier_pending = earlier_pending(fill_job);
   assign wb_owed              = write_back_owed(wb_job);
 
   // ---------------------------------------------------------------------------
-  // Slot order
+  // HARQ fills and write-backs
   // ---------------------------------------------------------------------------
-
-  a_slots_bounded :
-  assert property (job_tag_t'(alloc_tag - retire_tag) <= job_tag_t'(JOB_SLOTS));
-
-  a_setup_behind_alloc :
-  assert property (job_tag_t'(alloc_tag - setup_tag) <= job_tag_t'(alloc_tag - retire_tag));
-
-  a_retire_in_order :
-  assert property (retire_valid |-> retire_job == retire_tag);
-
-  a_retire_live :
-  assert property (retire_valid |-> retire_live);
-
-  a_retire_after_write_back :
-  assert property (retire_valid |-> wb_done[tag_slot(retire_job)]);
-
-  a_alloc_free_slot :
-  assert property (alloc |-> !occupied[tag_slot(alloc_tag)]);
-
-  a_setup_allocated :
-  assert property (setup_write |-> occupied[tag_slot(setup_tag)] && !ready[tag_slot(setup_tag)]);
-
-  a_ready_occupied :
-  assert property ((ready & ~occupied) == '0);
-
-  // ---------------------------------------------------------------------------
-  // Unit reports
-  // ---------------------------------------------------------------------------
-
-  a_fe_flag_live :
-  assert property (fe_flag_valid |-> fe_live);
-
-  a_harq_flag_live :
-  assert property (harq_flag_valid |-> harq_live);
 
   a_fill_live :
   assert property (fill_req |-> fill_live);
@@ -205,15 +157,19 @@ module alm_job_ctrl_sva
   // HARQ fill wait against write-back reports (also proven formally)
   // ===========================================================================
 
+  job_tag_t             setup_count;
   logic [JOB_SLOTS-1:0] wb_returned;
   logic                 fill_owing;
 
+  // Jobs are set up in tag order, so a count of setups gives the slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      setup_count <= '0;
       wb_returned <= '0;
     end else begin
       if (setup_write) begin
-        wb_returned[tag_slot(setup_tag)] <= 1'b0;
+        setup_count                       <= tag_next(setup_count);
+        wb_returned[tag_slot(setup_count)] <= 1'b0;
       end
       if (wb_valid) begin
         wb_returned[tag_slot(wb_job)] <= 1'b1;
@@ -224,7 +180,7 @@ module alm_job_ctrl_sva
   always_comb begin
     fill_owing = 1'b0;
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (occupied[s] && ready[s] && (param[s].c != '0) && !wb_returned[s]
+      if (ready[s] && (param[s].c != '0) && !wb_returned[s]
           && (slot_ctx[s] == slot_ctx[tag_slot(fill_job)])
           && (age(SLOT_W'(s)) < age(tag_slot(fill_job)))) begin
         fill_owing = 1'b1;

@@ -12,6 +12,7 @@ module alm_ldpc
     input logic rst_n,
 
     alm_slot_if.reader     slots,
+    alm_slot_rd_if.reader  slot_rd,
     alm_stream_if.sink     dec_token,
     alm_cbb_col_if.decoder dec_col,
     alm_readout_if.decoder readout
@@ -41,6 +42,7 @@ module alm_ldpc
       .clk               (clk),
       .rst_n             (rst_n),
       .slots             (slots),
+      .slot_rd           (slot_rd),
       .dec_token         (dec_token),
       .col_req           (dec_col.req),
       .col_req_buffer    (dec_col.req_buffer),

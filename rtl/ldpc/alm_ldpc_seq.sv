@@ -11,7 +11,8 @@ module alm_ldpc_seq
     input logic clk,
     input logic rst_n,
 
-    alm_slot_if.reader slots,
+    alm_slot_if.reader    slots,
+    alm_slot_rd_if.reader slot_rd,
     alm_stream_if.sink dec_token,
 
     // CB buffer columns
@@ -96,21 +97,22 @@ module alm_ldpc_seq
   assign token_take      = dec_token.valid && dec_token.ready;
   assign token_slot      = dec_token.data.job[SLOT_W-1:0];
   assign token_skip      = dec_token.data.skip || slots.abort[token_slot];
+  assign slot_rd.slot    = token_slot;
   assign last_col        = sys_cols - 1'b1 + COL_W'(rows);
 
   always_ff @(posedge clk) begin
     if (token_take) begin
       token     <= dec_token.data;
-      bg2       <= slots.param[token_slot].bg2;
-      zc        <= slots.param[token_slot].zc;
-      i_ls      <= slots.param[token_slot].i_ls;
-      k_prime   <= slots.param[token_slot].k_prime;
-      hw_new    <= slots.param[token_slot].hw_new;
-      rows      <= slots.param[token_slot].rows;
-      iter_max  <= slots.param[token_slot].iter_max;
-      et_en     <= slots.param[token_slot].et_en;
-      ms_offset <= slots.param[token_slot].ms_offset;
-      sys_cols  <= slots.param[token_slot].bg2 ? COL_W'(SYS_COLS_BG2) : COL_W'(SYS_COLS_BG1);
+      bg2       <= slot_rd.fields.bg2;
+      zc        <= slot_rd.fields.zc;
+      i_ls      <= slot_rd.fields.i_ls;
+      k_prime   <= slot_rd.fields.k_prime;
+      hw_new    <= slot_rd.fields.hw_new;
+      rows      <= slot_rd.fields.rows;
+      iter_max  <= slot_rd.fields.iter_max;
+      et_en     <= slot_rd.fields.et_en;
+      ms_offset <= slot_rd.fields.ms_offset;
+      sys_cols  <= slot_rd.fields.bg2 ? COL_W'(SYS_COLS_BG2) : COL_W'(SYS_COLS_BG1);
     end
   end
 

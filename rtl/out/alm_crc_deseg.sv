@@ -6,12 +6,15 @@ module alm_crc_deseg
   import alm_pkg::*;
   import alm_out_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-          alm_slot_if.reader   slots,
-          alm_readout_if.deseg readout,
-          alm_stream_if.source payload,
-          alm_stream_if.source cb_status
+    input logic                    clk,
+    input logic                    rst_n,
+          alm_slot_rd_if.reader    crc_rd,
+          alm_slot_rd_if.reader    unpack_rd,
+          alm_slot_rd_if.reader    pack_rd,
+          alm_slot_view_if.monitor slot_view,
+          alm_readout_if.deseg     readout,
+          alm_stream_if.source     payload,
+          alm_stream_if.source     cb_status
 );
 
   localparam int CbQueueDepth = 4;
@@ -108,11 +111,12 @@ module alm_crc_deseg
   crc_sel_e                   col_sel;
 
   assign col_slot = tag_slot(readout.col.job);
-  assign col_c = slots.param[col_slot].c;
-  assign col_zc = slots.param[col_slot].zc;
-  assign col_k_prime = slots.param[col_slot].k_prime;
-  assign col_crc24 = slots.param[col_slot].tb_crc24;
-  assign col_azc = slots.param[col_slot].crc_azc;
+  assign crc_rd.slot = col_slot;
+  assign col_c = crc_rd.fields.c;
+  assign col_zc = crc_rd.fields.zc;
+  assign col_k_prime = crc_rd.fields.k_prime;
+  assign col_crc24 = crc_rd.fields.tb_crc24;
+  assign col_azc = crc_rd.fields.crc_azc;
   assign col_sel = (col_c > CB_CNT_W'(1)) ? CRC_SEL_24B : (col_crc24 ? CRC_SEL_24A : CRC_SEL_16);
 
   alm_crc_check u_crc_check (
@@ -206,11 +210,12 @@ module alm_crc_deseg
   logic                        chunk_ready;
   deseg_chunk_t                chunk;
 
-  assign cb_slot      = tag_slot(cbq_out.job);
-  assign cb_c         = slots.param[cb_slot].c;
-  assign cb_zc        = slots.param[cb_slot].zc;
-  assign cb_k_prime   = slots.param[cb_slot].k_prime;
-  assign cb_data_bits = cb_k_prime - ((cb_c > CB_CNT_W'(1)) ? K_W'(CbLen) : '0);
+  assign cb_slot        = tag_slot(cbq_out.job);
+  assign unpack_rd.slot = cb_slot;
+  assign cb_c           = unpack_rd.fields.c;
+  assign cb_zc          = unpack_rd.fields.zc;
+  assign cb_k_prime     = unpack_rd.fields.k_prime;
+  assign cb_data_bits   = cb_k_prime - ((cb_c > CB_CNT_W'(1)) ? K_W'(CbLen) : '0);
 
   alm_deseg_unpack u_unpack (
       .clk         (clk),
@@ -233,9 +238,10 @@ module alm_crc_deseg
   logic [ TBS_W-1:3] chunk_tbs;
   logic              chunk_crc24;
 
-  assign chunk_slot  = tag_slot(chunk.job);
-  assign chunk_tbs   = slots.param[chunk_slot].tbs[TBS_W-1:3];
-  assign chunk_crc24 = slots.param[chunk_slot].tb_crc24;
+  assign chunk_slot = tag_slot(chunk.job);
+  assign pack_rd.slot = chunk_slot;
+  assign chunk_tbs = pack_rd.fields.tbs[TBS_W-1:3];
+  assign chunk_crc24 = pack_rd.fields.tb_crc24;
 
   alm_deseg_pack u_pack (
       .clk        (clk),

@@ -18,8 +18,8 @@ bind alm_crc_deseg alm_crc_deseg_sva u_alm_crc_deseg_sva (
     .status_valid     (cb_status.valid),
     .status_ready     (cb_status.ready),
     .status           (cb_status.data),
-    .done_job_cbs     (slots.param[tag_slot(readout.done.job)].c),
-    .payload_job_bytes(slots.param[tag_slot(payload.data.job)].tbs[TBS_W-1:3]),
+    .done_job_cbs     (slot_view.param[tag_slot(readout.done.job)].c),
+    .payload_job_bytes(slot_view.param[tag_slot(payload.data.job)].tbs[TBS_W-1:3]),
     .halves_busy      (halves_busy)
 );
 
@@ -48,7 +48,7 @@ bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (
     .status_cb     (cb_status.data.cb),
     .status_last_cb(cb_status.data.last_cb),
     .front_tag     (front_tag),
-    .front_bytes   (slots.param[front_slot].tbs[TBS_W-1:3]),
+    .front_bytes   (slot_view.param[front_slot].tbs[TBS_W-1:3]),
     .issue_payload (issue_kind == WR_PAYLOAD),
     .issue_record  (issue_kind == WR_RECORD),
     .issue_job     (issue_job),

@@ -5,13 +5,18 @@
 module alm_out_dma
   import alm_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-          alm_slot_if.reader   slots,
-          alm_stream_if.sink   payload,
-          alm_stream_if.sink   cb_status,
-          alm_axi_wr_if.master out_wr,
-          alm_retire_if.source retire
+    input logic                    clk,
+    input logic                    rst_n,
+          alm_slot_if.reader       slots,
+          alm_slot_rd_if.reader    front_rd,
+          alm_slot_rd_if.reader    burst_rd,
+          alm_slot_rd_if.reader    record_rd,
+          alm_slot_rd_if.reader    status_rd,
+          alm_slot_view_if.monitor slot_view,
+          alm_stream_if.sink       payload,
+          alm_stream_if.sink       cb_status,
+          alm_axi_wr_if.master     out_wr,
+          alm_retire_if.source     retire
 );
 
   localparam int LineBytes = AXI_DATA_W / 8;
@@ -99,12 +104,10 @@ module alm_out_dma
   logic                     line_in_ready;
 
   assign front_slot = tag_slot(front_tag);
-  // Same test as slots.live(), written out so that simulation follows the
-  // slot table through a continuous assignment
-  assign front_live = rst_n && slots.ready[front_slot]
-                      && (slots.lap[front_slot] == front_tag[SLOT_W]);
-  assign front_data = !slots.param[front_slot].param_err && !slots.param[front_slot].no_record
-                      && (slots.param[front_slot].c != '0);
+  assign front_rd.slot = front_slot;
+  assign front_live = rst_n && tag_live(front_tag, slots.ready, slots.lap);
+  assign front_data = !front_rd.fields.param_err && !front_rd.fields.no_record
+                      && (front_rd.fields.c != '0);
 
   assign payload.ready = front_live && front_data && !pay_done && line_in_ready;
   assign cb_status.ready = front_live && front_data && !stat_done && !record_full;
@@ -251,12 +254,12 @@ module alm_out_dma
   logic                      pay_grant;
 
   assign burst_slot = tag_slot(burst_tag);
-  assign load_data  = !slots.param[burst_slot].param_err && !slots.param[burst_slot].no_record
-                      && (slots.param[burst_slot].c != '0);
-  assign load_lines = load_data ? LineCntW'((slots.param[burst_slot].tbs + TBS_W'(8 * LineBytes - 1))
+  assign burst_rd.slot = burst_slot;
+  assign load_data  = !burst_rd.fields.param_err && !burst_rd.fields.no_record
+                      && (burst_rd.fields.c != '0);
+  assign load_lines = load_data ? LineCntW'((burst_rd.fields.tbs + TBS_W'(8 * LineBytes - 1))
                                             >> (3 + LineShift)) : '0;
-  assign burst_load = !burst_active && slots.ready[burst_slot]
-                      && (slots.lap[burst_slot] == burst_tag[SLOT_W]);
+  assign burst_load = !burst_active && tag_live(burst_tag, slots.ready, slots.lap);
 
   // Burst length, capped by the job's lines and the 4 KB page
   assign page_left = (PageLineW + 1)'(PageLines) - (PageLineW + 1)'(burst_addr[11:LineShift]);
@@ -291,8 +294,8 @@ module alm_out_dma
   always_ff @(posedge clk) begin
     if (burst_load) begin
       burst_lines_left <= load_lines;
-      burst_addr       <= slots.param[burst_slot].out_addr;
-      burst_tail       <= slots.param[burst_slot].tbs[LineShift+2:3];
+      burst_addr       <= burst_rd.fields.out_addr;
+      burst_tail       <= burst_rd.fields.tbs[LineShift+2:3];
     end else if (pay_grant) begin
       burst_lines_left <= burst_lines_left - LineCntW'(burst_len);
       burst_addr       <= burst_addr + AXI_ADDR_W'({burst_len, LineShift'(0)});
@@ -310,12 +313,14 @@ module alm_out_dma
   logic                  rec_grant;
 
   assign rec_slot = tag_slot(rec_tag);
-  assign rec_no_write = slots.param[rec_slot].no_record;
+  assign record_rd.slot = rec_slot;
+  assign status_rd.slot = rec_slot;
+  assign rec_no_write = record_rd.fields.no_record;
 
   // The burst walker has moved past the job once its tag differs
   assign rec_req = record_full && (burst_tag != rec_tag) && (pending[rec_slot] == '0)
                    && (rec_no_write || slots.wb_done[rec_slot]
-                       || (slots.param[rec_slot].c == '0));
+                       || (record_rd.fields.c == '0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,7 +333,7 @@ module alm_out_dma
   status_t rec_flags;
 
   always_comb begin
-    rec_flags                 = slots.status[rec_slot];
+    rec_flags                 = status_rd.fields;
     rec_flags[FLAG_TB_CRC_OK] = rec_flags[FLAG_TB_CRC_OK] || rec_tb_crc_ok;
     rec_flags[FLAG_OUT_WR]    = rec_flags[FLAG_OUT_WR] || out_err[rec_slot];
     rec_flags[FLAG_ABORTED]   = rec_flags[FLAG_ABORTED] || slots.abort[rec_slot];
@@ -359,12 +364,12 @@ module alm_out_dma
   always_comb begin
     header         = '0;
     header[15:0]   = rec_flags;
-    header[31:16]  = slots.param[rec_slot].desc_index;
+    header[31:16]  = record_rd.fields.desc_index;
     header[39:32]  = 8'(rec_cb_count);
     header[47:40]  = 8'(rec_pass_count);
     header[55:48]  = 8'(rec_skip_count);
-    header[95:64]  = slots.param[rec_slot].user_tag;
-    header[119:96] = slots.param[rec_slot].tbs;
+    header[95:64]  = record_rd.fields.user_tag;
+    header[119:96] = record_rd.fields.tbs;
   end
 
   assign rec_grant = (issue_state == IS_IDLE) && rec_req && pend_in_ready;
@@ -412,7 +417,7 @@ module alm_out_dma
       issue_kind  <= WR_RECORD;
       issue_job   <= rec_tag;
       issue_beats <= rec_beats;
-      aw_addr     <= {slots.param[rec_slot].record_addr[AXI_ADDR_W-1:8], 8'h00};
+      aw_addr     <= {record_rd.fields.record_addr[AXI_ADDR_W-1:8], 8'h00};
       aw_len      <= AXI_LEN_W'(rec_beats - 1'b1);
       header_q    <= header;
     end else if (pay_grant) begin

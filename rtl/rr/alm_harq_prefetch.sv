@@ -8,6 +8,7 @@ module alm_harq_prefetch
     input  logic                   clk,
     input  logic                   rst_n,
            alm_slot_if.reader      slots,
+           alm_slot_rd_if.reader   slot_rd,
            alm_harq_if.manager     harq,
            alm_axi_rd_if.master    harq_rd,
            alm_cbb_fill_if.manager fill,
@@ -58,7 +59,7 @@ module alm_harq_prefetch
 
   // Only a few job fields are read here
   // verilator lint_off UNUSEDSIGNAL
-  job_param_t                    fill_param;
+  prefetch_slot_t                fill_param;
   // verilator lint_on UNUSEDSIGNAL
   logic        [  CB_CNT_W-1:0]  fill_cb;
   logic        [  CB_CNT_W-1:0]  fill_count;
@@ -87,7 +88,8 @@ module alm_harq_prefetch
   flag_event_t                   fill_flag_head;
 
   assign fill_slot      = tag_slot(fill_tag);
-  assign fill_param     = slots.param[fill_slot];
+  assign slot_rd.slot   = fill_slot;
+  assign fill_param     = slot_rd.fields;
   assign fill_job_empty = fill_param.param_err || fill_param.no_record || (fill_param.c == '0);
   assign ar_fire        = harq_rd.ar_valid && harq_rd.ar_ready;
   assign r_fire         = harq_rd.r_valid && harq_rd.r_ready;
@@ -103,7 +105,7 @@ module alm_harq_prefetch
     end else begin
       unique case (fill_state)
         FILL_IDLE: begin
-          if (slots.live(fill_tag)) begin
+          if (tag_live(fill_tag, slots.ready, slots.lap)) begin
             if (fill_job_empty) begin
               fill_tag <= tag_next(fill_tag);
             end else begin

@@ -8,6 +8,7 @@ module alm_harq_writeback
     input  logic                    clk,
     input  logic                    rst_n,
            alm_slot_if.reader       slots,
+           alm_slot_rd_if.reader    slot_rd,
            alm_harq_if.manager      harq,
            alm_axi_wr_if.master     harq_wr,
            alm_cbb_drain_if.manager drain,
@@ -87,7 +88,7 @@ module alm_harq_writeback
 
   // Only a few job fields are read here
   // verilator lint_off UNUSEDSIGNAL
-  job_param_t                          wb_param;
+  writeback_slot_t                     wb_param;
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -154,7 +155,8 @@ module alm_harq_writeback
   logic                        kill_armed;
   logic      [   WB_SEQ_W-1:0] kill_seq;
 
-  assign wb_param = slots.param[tag_slot(wb_token.job)];
+  assign slot_rd.slot = tag_slot(wb_token.job);
+  assign wb_param = slot_rd.fields;
 
   // The write-back samples the abort mark again at its own CB boundary
   assign wb_skip = wb_token.skip || slots.abort[tag_slot(wb_token.job)];

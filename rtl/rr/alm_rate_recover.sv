@@ -8,6 +8,7 @@ module alm_rate_recover
     input logic                   clk,
     input logic                   rst_n,
           alm_slot_if.reader      slots,
+          alm_slot_rd_if.reader   slot_rd,
           alm_stream_if.sink      cb_in,
           alm_cbb_rmw_if.combiner rmw
 );
@@ -122,7 +123,7 @@ module alm_rate_recover
   // bound checker or by other units.
   // verilator lint_off UNUSEDSIGNAL
   cb_beat_t                                   beat;
-  job_param_t                                 head_param;
+  rr_slot_t                                   head_param;
   logic       [            1:0]               row_pushes         [   MAX_ROWS];
   logic                                       unused_input_count;
   // verilator lint_on UNUSEDSIGNAL
@@ -191,7 +192,8 @@ module alm_rate_recover
   assign cb_in.ready = input_ready && rst_n;
 
   assign head_slot = tag_slot(beat.job);
-  assign head_param = slots.param[head_slot];
+  assign slot_rd.slot = head_slot;
+  assign head_param = slot_rd.fields;
 
   // A skipped CB drains its beats without touching the rows
   assign beat_fire = (state == ST_STREAM) && beat_valid && (skip || (&row_ok));

@@ -10,18 +10,23 @@ module alm_pnr_cb_split
     input  logic clk,
     input  logic rst_n,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, cb_split_slot_t),
     `ALM_PNR_STREAM_SINK_PORTS(llr_in, llr_beat_t),
     `ALM_PNR_STREAM_SOURCE_PORTS(cb_out, cb_beat_t)
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(slot_rd, cb_split_slot_t)
+  `ALM_PNR_SLOT_VIEW_MONITOR_WIRES(slot_view)
   `ALM_PNR_STREAM_SINK_WIRES(llr_in, llr_beat_t)
   `ALM_PNR_STREAM_SOURCE_WIRES(cb_out, cb_beat_t)
 
   alm_cb_split u_cb_split (
       .clk   (clk),
       .rst_n (rst_n),
-      .slots (slots),
+      .slots    (slots),
+      .slot_rd  (slot_rd),
+      .slot_view(slot_view),
       .llr_in(llr_in),
       .cb_out(cb_out)
   );

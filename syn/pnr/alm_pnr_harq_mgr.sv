@@ -10,6 +10,8 @@ module alm_pnr_harq_mgr
     input  logic clk,
     input  logic rst_n,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(prefetch_rd, prefetch_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(writeback_rd, writeback_slot_t),
     `ALM_PNR_HARQ_MANAGER_PORTS(harq),
     `ALM_PNR_FLAG_SOURCE_PORTS(flag),
     `ALM_PNR_AXI_RD_MASTER_PORTS(harq_rd),
@@ -20,6 +22,8 @@ module alm_pnr_harq_mgr
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(prefetch_rd, prefetch_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(writeback_rd, writeback_slot_t)
   `ALM_PNR_HARQ_MANAGER_WIRES(harq)
   `ALM_PNR_FLAG_SOURCE_WIRES(flag)
   `ALM_PNR_AXI_RD_MASTER_WIRES(harq_rd)

@@ -30,6 +30,21 @@ module alm_pnr_job_ctrl
     input  logic                   s_axil_rready,
     `ALM_PNR_AXI_RD_MASTER_PORTS(desc_rd),
     `ALM_PNR_SLOTS_OWNER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(layer_demap_rd, layer_demap_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(soft_demap_rd, soft_demap_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(descrambler_rd, descrambler_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(cb_split_rd, cb_split_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(rr_rd, rr_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(prefetch_rd, prefetch_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(writeback_rd, writeback_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(ldpc_rd, ldpc_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(crc_rd, crc_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(unpack_rd, unpack_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(pack_rd, pack_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(front_rd, out_front_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(burst_rd, out_burst_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(record_rd, out_record_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(status_rd, status_t),
     `ALM_PNR_FLAG_SINK_PORTS(fe_flag),
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
     `ALM_PNR_HARQ_CONTEXTS_PORTS(harq),
@@ -39,6 +54,22 @@ module alm_pnr_job_ctrl
 
   `ALM_PNR_AXI_RD_MASTER_WIRES(desc_rd)
   `ALM_PNR_SLOTS_OWNER_WIRES(slots)
+  `ALM_PNR_SLOT_VIEW_OWNER_WIRES(slot_view)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(layer_demap_rd, layer_demap_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(soft_demap_rd, soft_demap_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(descrambler_rd, descrambler_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(cb_split_rd, cb_split_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(rr_rd, rr_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(prefetch_rd, prefetch_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(writeback_rd, writeback_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(ldpc_rd, ldpc_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(crc_rd, crc_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(unpack_rd, unpack_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(pack_rd, pack_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(front_rd, out_front_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(burst_rd, out_burst_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(record_rd, out_record_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(status_rd, status_t)
   `ALM_PNR_FLAG_SINK_WIRES(fe_flag)
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
   `ALM_PNR_HARQ_CONTEXTS_WIRES(harq)
@@ -68,6 +99,22 @@ module alm_pnr_job_ctrl
       .s_axil_rready (s_axil_rready),
       .desc_rd       (desc_rd),
       .slots         (slots),
+      .slot_view     (slot_view),
+      .layer_demap_rd(layer_demap_rd),
+      .soft_demap_rd (soft_demap_rd),
+      .descrambler_rd(descrambler_rd),
+      .cb_split_rd   (cb_split_rd),
+      .rr_rd         (rr_rd),
+      .prefetch_rd   (prefetch_rd),
+      .writeback_rd  (writeback_rd),
+      .ldpc_rd       (ldpc_rd),
+      .crc_rd        (crc_rd),
+      .unpack_rd     (unpack_rd),
+      .pack_rd       (pack_rd),
+      .front_rd      (front_rd),
+      .burst_rd      (burst_rd),
+      .record_rd     (record_rd),
+      .status_rd     (status_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),

@@ -15,11 +15,14 @@ module alm_pnr_layer_demap
     input  logic                   s_axis_tvalid,
     output logic                   s_axis_tready,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, layer_demap_slot_t),
     `ALM_PNR_FLAG_SOURCE_PORTS(flag),
     `ALM_PNR_STREAM_SOURCE_PORTS(sym_out, sym_beat_t)
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(slot_rd, layer_demap_slot_t)
+  `ALM_PNR_SLOT_VIEW_MONITOR_WIRES(slot_view)
   `ALM_PNR_FLAG_SOURCE_WIRES(flag)
   `ALM_PNR_STREAM_SOURCE_WIRES(sym_out, sym_beat_t)
 
@@ -32,6 +35,8 @@ module alm_pnr_layer_demap
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .slots        (slots),
+      .slot_rd      (slot_rd),
+      .slot_view    (slot_view),
       .flag         (flag),
       .sym_out      (sym_out)
   );

@@ -10,12 +10,14 @@ module alm_pnr_ldpc
     input  logic clk,
     input  logic rst_n,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, ldpc_slot_t),
     `ALM_PNR_STREAM_SINK_PORTS(dec_token, cb_token_t),
     `ALM_PNR_CBB_COL_DECODER_PORTS(dec_col),
     `ALM_PNR_READOUT_DECODER_PORTS(readout)
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(slot_rd, ldpc_slot_t)
   `ALM_PNR_STREAM_SINK_WIRES(dec_token, cb_token_t)
   `ALM_PNR_CBB_COL_DECODER_WIRES(dec_col)
   `ALM_PNR_READOUT_DECODER_WIRES(readout)
@@ -26,6 +28,7 @@ module alm_pnr_ldpc
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .slot_rd  (slot_rd),
       .dec_token(dec_token),
       .dec_col  (dec_col),
       .readout  (readout)

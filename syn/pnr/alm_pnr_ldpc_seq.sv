@@ -14,6 +14,8 @@ module alm_pnr_ldpc_seq
     input logic rst_n,
 
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+
+    `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, ldpc_slot_t),
     `ALM_PNR_STREAM_SINK_PORTS(dec_token, cb_token_t),
 
     // CB buffer columns
@@ -51,6 +53,7 @@ module alm_pnr_ldpc_seq
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(slot_rd, ldpc_slot_t)
   `ALM_PNR_STREAM_SINK_WIRES(dec_token, cb_token_t)
 
   alm_ldpc_seq #(

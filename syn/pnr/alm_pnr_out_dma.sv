@@ -10,6 +10,10 @@ module alm_pnr_out_dma
     input  logic clk,
     input  logic rst_n,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(front_rd, out_front_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(burst_rd, out_burst_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(record_rd, out_record_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(status_rd, status_t),
     `ALM_PNR_STREAM_SINK_PORTS(payload, payload_beat_t),
     `ALM_PNR_STREAM_SINK_PORTS(cb_status, cb_status_t),
     `ALM_PNR_AXI_WR_MASTER_PORTS(out_wr),
@@ -17,6 +21,11 @@ module alm_pnr_out_dma
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(front_rd, out_front_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(burst_rd, out_burst_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(record_rd, out_record_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(status_rd, status_t)
+  `ALM_PNR_SLOT_VIEW_MONITOR_WIRES(slot_view)
   `ALM_PNR_STREAM_SINK_WIRES(payload, payload_beat_t)
   `ALM_PNR_STREAM_SINK_WIRES(cb_status, cb_status_t)
   `ALM_PNR_AXI_WR_MASTER_WIRES(out_wr)
@@ -26,6 +35,11 @@ module alm_pnr_out_dma
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .front_rd (front_rd),
+      .burst_rd (burst_rd),
+      .record_rd(record_rd),
+      .status_rd(status_rd),
+      .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
       .out_wr   (out_wr),

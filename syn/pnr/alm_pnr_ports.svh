@@ -16,38 +16,59 @@
 // -----------------------------------------------------------------------------
 
 `define ALM_PNR_SLOTS_READER_PORTS(n) \
-    input  logic       [JOB_SLOTS-1:0] n``_ready, \
-    input  logic       [JOB_SLOTS-1:0] n``_lap, \
-    input  logic       [JOB_SLOTS-1:0] n``_abort, \
-    input  logic       [JOB_SLOTS-1:0] n``_wb_done, \
-    input  job_param_t                 n``_param  [JOB_SLOTS], \
-    input  status_t                    n``_status [JOB_SLOTS]
+    input  logic [JOB_SLOTS-1:0] n``_ready, \
+    input  logic [JOB_SLOTS-1:0] n``_lap, \
+    input  logic [JOB_SLOTS-1:0] n``_abort, \
+    input  logic [JOB_SLOTS-1:0] n``_wb_done
 
 `define ALM_PNR_SLOTS_READER_WIRES(n) \
   alm_slot_if n (); \
   `ALM_PNR_IN(n, ready) \
   `ALM_PNR_IN(n, lap) \
   `ALM_PNR_IN(n, abort) \
-  `ALM_PNR_IN(n, wb_done) \
-  `ALM_PNR_IN(n, param) \
-  `ALM_PNR_IN(n, status)
+  `ALM_PNR_IN(n, wb_done)
 
 `define ALM_PNR_SLOTS_OWNER_PORTS(n) \
-    output logic       [JOB_SLOTS-1:0] n``_ready, \
-    output logic       [JOB_SLOTS-1:0] n``_lap, \
-    output logic       [JOB_SLOTS-1:0] n``_abort, \
-    output logic       [JOB_SLOTS-1:0] n``_wb_done, \
-    output job_param_t                 n``_param  [JOB_SLOTS], \
-    output status_t                    n``_status [JOB_SLOTS]
+    output logic [JOB_SLOTS-1:0] n``_ready, \
+    output logic [JOB_SLOTS-1:0] n``_lap, \
+    output logic [JOB_SLOTS-1:0] n``_abort, \
+    output logic [JOB_SLOTS-1:0] n``_wb_done
 
 `define ALM_PNR_SLOTS_OWNER_WIRES(n) \
   alm_slot_if n (); \
   `ALM_PNR_OUT(n, ready) \
   `ALM_PNR_OUT(n, lap) \
   `ALM_PNR_OUT(n, abort) \
-  `ALM_PNR_OUT(n, wb_done) \
-  `ALM_PNR_OUT(n, param) \
-  `ALM_PNR_OUT(n, status)
+  `ALM_PNR_OUT(n, wb_done)
+
+// A read port: the unit sends a slot index and takes its own fields
+`define ALM_PNR_SLOT_RD_READER_PORTS(n, fields_t) \
+    output logic [SLOT_W-1:0] n``_slot, \
+    input  fields_t           n``_fields
+
+`define ALM_PNR_SLOT_RD_READER_WIRES(n, fields_t) \
+  alm_slot_rd_if #(.T(fields_t)) n (); \
+  `ALM_PNR_OUT(n, slot) \
+  `ALM_PNR_IN(n, fields)
+
+`define ALM_PNR_SLOT_RD_PROVIDER_PORTS(n, fields_t) \
+    input  logic [SLOT_W-1:0] n``_slot, \
+    output fields_t           n``_fields
+
+`define ALM_PNR_SLOT_RD_PROVIDER_WIRES(n, fields_t) \
+  alm_slot_rd_if #(.T(fields_t)) n (); \
+  `ALM_PNR_IN(n, slot) \
+  `ALM_PNR_OUT(n, fields)
+
+// The whole-table view feeds bound checkers only, so it has no pins. A unit
+// gets it tied off, and the table's copy is left unread.
+`define ALM_PNR_SLOT_VIEW_MONITOR_WIRES(n) \
+  alm_slot_view_if n (); \
+  assign n.param  = '{default: '0}; \
+  assign n.status = '{default: '0};
+
+`define ALM_PNR_SLOT_VIEW_OWNER_WIRES(n) \
+  alm_slot_view_if n ();
 
 // -----------------------------------------------------------------------------
 // Streams

@@ -10,6 +10,9 @@ module alm_pnr_rr
     input  logic clk,
     input  logic rst_n,
     `ALM_PNR_SLOTS_READER_PORTS(slots),
+    `ALM_PNR_SLOT_RD_READER_PORTS(rr_rd, rr_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(prefetch_rd, prefetch_slot_t),
+    `ALM_PNR_SLOT_RD_READER_PORTS(writeback_rd, writeback_slot_t),
     `ALM_PNR_STREAM_SINK_PORTS(cb_in, cb_beat_t),
     `ALM_PNR_HARQ_MANAGER_PORTS(harq),
     `ALM_PNR_FLAG_SOURCE_PORTS(flag),
@@ -20,6 +23,9 @@ module alm_pnr_rr
 );
 
   `ALM_PNR_SLOTS_READER_WIRES(slots)
+  `ALM_PNR_SLOT_RD_READER_WIRES(rr_rd, rr_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(prefetch_rd, prefetch_slot_t)
+  `ALM_PNR_SLOT_RD_READER_WIRES(writeback_rd, writeback_slot_t)
   `ALM_PNR_STREAM_SINK_WIRES(cb_in, cb_beat_t)
   `ALM_PNR_HARQ_MANAGER_WIRES(harq)
   `ALM_PNR_FLAG_SOURCE_WIRES(flag)
@@ -31,7 +37,10 @@ module alm_pnr_rr
   alm_rr u_rr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .slots    (slots),
+      .slots       (slots),
+      .rr_rd       (rr_rd),
+      .prefetch_rd (prefetch_rd),
+      .writeback_rd(writeback_rd),
       .cb_in    (cb_in),
       .harq     (harq),
       .flag     (flag),

@@ -113,6 +113,10 @@ module alm_crc_deseg_tb
   // ===========================================================================
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd ();
+  alm_slot_rd_if #(.T(unpack_slot_t)) unpack_rd ();
+  alm_slot_rd_if #(.T(pack_slot_t)) pack_rd ();
 
   alm_tb_slot_table u_slot_table (
       .clk        (clk),
@@ -126,8 +130,14 @@ module alm_crc_deseg_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    (slot_wb_done),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign crc_rd.fields    = crc_slot(slot_view.param[crc_rd.slot]);
+  assign unpack_rd.fields = unpack_slot(slot_view.param[unpack_rd.slot]);
+  assign pack_rd.fields   = pack_slot(slot_view.param[pack_rd.slot]);
 
   // ===========================================================================
   // Readout
@@ -195,7 +205,10 @@ module alm_crc_deseg_tb
   alm_crc_deseg u_crc_deseg (
       .clk      (clk),
       .rst_n    (rst_n),
-      .slots    (slots),
+      .crc_rd   (crc_rd),
+      .unpack_rd(unpack_rd),
+      .pack_rd  (pack_rd),
+      .slot_view(slot_view),
       .readout  (readout),
       .payload  (payload),
       .cb_status(cb_status)

@@ -61,6 +61,8 @@ module alm_descrambler_tb
 );
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_stream_if #(
       .T(llr_beat_t)
   ) llr_in (
@@ -92,26 +94,32 @@ module alm_descrambler_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    ('0),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign descrambler_rd.fields = descrambler_slot(slot_view.param[descrambler_rd.slot]);
 
   // ---------------------------------------------------------------------------
   // Descrambler
   // ---------------------------------------------------------------------------
 
-  assign llr_in.valid      = in_valid;
-  assign in_ready          = llr_in.ready;
-  assign llr_in.data.job   = in_job;
-  assign llr_in.data.count = in_count;
-  assign llr_in.data.llr   = in_llr;
-  assign llr_in.data.last  = in_last;
+  assign llr_in.valid          = in_valid;
+  assign in_ready              = llr_in.ready;
+  assign llr_in.data.job       = in_job;
+  assign llr_in.data.count     = in_count;
+  assign llr_in.data.llr       = in_llr;
+  assign llr_in.data.last      = in_last;
 
   alm_descrambler u_descrambler (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .slots  (slots),
-      .llr_in (llr_in),
-      .llr_out(llr_out)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .slot_rd  (descrambler_rd),
+      .slot_view(slot_view),
+      .llr_in   (llr_in),
+      .llr_out  (llr_out)
   );
 
   assign out_valid     = llr_out.valid;

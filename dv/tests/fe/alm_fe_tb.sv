@@ -78,6 +78,11 @@ module alm_fe_tb
 );
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
+  alm_slot_rd_if #(.T(soft_demap_slot_t)) soft_demap_rd ();
+  alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
+  alm_slot_rd_if #(.T(cb_split_slot_t)) cb_split_rd ();
   alm_flag_if flag ();
   alm_stream_if #(
       .T(sym_beat_t)
@@ -122,8 +127,15 @@ module alm_fe_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    ('0),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign layer_demap_rd.fields = layer_demap_slot(slot_view.param[layer_demap_rd.slot]);
+  assign soft_demap_rd.fields  = soft_demap_slot(slot_view.param[soft_demap_rd.slot]);
+  assign descrambler_rd.fields = descrambler_slot(slot_view.param[descrambler_rd.slot]);
+  assign cb_split_rd.fields    = cb_split_slot(slot_view.param[cb_split_rd.slot]);
 
   // ---------------------------------------------------------------------------
   // Front-end chain
@@ -138,32 +150,39 @@ module alm_fe_tb
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .slots        (slots),
+      .slot_rd      (layer_demap_rd),
+      .slot_view    (slot_view),
       .flag         (flag),
       .sym_out      (sym)
   );
 
   alm_soft_demap u_soft_demap (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .slots  (slots),
-      .sym_in (sym),
-      .llr_out(soft_llr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot_rd  (soft_demap_rd),
+      .slot_view(slot_view),
+      .sym_in   (sym),
+      .llr_out  (soft_llr)
   );
 
   alm_descrambler u_descrambler (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .slots  (slots),
-      .llr_in (soft_llr),
-      .llr_out(plain_llr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .slot_rd  (descrambler_rd),
+      .slot_view(slot_view),
+      .llr_in   (soft_llr),
+      .llr_out  (plain_llr)
   );
 
   alm_cb_split u_cb_split (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .slots (slots),
-      .llr_in(plain_llr),
-      .cb_out(cb_stream)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slots    (slots),
+      .slot_rd  (cb_split_rd),
+      .slot_view(slot_view),
+      .llr_in   (plain_llr),
+      .cb_out   (cb_stream)
   );
 
   // ---------------------------------------------------------------------------

@@ -172,6 +172,22 @@ module alm_job_tb
   alm_axi_rd_if desc_rd ();
   alm_axi_rd_if harq_rd ();
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
+  alm_slot_rd_if #(.T(soft_demap_slot_t)) soft_demap_rd ();
+  alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
+  alm_slot_rd_if #(.T(cb_split_slot_t)) cb_split_rd ();
+  alm_slot_rd_if #(.T(rr_slot_t)) rr_rd ();
+  alm_slot_rd_if #(.T(prefetch_slot_t)) prefetch_rd ();
+  alm_slot_rd_if #(.T(writeback_slot_t)) writeback_rd ();
+  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd ();
+  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd ();
+  alm_slot_rd_if #(.T(unpack_slot_t)) unpack_rd ();
+  alm_slot_rd_if #(.T(pack_slot_t)) pack_rd ();
+  alm_slot_rd_if #(.T(out_front_slot_t)) front_rd ();
+  alm_slot_rd_if #(.T(out_burst_slot_t)) burst_rd ();
+  alm_slot_rd_if #(.T(out_record_slot_t)) record_rd ();
+  alm_slot_rd_if #(.T(status_t)) status_rd ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
   alm_harq_if harq ();
@@ -237,6 +253,22 @@ module alm_job_tb
       .s_axil_rready (s_axil_rready),
       .desc_rd       (desc_rd),
       .slots         (slots),
+      .slot_view     (slot_view),
+      .layer_demap_rd(layer_demap_rd),
+      .soft_demap_rd (soft_demap_rd),
+      .descrambler_rd(descrambler_rd),
+      .cb_split_rd   (cb_split_rd),
+      .rr_rd         (rr_rd),
+      .prefetch_rd   (prefetch_rd),
+      .writeback_rd  (writeback_rd),
+      .ldpc_rd       (ldpc_rd),
+      .crc_rd        (crc_rd),
+      .unpack_rd     (unpack_rd),
+      .pack_rd       (pack_rd),
+      .front_rd      (front_rd),
+      .burst_rd      (burst_rd),
+      .record_rd     (record_rd),
+      .status_rd     (status_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),
@@ -270,16 +302,33 @@ module alm_job_tb
   // Slot view
   // ---------------------------------------------------------------------------
 
-  assign slot_param    = slots.param[slot_index];
-  assign slot_status   = slots.status[slot_index];
-  assign slots_ready   = slots.ready;
-  assign slots_lap     = slots.lap;
-  assign slots_abort   = slots.abort;
-  assign slots_wb_done = slots.wb_done;
+  // Every read port follows slot_index, and the status port answers slot_status
+  assign layer_demap_rd.slot = slot_index;
+  assign soft_demap_rd.slot  = slot_index;
+  assign descrambler_rd.slot = slot_index;
+  assign cb_split_rd.slot    = slot_index;
+  assign rr_rd.slot          = slot_index;
+  assign prefetch_rd.slot    = slot_index;
+  assign writeback_rd.slot   = slot_index;
+  assign ldpc_rd.slot        = slot_index;
+  assign crc_rd.slot         = slot_index;
+  assign unpack_rd.slot      = slot_index;
+  assign pack_rd.slot        = slot_index;
+  assign front_rd.slot       = slot_index;
+  assign burst_rd.slot       = slot_index;
+  assign record_rd.slot      = slot_index;
+  assign status_rd.slot      = slot_index;
+
+  assign slot_param          = slot_view.param[slot_index];
+  assign slot_status         = status_rd.fields;
+  assign slots_ready         = slots.ready;
+  assign slots_lap           = slots.lap;
+  assign slots_abort         = slots.abort;
+  assign slots_wb_done       = slots.wb_done;
 
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      slots_status[STATUS_W*s+:STATUS_W] = slots.status[s];
+      slots_status[STATUS_W*s+:STATUS_W] = slot_view.status[s];
     end
   end
 

@@ -120,6 +120,8 @@ module alm_ldpc_tb
   // ---------------------------------------------------------------------------
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd ();
   alm_cbb_col_if dec_col ();
   alm_readout_if readout ();
 
@@ -167,8 +169,12 @@ module alm_ldpc_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    ('0),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign ldpc_rd.fields         = ldpc_slot(slot_view.param[ldpc_rd.slot]);
 
   // ---------------------------------------------------------------------------
   // Flat ports
@@ -218,6 +224,7 @@ module alm_ldpc_tb
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .slot_rd  (ldpc_rd),
       .dec_token(dec_token),
       .dec_col  (dec_col),
       .readout  (readout)

@@ -120,6 +120,11 @@ module alm_out_dma_tb
   // ===========================================================================
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(out_front_slot_t)) front_rd ();
+  alm_slot_rd_if #(.T(out_burst_slot_t)) burst_rd ();
+  alm_slot_rd_if #(.T(out_record_slot_t)) record_rd ();
+  alm_slot_rd_if #(.T(status_t)) status_rd ();
 
   alm_tb_slot_table u_slot_table (
       .clk        (clk),
@@ -133,8 +138,15 @@ module alm_out_dma_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    (slot_wb_done),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign front_rd.fields  = out_front_slot(slot_view.param[front_rd.slot]);
+  assign burst_rd.fields  = out_burst_slot(slot_view.param[burst_rd.slot]);
+  assign record_rd.fields = out_record_slot(slot_view.param[record_rd.slot]);
+  assign status_rd.fields = slot_view.status[status_rd.slot];
 
   // ===========================================================================
   // Input streams
@@ -219,6 +231,11 @@ module alm_out_dma_tb
       .clk      (clk),
       .rst_n    (rst_n),
       .slots    (slots),
+      .front_rd (front_rd),
+      .burst_rd (burst_rd),
+      .record_rd(record_rd),
+      .status_rd(status_rd),
+      .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
       .out_wr   (out_wr),

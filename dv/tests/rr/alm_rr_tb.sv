@@ -178,6 +178,10 @@ module alm_rr_tb
 );
 
   alm_slot_if slots ();
+  alm_slot_view_if slot_view ();
+  alm_slot_rd_if #(.T(rr_slot_t)) rr_rd ();
+  alm_slot_rd_if #(.T(prefetch_slot_t)) prefetch_rd ();
+  alm_slot_rd_if #(.T(writeback_slot_t)) writeback_rd ();
   alm_harq_if harq ();
   alm_flag_if flag ();
   alm_axi_rd_if harq_rd ();
@@ -215,8 +219,14 @@ module alm_rr_tb
       .lap        (slot_lap),
       .abort      (slot_abort),
       .wb_done    ('0),
-      .slots      (slots)
+      .slots      (slots),
+      .slot_view  (slot_view)
   );
+
+  // Read ports answered from the table
+  assign rr_rd.fields            = rr_slot(slot_view.param[rr_rd.slot]);
+  assign prefetch_rd.fields      = prefetch_slot(slot_view.param[prefetch_rd.slot]);
+  assign writeback_rd.fields     = writeback_slot(slot_view.param[writeback_rd.slot]);
 
   // ---------------------------------------------------------------------------
   // Streams and handshakes
@@ -316,16 +326,19 @@ module alm_rr_tb
   // ---------------------------------------------------------------------------
 
   alm_rr u_rr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slots    (slots),
-      .cb_in    (cb_in),
-      .harq     (harq),
-      .flag     (flag),
-      .harq_rd  (harq_rd),
-      .harq_wr  (harq_wr),
-      .dec_token(dec_token),
-      .dec_col  (dec_col)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slots       (slots),
+      .rr_rd       (rr_rd),
+      .prefetch_rd (prefetch_rd),
+      .writeback_rd(writeback_rd),
+      .cb_in       (cb_in),
+      .harq        (harq),
+      .flag        (flag),
+      .harq_rd     (harq_rd),
+      .harq_wr     (harq_wr),
+      .dec_token   (dec_token),
+      .dec_col     (dec_col)
   );
 
 endmodule

@@ -4,8 +4,9 @@
 
 // The testbench stands in for job control. Parameter and status words are
 // written one slot at a time and the per-slot levels pass straight through.
-// With STATUS = 0 every slot reads a zero status and the status write port is
-// ignored, for units that never read it.
+// The whole table is shown on slot_view, from which the testbench answers the
+// read ports of its units. With STATUS = 0 every slot reads a zero status and
+// the status write port is ignored, for units that never read it.
 module alm_tb_slot_table
   import alm_pkg::*;
 #(
@@ -23,7 +24,8 @@ module alm_tb_slot_table
     input  logic [JOB_SLOTS-1:0] lap,
     input  logic [JOB_SLOTS-1:0] abort,
     input  logic [JOB_SLOTS-1:0] wb_done,
-    alm_slot_if.owner            slots
+    alm_slot_if.owner            slots,
+    alm_slot_view_if.owner       slot_view
 );
 
   job_param_t param_table[JOB_SLOTS];
@@ -40,7 +42,7 @@ module alm_tb_slot_table
   assign slots.wb_done = wb_done;
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_param
-    assign slots.param[s] = param_table[s];
+    assign slot_view.param[s] = param_table[s];
   end
 
   // ---------------------------------------------------------------------------
@@ -57,11 +59,11 @@ module alm_tb_slot_table
     end
 
     for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-      assign slots.status[s] = status_table[s];
+      assign slot_view.status[s] = status_table[s];
     end
   end else begin : g_no_status
     for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-      assign slots.status[s] = '0;
+      assign slot_view.status[s] = '0;
     end
 
     logic unused_status;

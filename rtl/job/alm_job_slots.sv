@@ -1,0 +1,233 @@
+// =============================================================================
+// alm_job_slots.sv : job-slot table, retirement and unit read ports
+// =============================================================================
+
+module alm_job_slots
+  import alm_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // allocation at fetch, setup and abort
+    input  logic                                   alloc,
+    input  logic                   [         15:0] alloc_index,
+    output logic                                   slot_free,
+    output job_tag_t                               in_use,
+    input  logic                                   setup_write,
+    input  job_param_t                             setup_param,
+    input  logic                                   abort_valid,
+    input  logic                   [         15:0] abort_index,
+    input  logic                                   abort_all,
+    // HARQ context table
+    output logic                   [JOB_SLOTS-1:0] slot_pending,
+    output logic                   [   SLOT_W-1:0] oldest_slot,
+    output logic                   [    CTX_W-1:0] slot_ctx      [JOB_SLOTS],
+    output logic                   [JOB_SLOTS-1:0] slot_retx,
+    output logic                   [JOB_SLOTS-1:0] slot_lost,
+    input  logic                                   wb_set,
+    input  logic                   [   SLOT_W-1:0] wb_set_slot,
+    // unit reports
+           alm_flag_if.sink                        fe_flag,
+           alm_flag_if.sink                        harq_flag,
+           alm_retire_if.sink                      retire,
+    // slot state and read ports
+           alm_slot_if.owner                       slots,
+           alm_slot_view_if.owner                  slot_view,
+           alm_slot_rd_if.provider                 layer_demap_rd,
+           alm_slot_rd_if.provider                 soft_demap_rd,
+           alm_slot_rd_if.provider                 descrambler_rd,
+           alm_slot_rd_if.provider                 cb_split_rd,
+           alm_slot_rd_if.provider                 rr_rd,
+           alm_slot_rd_if.provider                 prefetch_rd,
+           alm_slot_rd_if.provider                 writeback_rd,
+           alm_slot_rd_if.provider                 ldpc_rd,
+           alm_slot_rd_if.provider                 crc_rd,
+           alm_slot_rd_if.provider                 unpack_rd,
+           alm_slot_rd_if.provider                 pack_rd,
+           alm_slot_rd_if.provider                 front_rd,
+           alm_slot_rd_if.provider                 burst_rd,
+           alm_slot_rd_if.provider                 record_rd,
+           alm_slot_rd_if.provider                 status_rd
+);
+
+  // ---------------------------------------------------------------------------
+  // Tags
+  // ---------------------------------------------------------------------------
+
+  // Tags are allocated at fetch completion and retired by the output DMA,
+  // both in order, so the slots in use form a ring from retire_tag.
+  job_tag_t                   alloc_tag;
+  job_tag_t                   retire_tag;
+  job_tag_t                   setup_tag;
+  logic       [JOB_SLOTS-1:0] occupied;
+  logic       [         15:0] slot_index [JOB_SLOTS];
+  logic       [JOB_SLOTS-1:0] ready;
+  logic       [JOB_SLOTS-1:0] lap;
+  logic       [JOB_SLOTS-1:0] abort;
+  logic       [JOB_SLOTS-1:0] wb_done;
+  job_param_t                 param      [JOB_SLOTS];
+  status_t                    status     [JOB_SLOTS];
+
+  assign in_use      = alloc_tag - retire_tag;
+  assign slot_free   = (in_use != job_tag_t'(JOB_SLOTS));
+  assign oldest_slot = tag_slot(retire_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_tag  <= '0;
+      retire_tag <= '0;
+      setup_tag  <= '0;
+    end else begin
+      if (alloc) begin
+        alloc_tag <= tag_next(alloc_tag);
+      end
+      if (retire.valid) begin
+        retire_tag <= tag_next(retire_tag);
+      end
+      if (setup_write) begin
+        setup_tag <= tag_next(setup_tag);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  logic    [SLOT_W-1:0] alloc_slot;
+  logic    [SLOT_W-1:0] setup_slot;
+  logic    [SLOT_W-1:0] retire_slot;
+  logic    [SLOT_W-1:0] fe_slot;
+  logic    [SLOT_W-1:0] harq_slot;
+  status_t              setup_flags;
+  logic                 setup_wb_done;
+
+  assign alloc_slot    = tag_slot(alloc_tag);
+  assign setup_slot    = tag_slot(setup_tag);
+  assign retire_slot   = tag_slot(retire.job);
+  assign fe_slot       = tag_slot(fe_flag.job);
+  assign harq_slot     = tag_slot(harq_flag.job);
+  assign setup_wb_done = (setup_param.c == '0);
+
+  always_comb begin
+    setup_flags                 = '0;
+    setup_flags[FLAG_PARAM_ERR] = setup_param.param_err;
+    setup_flags[FLAG_HARQ_LOST] = setup_param.harq_lost;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      occupied <= '0;
+      ready    <= '0;
+      lap      <= '0;
+      abort    <= '0;
+      wb_done  <= '0;
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        status[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        // Abort by descriptor index, only for jobs in slots
+        if (abort_valid && occupied[s] && (abort_all || (slot_index[s] == abort_index))) begin
+          abort[s] <= 1'b1;
+        end
+
+        // Flags raised by the units
+        status[s] <= status[s]
+            | ((fe_flag.valid && (fe_slot == SLOT_W'(s))) ? fe_flag.flags : '0)
+            | ((harq_flag.valid && (harq_slot == SLOT_W'(s))) ? harq_flag.flags : '0);
+
+        if (wb_set && (wb_set_slot == SLOT_W'(s))) begin
+          wb_done[s] <= 1'b1;
+        end
+
+        if (setup_write && (setup_slot == SLOT_W'(s))) begin
+          ready[s]   <= 1'b1;
+          lap[s]     <= setup_tag[SLOT_W];
+          wb_done[s] <= setup_wb_done;
+          status[s]  <= setup_flags;
+        end
+
+        if (retire.valid && (retire_slot == SLOT_W'(s))) begin
+          occupied[s] <= 1'b0;
+          ready[s]    <= 1'b0;
+        end
+
+        if (alloc && (alloc_slot == SLOT_W'(s))) begin
+          occupied[s] <= 1'b1;
+          abort[s]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Slots are separate registers, written once at setup, because the read
+  // ports select from all of them at once.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (alloc && (alloc_slot == SLOT_W'(s))) begin
+        slot_index[s] <= alloc_index;
+      end
+      if (setup_write && (setup_slot == SLOT_W'(s))) begin
+        param[s] <= setup_param;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HARQ context view
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      slot_ctx[s]     = param[s].ctx;
+      slot_retx[s]    = param[s].harq_retx;
+      slot_lost[s]    = param[s].harq_lost;
+      slot_pending[s] = occupied[s] && ready[s] && !wb_done[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot state and checker view
+  // ---------------------------------------------------------------------------
+
+  status_t report[JOB_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      report[s] = status[s] | (STATUS_W'(abort[s]) << FLAG_ABORTED);
+    end
+  end
+
+  assign slots.ready   = ready;
+  assign slots.lap     = lap;
+  assign slots.abort   = abort;
+  assign slots.wb_done = wb_done;
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      slot_view.param[s]  = param[s];
+      slot_view.status[s] = report[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+  // ---------------------------------------------------------------------------
+
+  assign layer_demap_rd.fields = layer_demap_slot(param[layer_demap_rd.slot]);
+  assign soft_demap_rd.fields  = soft_demap_slot(param[soft_demap_rd.slot]);
+  assign descrambler_rd.fields = descrambler_slot(param[descrambler_rd.slot]);
+  assign cb_split_rd.fields    = cb_split_slot(param[cb_split_rd.slot]);
+  assign rr_rd.fields          = rr_slot(param[rr_rd.slot]);
+  assign prefetch_rd.fields    = prefetch_slot(param[prefetch_rd.slot]);
+  assign writeback_rd.fields   = writeback_slot(param[writeback_rd.slot]);
+  assign ldpc_rd.fields        = ldpc_slot(param[ldpc_rd.slot]);
+  assign crc_rd.fields         = crc_slot(param[crc_rd.slot]);
+  assign unpack_rd.fields      = unpack_slot(param[unpack_rd.slot]);
+  assign pack_rd.fields        = pack_slot(param[pack_rd.slot]);
+  assign front_rd.fields       = out_front_slot(param[front_rd.slot]);
+  assign burst_rd.fields       = out_burst_slot(param[burst_rd.slot]);
+  assign record_rd.fields      = out_record_slot(param[record_rd.slot]);
+  assign status_rd.fields      = report[status_rd.slot];
+
+endmodule

@@ -43,8 +43,9 @@ The units and their modules are listed in the next table.
 Unit                        Modules                            Job
 ==========================  =================================  ===================================
 Job control                 alm_job_ctrl, alm_regs,            registers, ring fetch, parameter
-                            alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts, slots,
-                            alm_harq_table                     abort, interrupt
+                            alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts,
+                            alm_harq_table, alm_job_slots      abort, interrupt, slot table,
+                                                               read ports, retirement
 AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux     one AXI4 master for four requesters
 Layer demapper              alm_layer_demap                    packet framing, symbol order
 Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
@@ -72,8 +73,9 @@ checker module with its concurrent assertions.
 Jobs receive tags 0, 1, 2 and so on in descriptor order. The slot of a job is
 its tag modulo eight, and the next bit of the tag is a lap bit, so a unit that
 has finished a job never mistakes the same slot for its next job. A slot is
-written once at setup and read by every unit through ``alm_slot_if`` until the
-output DMA retires the job. Each unit walks the tags in order by itself.
+written once at setup and read by the units through their read ports
+(section 3.1) until the output DMA retires the job. Each unit walks the tags
+in order by itself.
 
 Every CB of every set-up job is one token that passes every unit exactly once
 and in order. Abort, parameter errors and AXI errors set flags on tokens and
@@ -82,6 +84,54 @@ skipped or not, so each unit can sample an abort at its own CB boundary
 without losing alignment with the stream. A rejected job has no tokens; its
 packet is dropped and only its record is written. Each unit keeps counts of
 tokens in and out, and its checker compares them.
+
+3.1 Job-slot table
+------------------
+
+The table sits in ``alm_job_slots`` inside job control, together with the
+tag counters and the retirement of jobs. Job control allocates a slot when a
+descriptor fetch completes, job setup writes the slot's parameters
+(``job_param_t``) and its initial status, and the output DMA retires the
+oldest job. A descriptor-index abort marks the slots that hold the job.
+
+Four vectors of one bit per slot go to every unit on ``alm_slot_if``:
+``ready`` (the slot holds a set-up job), ``lap``, ``abort`` and ``wb_done``.
+A tag is live when its slot is ready and its lap bit matches, which the
+package function ``tag_live`` tests from the two vectors given as arguments.
+
+Parameters are read through read ports (``alm_slot_rd_if``). A unit drives a
+slot index and receives a packed structure of only the fields that it uses,
+named as in ``job_param_t``. The multiplexers sit with the table, one per
+port, and each selects the projection of its unit (a function of the same
+name in ``alm_pkg``). All ports are combinational: every unit reads the
+fields in the cycle in which it presents the index, as it did when the whole
+table reached it. The read ports are listed in the next table.
+
+===============  ========================  ===============================  ======================
+Port             Type                      Reader                           Index
+===============  ========================  ===============================  ======================
+layer_demap_rd   ``layer_demap_slot_t``    layer demapper                   job awaiting its packet
+soft_demap_rd    ``soft_demap_slot_t``     soft demapper                    input beat
+descrambler_rd   ``descrambler_slot_t``    descrambler                      job being issued
+cb_split_rd      ``cb_split_slot_t``       CB splitter                      input beat
+rr_rd            ``rr_slot_t``             rate recovery                    CB at the head
+prefetch_rd      ``prefetch_slot_t``       HARQ prefetch                    job being filled
+writeback_rd     ``writeback_slot_t``      HARQ write-back                  CB being written back
+ldpc_rd          ``ldpc_slot_t``           LDPC sequencer                   decoder token
+crc_rd           ``crc_slot_t``            CB CRC check                     readout column
+unpack_rd        ``unpack_slot_t``         desegmentation unpacker          CB leaving the queue
+pack_rd          ``pack_slot_t``           desegmentation packer            chunk
+front_rd         ``out_front_slot_t``      output DMA intake                job taking payload
+burst_rd         ``out_burst_slot_t``      output DMA payload bursts        job being written
+record_rd        ``out_record_slot_t``     output DMA records               job awaiting its record
+status_rd        ``status_t``              output DMA records               job awaiting its record
+===============  ========================  ===============================  ======================
+
+The status port carries the flags that the units raised for the job, with
+the abort mark folded into ``ABORTED``. The whole table is also shown on
+``alm_slot_view_if``, which the units pass to their bound checkers only.
+Synthesis removes it, and the unit layouts tie it off rather than give it
+pins.
 
 4. Front end
 ============

@@ -106,7 +106,9 @@ per-landing budget and run under ``make perf`` instead of ``make test``.
 
 The unit testbench wrappers take their job-slot table and their flat AXI
 ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
-Python tests write and read through the same handles as before.
+Python tests write and read through the same handles as before. Each wrapper
+answers the read ports of its units from the whole table that the shared
+slot table shows, with the projections of the design's package.
 
 3. Directed cases
 =================

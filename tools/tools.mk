@@ -13,11 +13,16 @@ SIM_ASSERT_FAIL = [ProcAssertFail]
 # Elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches
 
+# Any warning fails the check. SV-222 in particular marks a subroutine that
+# reads a signal other than through its arguments: the netlist follows that
+# signal at once, and a simulator only when an argument changes.
+ELAB_WARNINGS = awk '{ print } /^Warning:/ { warned = 1 } END { exit warned }'
+
 # Macro models are read as trusted files: they stand for library cells.
 # $(call elab_run,TOP,DEFINES,FILELISTS,TRUSTED_FILES,PARAMS)
 define elab_run
 $(ELAB_CMD) --top $(1) $(foreach d,$(2),-D $(d)) $(foreach p,$(5),-G $(p)) \
-  $(foreach f,$(4),--ours $(f)) $(foreach l,$(3),-F $(l))
+  $(foreach f,$(4),--ours $(f)) $(foreach l,$(3),-F $(l)) 2>&1 | $(ELAB_WARNINGS)
 endef
 
 # Synthesis: the script writes the netlist and reports, the summary judges them

@@ -106,7 +106,9 @@ per-landing budget and run under ``make perf`` instead of ``make test``.
 
 The unit testbench wrappers take their job-slot table and their flat AXI
 ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
-Python tests write and read through the same handles as before.
+Python tests write and read through the same handles as before. Each wrapper
+answers the read ports of its units from the whole table that the shared
+slot table shows, with the projections of the design's package.
 
 3. Directed cases
 =================
@@ -134,6 +136,9 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
+Rate-recovery beats of two and one symbols in      rr
+turn, and of one symbol throughout, at any slot
+layer count, and at one beat per cycle
 =================================================  ==============================================
 
 4. Coverage

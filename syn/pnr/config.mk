@@ -44,9 +44,10 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-# The slot parameter bus puts several thousand pins on most units, mostly
-# unread, so the die is sized for the pins where they need more edge than the
-# cells need area.
+# The die is sized for the pins where they need more edge than the cells need
+# area. Small units with wide ports need it: the AXI sharing blocks, the
+# descriptor fetch, job setup and a rate-recovery bank, which takes the flush
+# head of every row (3,171 port bits on a 45 um die by its cells).
 PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py --macro-halo $(PNR_MACRO_HALO) $(PNR_NETLIST) \
                                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS))
 export DIE_AREA            = $(wordlist 1,4,$(PNR_FLOORPLAN))

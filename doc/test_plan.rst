@@ -352,15 +352,17 @@ m23    crc_ok_q set by reset        waived: never read before a CRC result
                                     under the readout protocol
 m24    wider cast of the packer's   proved equivalent by eqy on the packer
        fill count                   with flat ports (sat, depth 5)
-m30    divider compare shifted the  killed by rr: the unit stops moving and
-       wrong way                    the progress check fires
+m30    divider compare shifted the  killed by rr: a row starts at a lane at
+       wrong way                    or above Zc, which the row-start checker
+                                    refuses
 =====  ===========================  ==========================================
 
 The rate-recovery testbench fails a case when no handshake is seen on any of
 the unit's ports for 20,000 cycles while a batch of jobs runs. The longest
 quiet stretch in the passing cases is about 200 cycles, one memory round
 trip. Before this check, m30 left the unit idle and the test ran into the
-wall-clock limit before its 3,000,000-cycle watchdog.
+wall-clock limit before its 3,000,000-cycle watchdog. The row-start checker
+now stops m30 earlier, by its lane-range assertion.
 
 7. Formal proofs
 ================

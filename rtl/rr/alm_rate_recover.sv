@@ -25,55 +25,55 @@ module alm_rate_recover
     ST_DONE
   } state_t;
 
-  state_t                                     state;
-  logic                                       beat_valid;
-  logic                                       beat_ready;
-  logic                                       beat_fire;
-  logic                                       two_symbols;
-  logic       [     SLOT_W-1:0]               head_slot;
-  logic       [            1:0]               input_count;
-  logic                                       input_ready;
+  state_t                                   state;
+  logic                                     beat_valid;
+  logic                                     beat_ready;
+  logic                                     beat_fire;
+  logic                                     two_symbols;
+  logic     [     SLOT_W-1:0]               head_slot;
+  logic     [            1:0]               input_count;
+  logic                                     input_ready;
 
   // The symbol index of a beat and most job fields are read only by the
   // bound checker or by other units.
   // verilator lint_off UNUSEDSIGNAL
-  cb_beat_t                                   beat;
-  rr_slot_t                                   head_param;
-  logic       [            1:0]               row_pushes         [MAX_ROWS];
-  logic                                       unused_input_count;
+  cb_beat_t                                 beat;
+  rr_slot_t                                 head_param;
+  logic     [            1:0]               row_pushes         [MAX_ROWS];
+  logic                                     unused_input_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // per-CB configuration
-  walk_t                                      walk;
-  logic                                       skip;
-  logic       [            3:0]               qm;
-  logic       [      NCB_W-1:0]               ncb_free;
-  logic       [      NCB_W-1:0]               fill_start;
-  logic       [        K_W-1:0]               filler;
-  logic       [       ZC_W-1:0]               zc;
-  logic       [      NCB_W-1:0]               row_offset;
+  walk_t                                    walk;
+  logic                                     skip;
+  logic     [            3:0]               qm;
+  logic     [      NCB_W-1:0]               ncb_free;
+  logic     [      NCB_W-1:0]               fill_start;
+  logic     [        K_W-1:0]               filler;
+  logic     [       ZC_W-1:0]               zc;
+  logic     [      NCB_W-1:0]               row_offset;
 
   // row starts
-  logic                                       setup_done;
-  logic                                       load_valid;
-  logic       [ROW_INDEX_W-1:0]               load_row;
-  pos_t                                       load_pos;
+  logic                                     setup_done;
+  logic                                     load_valid;
+  logic     [ROW_INDEX_W-1:0]               load_row;
+  pos_t                                     load_pos;
 
   // rows
-  logic       [   MAX_ROWS-1:0]               row_active;
-  logic       [   MAX_ROWS-1:0]               row_load;
-  logic       [   MAX_ROWS-1:0]               row_ok;
-  logic       [   MAX_ROWS-1:0]               final_ok;
-  logic       [   MAX_ROWS-1:0]               row_empty;
-  logic       [   MAX_ROWS-1:0]               head_valid;
-  flush_t     [   MAX_ROWS-1:0]               head;
-  logic       [   MAX_ROWS-1:0]               pop;
-  logic                                       advance;
-  logic                                       final_fire;
+  logic     [   MAX_ROWS-1:0]               row_active;
+  logic     [   MAX_ROWS-1:0]               row_load;
+  logic     [   MAX_ROWS-1:0]               row_ok;
+  logic     [   MAX_ROWS-1:0]               final_ok;
+  logic     [   MAX_ROWS-1:0]               row_empty;
+  logic     [   MAX_ROWS-1:0]               head_valid;
+  flush_t   [   MAX_ROWS-1:0]               head;
+  logic     [   MAX_ROWS-1:0]               pop;
+  logic                                     advance;
+  logic                                     final_fire;
 
   // banks
-  logic       [LANE_GROUPS-1:0][MAX_ROWS-1:0] grant;
-  logic       [LANE_GROUPS-1:0]               bank_idle;
+  logic     [LANE_GROUPS-1:0][MAX_ROWS-1:0] grant;
+  logic     [LANE_GROUPS-1:0]               bank_idle;
 
   // ---------------------------------------------------------------------------
   // Input beats

@@ -56,7 +56,8 @@ module alm_rr_row
   logic         fifo_write_ptr;
 
   // The next position and both word comparisons are kept in registers, so
-  // that the accept decision and the combining multiplexers start from flops.
+  // that the accept decision and the combining multiplexers start from flops
+  // and the beat's symbol count.
   assign following = two_symbols ? step(second, walk) : second;
   assign second_next = step(following, walk);
   assign second_setup = step(current, walk);

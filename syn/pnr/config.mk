@@ -77,6 +77,7 @@ export PLACE_PINS_ARGS     = $(foreach edge,$(PNR_PIN_EXCLUDE_$(PNR_UNIT)),-excl
 # build reaches at the fast corner. PNR_HOLD_BUFFERS_<unit> gives a build a
 # further hold repair after the clock tree, with that cap in percent.
 PNR_HOLD_BUFFERS_job_slots    = 50
+PNR_HOLD_BUFFERS_out_dma      = 50
 PNR_HOLD_BUFFERS_rr_row_start = 50
 
 ifneq ($(PNR_HOLD_BUFFERS_$(PNR_UNIT)),)

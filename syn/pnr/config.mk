@@ -73,10 +73,12 @@ PNR_PIN_EXCLUDE_ldpc_dp    = left:* right:* bottom:*
 
 export PLACE_PINS_ARGS     = $(foreach edge,$(PNR_PIN_EXCLUDE_$(PNR_UNIT)),-exclude $(edge))
 
-# Hold repair stops when its buffers reach a fifth of the cells, which every
-# build reaches at the fast corner. PNR_HOLD_BUFFERS_<unit> gives a build a
+# Hold repair stops when its buffers reach a fifth of the cells, which most
+# builds reach at the fast corner. PNR_HOLD_BUFFERS_<unit> gives a build a
 # further hold repair after the clock tree, with that cap in percent.
+PNR_HOLD_BUFFERS_harq_table   = 50
 PNR_HOLD_BUFFERS_job_slots    = 50
+PNR_HOLD_BUFFERS_ldpc_dp      = 50
 PNR_HOLD_BUFFERS_out_dma      = 50
 PNR_HOLD_BUFFERS_rr_row_start = 50
 

@@ -35,7 +35,8 @@ it. A test named "not yet written" does not exist in the repository.
        write-back responses.
      - rr: back_to_back_on_one_context; job_ctrl: fill_waits_for_earlier_write_back; out_dma: record_waits_for_writeback;
        top_harq_random (several jobs on one context in flight, each job's
-       write-back compared with the model); formal: alm_harq_table
+       write-back compared with the model); top_harq_multi_cb (the same
+       with TBs of four and five CBs); formal: alm_harq_table
    * - 2
      - A new TB on a context with a stale, longer buffer; its RV2
        retransmission raises the high-water column and reads columns the new
@@ -66,7 +67,8 @@ it. A test named "not yet written" does not exist in the repository.
        last job that passed its first fill.
      - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors and
        abort_mid_job; top_axi_errors: write_back_error; top_abort:
-       retransmission on every aborted context; top_recovery_multi_cb
+       retransmission on every aborted context; top_recovery_multi_cb;
+       top_abort_four_cb; top_harq_errors_four_cb
    * - 6
      - Units sampling an abort at different CB boundaries shift one CB's LLRs
        into the next job.
@@ -75,7 +77,8 @@ it. A test named "not yet written" does not exist in the repository.
        abort at its own boundary.
      - rr: abort_mid_job; out_dma: aborted_before_first_cb; top_abort:
        abort_one_job_at_random_cycles and abort_all_at_random_cycles;
-       top_recovery_multi_cb (abort of three-CB jobs)
+       top_recovery_multi_cb (abort of three-CB jobs); top_abort_four_cb
+       (abort of four- and five-CB jobs on both graphs)
    * - 7
      - Chaining fixed powers of the CRC matrix gives A^(a + 2^j), so the CB
        CRC fails at all but one lifting size.
@@ -127,7 +130,9 @@ it. A test named "not yet written" does not exist in the repository.
      - serious
      - Readability is decided at the first fill from the last job that
        passed its own first fill, not from the setup-time owner.
-     - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors
+     - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors;
+       top_harq_errors_four_cb (write-back error in the first, a middle and
+       the last CB with a queued retransmission)
    * - 15
      - A context reassigned to another process with equal NDI and geometry
        is taken as a retransmission.
@@ -147,7 +152,8 @@ it. A test named "not yet written" does not exist in the repository.
      - serious
      - CTRL.RESUME refetches the failed index; CTRL.SKIP writes it off and
        drops its packet.
-     - job_ctrl: descriptor_read_error_resume_and_skip; top_regs
+     - job_ctrl: descriptor_read_error_resume_and_skip; top_regs;
+       top_out_errors_four_cb
    * - 18
      - An output address without alignment lets a 16-beat payload burst
        cross 4 KB.

@@ -29,77 +29,118 @@ P = 64.
 The testbenches are listed in the next table. ``make test`` runs them all and
 ``make test T=<name>`` runs one.
 
-======================  =========================================================
-Test                    Scope
-======================  =========================================================
-fifo, skid,             common blocks
+==========================  =========================================================
+Test                        Scope
+==========================  =========================================================
+fifo, skid,                 common blocks
 seq_div, ram
-job_ctrl                registers, ring fetch, derived parameters, parameter
-                        errors, HARQ classification, retirement, descriptor read
-                        errors with RESUME and SKIP
-descrambler             descrambler alone, jump-ahead across the offset range
-fe                      layer demapper to CB splitter: every modulation, one and
-                        two layers, zero scale, clip levels, short and long
-                        packets, backpressure
-rr                      rate recovery, CB buffers and HARQ manager against the
-                        model's circular buffer and soft-buffer memory
-ldpc                    decoder against the bit-exact model, cycles per iteration
-crc_deseg               CB CRC at every lifting size, TB CRC, payload packing
-out_dma                 payload bursts, strobes, 4 KB splits, records, errors
-top_regs                register access through the top, first cycle after reset
-top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
-                        every modulation, RV and layer count, noisy TBs, jobs
-                        in flight with AXI and stream backpressure, short and
-                        long packets, parameter errors, zero scale, register
-                        writes in flight, reset in mid-traffic
-top_e2e_large           top level at P = 384: TBs of two and three CBs with two
-                        E sizes, noisy multi-CB TBs, segmentation rejections
-top_e2e_random          top level at P = 64 and 96 (``top_e2e_random_p96``):
-                        random TB shapes, noise, decoder settings, ring sizes,
-                        memory latency and backpressure, on fixed seeds
-top_abort               top level at P = 64: ABORT of one index and of all jobs
-                        at random cycles, at the end of a packet and after a
-                        payload burst, and while the ring is halted, under AXI
-                        and stream backpressure, with records, payloads and
-                        every soft-buffer region checked against the model,
-                        queued and later retransmissions on the aborted
-                        contexts (combined exactly when the job wrote its
-                        buffer back in full), later jobs bit-exact, and ABORT
-                        of retired and unfetched indices
-top_axi_errors          top level at P = 64: SLVERR and DECERR on descriptor
-                        reads (RESUME and SKIP), HARQ prefetch reads, write-back,
-                        payload and record writes, alone and together, beside
-                        traffic on other contexts, with records, STATUS, the
-                        interrupt, queued retransmissions and every soft-buffer
-                        region checked against the model
-top_recovery_multi_cb   top level at P = 288 with TBs of three CBs: ABORT
-                        while the CBs are streaming, combining, being written
-                        back and being written out, with the per-CB record
-                        status, whole-CB write-back and the context's
-                        readable state checked, SLVERR on the second
-                        write-back burst of the middle CB with the last CB
-                        still written back and a queued retransmission
-                        becoming HARQ_LOST, DECERR on one CB's prefetch, and
-                        DECERR on a payload of several bursts
-top_harq_combine        top level at P = 64: TBs that fail their TB CRC at RV0
-                        and pass after combining, on both graphs at a low and a
-                        high rate, with a modulation change and a limited buffer
-                        that the retransmissions wrap, each job's soft-buffer
-                        write-back compared with the model
-top_harq_random         top level at P = 64: random HARQ traffic on 18 contexts
-                        with random RV orders, NDI toggles, NEW_CTX reuse,
-                        limited buffer on and off, eight jobs in flight and
-                        random memory latency and backpressure, each job's
-                        soft-buffer write-back compared with the model
-top_lifting_sweep       top level at P = 384 (perf suite): noiseless TBs at all
-                        51 lifting sizes on both graphs, decoded in one
-                        iteration, and with early termination in one or two
-top_scr_offset          top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
-                        noiseless and noisy TBs and on retransmissions
-top_throughput          decoded payload rate at Zc = 384 against the targets
-top_latency             last input beat to last record at Zc = 384, at carrier
-                        pace against the target and at full rate
-======================  =========================================================
+job_ctrl                    registers, ring fetch, derived parameters, parameter
+                            errors, HARQ classification, retirement, descriptor read
+                            errors with RESUME and SKIP
+descrambler                 descrambler alone, jump-ahead across the offset range
+fe                          layer demapper to CB splitter: every modulation, one and
+                            two layers, zero scale, clip levels, short and long
+                            packets, backpressure
+rr                          rate recovery, CB buffers and HARQ manager against the
+                            model's circular buffer and soft-buffer memory
+ldpc                        decoder against the bit-exact model, cycles per iteration
+crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
+out_dma                     payload bursts, strobes, 4 KB splits, records, errors
+top_regs                    register access through the top, first cycle after reset
+top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
+                            every modulation, RV and layer count, noisy TBs, jobs
+                            in flight with AXI and stream backpressure, short and
+                            long packets, parameter errors, zero scale, register
+                            writes in flight, reset in mid-traffic
+top_e2e_large               top level at P = 384: TBs of two and three CBs with two
+                            E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_random              top level at P = 64 and 96 (``top_e2e_random_p96``):
+                            random TB shapes, noise, decoder settings, ring sizes,
+                            memory latency and backpressure, on fixed seeds
+top_abort                   top level at P = 64: ABORT of one index and of all jobs
+                            at random cycles, at the end of a packet and after a
+                            payload burst, and while the ring is halted, under AXI
+                            and stream backpressure, with records, payloads and
+                            every soft-buffer region checked against the model,
+                            queued and later retransmissions on the aborted
+                            contexts (combined exactly when the job wrote its
+                            buffer back in full), later jobs bit-exact, and ABORT
+                            of retired and unfetched indices
+top_axi_errors              top level at P = 64: SLVERR and DECERR on descriptor
+                            reads (RESUME and SKIP), HARQ prefetch reads, write-back,
+                            payload and record writes, alone and together, beside
+                            traffic on other contexts, with records, STATUS, the
+                            interrupt, queued retransmissions and every soft-buffer
+                            region checked against the model
+top_recovery_multi_cb       top level at P = 288 with TBs of three CBs: ABORT
+                            while the CBs are streaming, combining, being written
+                            back and being written out, with the per-CB record
+                            status, whole-CB write-back and the context's
+                            readable state checked, SLVERR on the second
+                            write-back burst of the middle CB with the last CB
+                            still written back and a queued retransmission
+                            becoming HARQ_LOST, DECERR on one CB's prefetch, and
+                            DECERR on a payload of several bursts
+top_abort_four_cb           top level at P = 320 with TBs of four and five CBs on
+                            both graphs: ABORT of one index or of every slot at a
+                            random cycle after the victim's first input beat, on
+                            first transmissions and retransmissions, with the
+                            per-CB record status, each CB prefetched and written
+                            back in full or not at all as a leading run, every
+                            soft-buffer region and the context's readable state
+                            checked, then a retransmission on every aborted
+                            context and a fresh four-CB job
+top_harq_errors_four_cb     top level at P = 320 with TBs of four and five CBs:
+                            SLVERR and DECERR on a HARQ prefetch and on a
+                            write-back burst in the first, a middle and the last
+                            CB, on both graphs, with the other CBs read and
+                            written in full, the failing CB's later bursts held
+                            back after the error response, queued
+                            retransmissions becoming HARQ_LOST, later
+                            retransmissions combining, and every soft-buffer
+                            region checked against the model
+top_out_errors_four_cb      top level at P = 320 with TBs of four CBs: SLVERR and
+                            DECERR on a payload line of the first, a middle and
+                            the last CB, a record error on a two-beat record, and
+                            descriptor read errors with RESUME and SKIP while
+                            four-CB jobs of both graphs run, with the
+                            retransmissions after them combining
+top_harq_combine            top level at P = 64: TBs that fail their TB CRC at RV0
+                            and pass after combining, on both graphs at a low and a
+                            high rate, with a modulation change and a limited buffer
+                            that the retransmissions wrap, each job's soft-buffer
+                            write-back compared with the model
+top_harq_random             top level at P = 64: random HARQ traffic on 18 contexts
+                            with random RV orders, NDI toggles, NEW_CTX reuse,
+                            limited buffer on and off, eight jobs in flight and
+                            random memory latency and backpressure, each job's
+                            soft-buffer write-back compared with the model
+top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
+                            graphs that fail their TB CRC at RV0 and pass after
+                            combining, over all four RVs with a modulation change
+                            and a limited buffer that the retransmissions wrap,
+                            interleaved with eight jobs in flight, each job's
+                            write-back checked in CB and address order against
+                            the model's buffer after that job
+top_recovery_four_cb_long   top level at P = 320 (perf suite, seeds 2 and 3):
+                            twelve random abort trials on four- and five-CB jobs,
+                            and every error class of ``top_harq_errors_four_cb``
+                            and ``top_out_errors_four_cb`` at the first, a middle
+                            and the last CB on each graph
+top_lifting_sweep           top level at P = 384 (perf suite): noiseless TBs at all
+                            51 lifting sizes on both graphs, decoded in one
+                            iteration, and with early termination in one or two
+top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
+                            noiseless and noisy TBs and on retransmissions
+top_throughput              decoded payload rate at Zc = 384 against the targets
+top_latency                 last input beat to last record at Zc = 384, at carrier
+                            pace against the target and at full rate
+==========================  =========================================================
+
+The segmentation rule gives C from Kcb alone, so no TB has two CBs below
+Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
+K' above 2,886 on graph 2 and above 6,342 on graph 1, which Zc = 320 is the
+first lifting size to hold, so the four-CB tests run at P = 320.
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
@@ -118,21 +159,25 @@ that carries each. A case whose test is not yet written is marked so.
 Case                                               Test
 =================================================  ==============================================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
-Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random
+Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random,
+                                                   top_harq_multi_cb
 Retransmission changing the modulation order       rr, top_e2e, top_harq_combine, top_harq_random
 NDI toggle on a context holding stale data         rr, top_e2e, top_harq_random
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl, top_harq_random
-RV0 failure passing after combining                top_harq_combine
+RV0 failure passing after combining                top_harq_combine, top_harq_multi_cb
 Every lifting size on both graphs, noiseless       top_lifting_sweep (perf)
 SCR_OFFSET from 0 to 2^24 - 1                      descrambler, top_scr_offset
-Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors
+Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors,
+                                                   top_out_errors_four_cb
 Payload starting 32 to 512 bytes below 4 KB        out_dma
 Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
-                                                   top_recovery_multi_cb
+                                                   top_recovery_multi_cb,
+                                                   top_harq_errors_four_cb
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
-                                                   top_recovery_multi_cb
+                                                   top_recovery_multi_cb,
+                                                   top_abort_four_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 =================================================  ==============================================
 

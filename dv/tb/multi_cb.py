@@ -219,7 +219,7 @@ async def abort_trial(harness, contexts, draw, seed, victims, everything=False, 
 
     # a random cycle from the victim's first beat to about its record
     params = victim.result.params
-    span = 2 * len(victim.beats) + params.c * 900
+    span = len(victim.beats) + params.c * 300
     log = harness.log
     for _ in range(100_000):
         if len(log.starts) > victim.extra["packet"]:

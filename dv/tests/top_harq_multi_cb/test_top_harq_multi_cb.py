@@ -11,7 +11,7 @@ from alm_model.scenario import Job
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
 
-# Four CBs need Zc = 320 on either graph (see tb/multi_cb.py)
+# Four CBs first fit at Zc = 320 on either graph
 P = 320
 
 

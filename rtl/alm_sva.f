@@ -4,6 +4,7 @@ common/alm_seq_div_sva.sv
 common/alm_ram_1rw_sva.sv
 common/alm_ram_1r1w_sva.sv
 common/alm_common_bind.sv
+job/alm_job_slots_sva.sv
 job/alm_job_ctrl_sva.sv
 job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv
@@ -13,6 +14,9 @@ out/alm_out_dma_sva.sv
 out/alm_out_bind.sv
 rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv
+rr/alm_rr_row_start_sva.sv
+rr/alm_rr_row_sva.sv
+rr/alm_rr_bank_sva.sv
 rr/alm_harq_prefetch_sva.sv
 rr/alm_harq_writeback_sva.sv
 rr/alm_harq_mgr_sva.sv

@@ -19,7 +19,7 @@ from .recovery import (ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RECORD
 # Segmentation depends on Kcb only, so four CBs need K' above 2,886 on graph
 # 2 and above 6,342 on graph 1, which no lifting size below 320 holds.
 P = 320
-WRITEBACK_ID, OUTPUT_ID = 2, 3
+WRITEBACK_ID = 2
 BURST_BYTES = 16 * 32
 RESPONSES = (AxiResp.SLVERR, AxiResp.DECERR)
 
@@ -83,19 +83,12 @@ def again(job, rv):
     return retx
 
 
-def segments(shape):
-    """C of a shape at P."""
-    tbs, bg2, zc, mod, layers, rate = shape
-    job = tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate)
-    return derive(job.desc, p=P).c
-
-
 def positions(c):
     """The first, a middle and the last CB."""
     return (0, c // 2, c - 1)
 
 
-async def start(dut, salt, watchdog=3_000_000):
+async def start(dut, salt, watchdog=400_000):
     harness = Harness(dut, P, seeded=SEEDED, ring_size=8, read_latency=40, write_latency=60)
     await harness.start(watchdog, salt=salt)
     harness.memory.backpressure(0.3, salt=salt)
@@ -197,7 +190,7 @@ def prefetch_rules(harness, job):
 
 
 async def abort_trial(harness, contexts, draw, seed, victims, everything=False, retransmit=False):
-    """Four-CB jobs aborted at a random cycle beside a one-CB job, then follow-ups.
+    """Jobs of four or five CBs aborted at a random cycle beside a one-CB job, then follow-ups.
 
     victims are shapes. With everything set the abort names every slot,
     otherwise the first victim's index. With retransmit set the first
@@ -336,17 +329,19 @@ async def prefetch_errors(harness, contexts, seed, shapes):
             errors.append(f"job {job.number}: no prefetch read of CB {cb} failed")
         if not job.result.status & record.HARQ_RD_ERR:
             errors.append(f"job {job.number}: model sets no HARQ_RD_ERR")
-        if [c.read_error for c in job.result.cbs] != [r == cb for r in range(params.c)]:
-            errors.append(f"job {job.number}: model read errors {[c.read_error for c in job.result.cbs]}")
+        flags = [entry.read_error for entry in job.result.cbs]
+        if flags != [r == cb for r in range(params.c)]:
+            errors.append(f"job {job.number}: model read errors {flags}")
         length = writeback_length(params, params.hw_old)
         for other in range(params.c):
             if other == cb:
                 continue
             start = cb_address(params, other)
-            beats = sum(entry[3] for entry in harness.log.reads_of(start, start + params.cb_stride, 1)
-                        if entry[0] >= job.extra["posted"])
+            reads = harness.log.reads_of(start, start + params.cb_stride, 1)
+            beats = sum(entry[3] for entry in reads if entry[0] >= job.extra["posted"])
             if beats * 32 != length:
-                errors.append(f"job {job.number}: CB {other} prefetched {beats * 32} of {length} bytes")
+                errors.append(f"job {job.number}: CB {other} prefetched {beats * 32} of "
+                              f"{length} bytes")
     assert not errors, "\n".join(errors)
     cocotb.log.info("prefetch errors in CBs %s", [(job.result.params.c, cb) for job, cb in failing])
 
@@ -612,4 +607,4 @@ async def descriptor_error(harness, contexts, seed, shapes, command):
 
 __all__ = ["P", "BG1_FOUR", "BG2_FOUR", "BG2_FIVE", "SIDE", "Contexts", "start", "abort_trial",
            "prefetch_errors", "write_back_errors", "payload_errors", "record_error",
-           "descriptor_error", "segments", "RESUME", "SKIP"]
+           "descriptor_error", "RESUME", "SKIP"]

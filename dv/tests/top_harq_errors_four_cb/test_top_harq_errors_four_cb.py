@@ -4,7 +4,8 @@
 
 import cocotb
 
-from tb.multi_cb import BG1_FOUR, BG2_FIVE, BG2_FOUR, Contexts, prefetch_errors, start, write_back_errors
+from tb.multi_cb import (BG1_FOUR, BG2_FIVE, BG2_FOUR, Contexts, prefetch_errors, start,
+                         write_back_errors)
 
 
 @cocotb.test()

@@ -156,4 +156,4 @@ async def run_cases(dut, cases, interleave, watchdog, busy=0.0):
 @cocotb.test()
 async def combine_multi_cb_contexts_interleaved(dut):
     """Three contexts of four and five CBs interleaved, all four RVs, eight jobs in flight."""
-    await run_cases(dut, CASES, interleave=True, watchdog=3_000_000, busy=0.3)
+    await run_cases(dut, CASES, interleave=True, watchdog=400_000, busy=0.3)

@@ -17,7 +17,7 @@ TRIALS = 12
 async def abort_at_random_cycles_long(dut):
     """Twelve random abort trials: victims of both graphs, one index or every slot,
     first transmissions and retransmissions."""
-    harness = await start(dut, 311 + seed(), watchdog=8_000_000)
+    harness = await start(dut, 311 + seed(), watchdog=1_500_000)
     draw = rng(321)
     contexts = Contexts()
     reached = []
@@ -33,7 +33,7 @@ async def abort_at_random_cycles_long(dut):
 @cocotb.test()
 async def harq_errors_every_cb_position_both_graphs(dut):
     """Prefetch and write-back errors in the first, a middle and the last CB on each graph."""
-    harness = await start(dut, 331 + seed(), watchdog=8_000_000)
+    harness = await start(dut, 331 + seed(), watchdog=1_500_000)
     contexts = Contexts()
     for graph, shapes in enumerate((BG1_FOUR, BG2_FOUR + [BG2_FIVE])):
         base = 33000 + 1000 * graph
@@ -45,7 +45,7 @@ async def harq_errors_every_cb_position_both_graphs(dut):
 async def output_errors_every_cb_position_both_graphs(dut):
     """Payload errors in the first, a middle and the last CB on each graph, record and
     descriptor errors on both graphs."""
-    harness = await start(dut, 341 + seed(), watchdog=8_000_000)
+    harness = await start(dut, 341 + seed(), watchdog=1_500_000)
     contexts = Contexts()
     for graph, shapes in enumerate((BG1_FOUR, BG2_FOUR + [BG2_FIVE])):
         base = 34000 + 1000 * graph

@@ -526,3 +526,19 @@ but above the 70-minute aim. Most of the CPU time of the top-level runs is
 spent in the Python model and vector generation, and the coverage step
 repeats every run of the test step under Verilator. The apt and pip
 installs took under ten seconds with the packages already present.
+
+The four-CB folders at P = 320 were added after that run. Their times from
+``make test`` with one job at a time, on the machine shared with other work,
+are given in the next table. Together they add about 22 CPU minutes to the
+test step. The coverage step repeats them under Verilator, which was not
+measured, so the two-core estimate above grows by an estimated 20 minutes
+or more.
+
+=========================  ======  =======
+Folder                     CPU s   Wall s
+=========================  ======  =======
+top_abort_four_cb          268     376
+top_harq_errors_four_cb    382     451
+top_harq_multi_cb          449     587
+top_out_errors_four_cb     243     236
+=========================  ======  =======

@@ -90,3 +90,28 @@ report_checks -path_count 10000000 -format end > $out/endpoints.rpt
 foreach unit $units {
   report_checks -to $unit/* -path_count 3 -format full > $out/paths_$unit.rpt
 }
+
+# -----------------------------------------------------------------------------
+# Paths from input ports to output ports
+# -----------------------------------------------------------------------------
+
+# Every input bit is traced through logic to the endpoints it reaches, and each
+# output port among them is one line. The closing count lets a reader tell a
+# report without paths from one that stopped early.
+set channel [open $out/port_paths.rpt w]
+set inputs [all_inputs -no_clocks]
+set paths 0
+foreach input $inputs {
+  set from [get_full_name $input]
+  foreach endpoint [get_fanout -from $input -endpoints_only] {
+    if {[get_property $endpoint is_port]} {
+      puts $channel "path $from -> [get_full_name $endpoint]"
+      incr paths
+    }
+  }
+}
+puts $channel "inputs [llength $inputs] paths $paths"
+close $channel
+
+# The same paths as timed, one line for each output reached
+report_checks -from $inputs -to [all_outputs] -path_count 10000000 -format end > $out/port_timing.rpt

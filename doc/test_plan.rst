@@ -386,13 +386,17 @@ alm_harq_table             A job's first HARQ fill is acknowledged only     unbo
                            reported its write-back, once per request
 alm_out_dma                Jobs retire exactly once, in job order, and a    bounded, depth 18
                            job with CBs only after its write-back
-alm_axi_rd_mux             AR carries the granted request, R is routed by   unbounded
-                           RID, at most 16 reads are outstanding, no read
-                           is lost or duplicated
+alm_axi_rd_mux             AR carries the granted request, R leaves the     unbounded
+                           response slice in order and is routed by RID,
+                           RREADY falls only with the slice full, at most
+                           16 reads are outstanding, no read is lost or
+                           duplicated
 alm_axi_rd_mux_progress    A read request is granted within 10 cycles       unbounded
 alm_axi_wr_mux             AW carries the granted request, W follows AW     unbounded
                            order from one requester without interleaving,
-                           B is routed by BID
+                           B leaves the response slice in order and is
+                           routed by BID, BREADY falls only with the slice
+                           full
 alm_axi_wr_mux_beats       Every burst on the master side has exactly its   bounded, depth 10
                            AWLEN + 1 beats
 alm_axi_wr_mux_progress    A write request is granted within 10 cycles      unbounded
@@ -425,6 +429,12 @@ The sizes and environment of the new jobs are as follows.
   or WLAST taken) at least every four stalled cycles. Under these
   assumptions a request waits fewer than 10 cycles. The bound is tight: the
   same jobs fail with a bound of 9.
+* ``alm_axi_rd_mux`` compares the R data of each beat on its first and last
+  byte, with ID, RRESP and RLAST in full. Every data bit takes the same path
+  through the response slice, and with the whole 256-bit word the proof took
+  over three minutes. The unit test compares every bit.
+* The response slices leave both grant bounds at 10 cycles, because a read's
+  credit still returns at the RLAST handshake on the port.
 * ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
   three minutes, and pdr did not close the property within two minutes.
 

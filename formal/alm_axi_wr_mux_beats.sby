@@ -1,4 +1,4 @@
-# asserts: 13
+# asserts: 15
 [options]
 mode bmc
 depth 10
@@ -7,11 +7,12 @@ depth 10
 abc bmc3
 
 [script]
-read_slang -D FORMAL_BEATS --top alm_axi_wr_mux_formal alm_pkg.sv alm_axi_wr_if.sv alm_axi_wr_mux.sv alm_axi_wr_mux_formal.sv
+read_slang -D FORMAL_BEATS --top alm_axi_wr_mux_formal alm_pkg.sv alm_axi_wr_if.sv alm_axi_resp_slice.sv alm_axi_wr_mux.sv alm_axi_wr_mux_formal.sv
 prep -top alm_axi_wr_mux_formal
 
 [files]
 ../rtl/common/alm_pkg.sv
 ../rtl/common/alm_axi_wr_if.sv
+../rtl/common/alm_axi_resp_slice.sv
 ../rtl/job/alm_axi_wr_mux.sv
 alm_axi_wr_mux_formal.sv

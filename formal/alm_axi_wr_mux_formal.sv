@@ -231,6 +231,38 @@ module alm_axi_wr_mux_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Responses taken on the master side and not yet passed on, oldest first
+  // ---------------------------------------------------------------------------
+
+  logic [1:0][AXI_ID_W-1:0] held_id;
+  logic [1:0][         1:0] held_resp;
+  logic [1:0]               held_responses;
+  logic                     response_in;
+  logic                     response_out;
+  logic                     just_reset;
+
+  assign response_in  = m_axi_bvalid && m_axi_bready;
+  assign response_out = (harq.b_valid && harq.b_ready) || (out.b_valid && out.b_ready)
+                     || (held_responses != '0 && held_id[0] != ID_HARQ_WR && held_id[0] != ID_OUT);
+
+  always_ff @(posedge clk) begin
+    just_reset <= !rst_n;
+    if (!rst_n) begin
+      held_responses <= '0;
+    end else begin
+      held_responses <= held_responses + 2'(response_in) - 2'(response_out);
+      if (response_out) begin
+        held_id[0]   <= held_id[1];
+        held_resp[0] <= held_resp[1];
+      end
+      if (response_in) begin
+        held_id[held_responses-2'(response_out)]   <= m_axi_bid;
+        held_resp[held_responses-2'(response_out)] <= m_axi_bresp;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -263,15 +295,21 @@ module alm_axi_wr_mux_formal
                                        || m_axi_wlast == (beat == queue_len[head]));
 `endif
 
-  // B goes to the requester named by BID
+  // B goes, in order, to the requester named by BID, and a response of
+  // another ID is dropped
+  a_b_held          : assert property (@(posedge clk) !rst_n || held_responses <= 2'd2);
   a_b_valid         : assert property (@(posedge clk) !rst_n
-                                       || ({harq.b_valid, out.b_valid, harq.b_resp, out.b_resp}
-                                           == {m_axi_bvalid && m_axi_bid == ID_HARQ_WR,
-                                               m_axi_bvalid && m_axi_bid == ID_OUT,
-                                               m_axi_bresp, m_axi_bresp}));
-  a_b_ready         : assert property (@(posedge clk) !rst_n || !m_axi_bvalid
-                                       || m_axi_bready == ((m_axi_bid == ID_HARQ_WR) ? harq_b_ready
-                                                         : (m_axi_bid == ID_OUT) ? out_b_ready : 1'b1));
+                                       || ({harq.b_valid, out.b_valid}
+                                           == {held_responses != '0 && held_id[0] == ID_HARQ_WR,
+                                               held_responses != '0 && held_id[0] == ID_OUT}));
+  a_b_resp          : assert property (@(posedge clk) !rst_n || held_responses == '0
+                                       || ({harq.b_resp, out.b_resp}
+                                           == {held_resp[0], held_resp[0]}));
+
+  // BREADY is low in the cycle after reset, then refuses a response only
+  // with two responses held
+  a_b_ready         : assert property (@(posedge clk) !rst_n
+                                       || m_axi_bready == (!just_reset && held_responses != 2'd2));
 
 `ifdef FORMAL_PROGRESS
   // ---------------------------------------------------------------------------

@@ -13,6 +13,7 @@ common/alm_axi_rd_if.sv
 common/alm_axi_wr_if.sv
 common/alm_fifo.sv
 common/alm_skid.sv
+common/alm_axi_resp_slice.sv
 common/alm_seq_div.sv
 common/alm_ram_1rw.sv
 common/alm_ram_1r1w.sv

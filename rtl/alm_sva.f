@@ -1,5 +1,6 @@
 common/alm_fifo_sva.sv
 common/alm_skid_sva.sv
+common/alm_axi_resp_slice_sva.sv
 common/alm_seq_div_sva.sv
 common/alm_ram_1rw_sva.sv
 common/alm_ram_1r1w_sva.sv

@@ -10,6 +10,8 @@ bind alm_fifo alm_fifo_sva #(
 
 bind alm_skid alm_skid_sva #(.WIDTH(WIDTH)) u_alm_skid_sva (.*);
 
+bind alm_axi_resp_slice alm_axi_resp_slice_sva #(.WIDTH(WIDTH)) u_alm_axi_resp_slice_sva (.*);
+
 bind alm_seq_div alm_seq_div_sva #(
     .DIVIDEND_W(DIVIDEND_W),
     .DIVISOR_W (DIVISOR_W)

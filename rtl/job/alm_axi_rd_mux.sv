@@ -90,23 +90,53 @@ module alm_axi_rd_mux
   // Read data routing
   // ---------------------------------------------------------------------------
 
-  logic to_desc;
-  logic to_harq;
+  // R is routed by the ID of the beat held in the slice, so the requesters'
+  // ready never reaches RREADY in the same cycle
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } r_beat_t;
 
-  assign to_desc = (m_axi_rid == ID_DESC);
-  assign to_harq = (m_axi_rid == ID_HARQ_RD);
+  r_beat_t r_in;
+  r_beat_t r_held;
+  logic    r_held_valid;
+  logic    r_held_ready;
+  logic    to_desc;
+  logic    to_harq;
 
-  assign desc.r_valid = m_axi_rvalid && to_desc;
-  assign harq.r_valid = m_axi_rvalid && to_harq;
-  assign desc.r_data = m_axi_rdata;
-  assign harq.r_data = m_axi_rdata;
-  assign desc.r_resp = m_axi_rresp;
-  assign harq.r_resp = m_axi_rresp;
-  assign desc.r_last = m_axi_rlast;
-  assign harq.r_last = m_axi_rlast;
+  assign r_in = '{id: m_axi_rid, data: m_axi_rdata, resp: m_axi_rresp, last: m_axi_rlast};
+
+  alm_axi_resp_slice #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_rvalid),
+      .in_ready (m_axi_rready),
+      .in_data  (r_in),
+      .out_valid(r_held_valid),
+      .out_ready(r_held_ready),
+      .out_data (r_held)
+  );
+
+  assign to_desc = (r_held.id == ID_DESC);
+  assign to_harq = (r_held.id == ID_HARQ_RD);
+
+  assign desc.r_valid = r_held_valid && to_desc;
+  assign harq.r_valid = r_held_valid && to_harq;
+  assign desc.r_data = r_held.data;
+  assign harq.r_data = r_held.data;
+  assign desc.r_resp = r_held.resp;
+  assign harq.r_resp = r_held.resp;
+  assign desc.r_last = r_held.last;
+  assign harq.r_last = r_held.last;
 
   // A beat of an unknown ID is taken and dropped
-  assign m_axi_rready = rst_n && (to_desc ? desc.r_ready : (to_harq ? harq.r_ready : 1'b1));
+  assign r_held_ready = to_desc ? desc.r_ready : (to_harq ? harq.r_ready : 1'b1);
+
+  // The credit returns when RLAST enters the slice
   assign r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
 
 endmodule

@@ -133,17 +133,43 @@ module alm_axi_wr_mux
   // Write responses
   // ---------------------------------------------------------------------------
 
-  logic to_harq;
-  logic to_out;
+  // B is routed by the ID of the response held in the slice, so the
+  // requesters' ready never reaches BREADY in the same cycle
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } b_resp_t;
 
-  assign to_harq      = (m_axi_bid == ID_HARQ_WR);
-  assign to_out       = (m_axi_bid == ID_OUT);
-  assign harq.b_valid = m_axi_bvalid && to_harq;
-  assign out.b_valid  = m_axi_bvalid && to_out;
-  assign harq.b_resp  = m_axi_bresp;
-  assign out.b_resp   = m_axi_bresp;
+  b_resp_t b_in;
+  b_resp_t b_held;
+  logic    b_held_valid;
+  logic    b_held_ready;
+  logic    to_harq;
+  logic    to_out;
+
+  assign b_in = '{id: m_axi_bid, resp: m_axi_bresp};
+
+  alm_axi_resp_slice #(
+      .WIDTH($bits(b_resp_t))
+  ) u_b_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi_bvalid),
+      .in_ready (m_axi_bready),
+      .in_data  (b_in),
+      .out_valid(b_held_valid),
+      .out_ready(b_held_ready),
+      .out_data (b_held)
+  );
+
+  assign to_harq      = (b_held.id == ID_HARQ_WR);
+  assign to_out       = (b_held.id == ID_OUT);
+  assign harq.b_valid = b_held_valid && to_harq;
+  assign out.b_valid  = b_held_valid && to_out;
+  assign harq.b_resp  = b_held.resp;
+  assign out.b_resp   = b_held.resp;
 
   // A response of an unknown ID is taken and dropped
-  assign m_axi_bready = rst_n && (to_harq ? harq.b_ready : (to_out ? out.b_ready : 1'b1));
+  assign b_held_ready = to_harq ? harq.b_ready : (to_out ? out.b_ready : 1'b1);
 
 endmodule

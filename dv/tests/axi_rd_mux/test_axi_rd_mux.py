@@ -223,6 +223,8 @@ class Bench:
         self.in_flight = 0
         self.max_in_flight = 0
         self.switches = 0
+        self.r_stalls = 0
+        self.beats_in = 0
         self.held = {}
 
     def fail(self, text):
@@ -364,7 +366,10 @@ class Bench:
             self.in_flight += 1
 
         # master R
+        if memory.beat is not None and not int(dut.m_axi_rready.value):
+            self.r_stalls += 1
         if memory.beat is not None and int(dut.m_axi_rready.value):
+            self.beats_in += 1
             read, _, _, last = memory.beat
             if any(other.id != read.id and 0 < other.sent for other in memory.reads):
                 self.switches += 1
@@ -444,3 +449,15 @@ async def reset_in_traffic(dut):
     bench.load((60, 120))
     await bench.run()
     bench.finish("after reset")
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Requesters always ready and a memory without R gaps: one beat every cycle, no stall."""
+    bench = Bench(dut, salt=5, ar_busy=0.0, r_gap=0.0, r_busy=0.0, latency=(20, 40))
+    await bench.start()
+    bench.load((40, 120), gap_rate=0.0)
+    await bench.run()
+    assert bench.beats_in > 1000, f"only {bench.beats_in} beats"
+    assert bench.r_stalls == 0, f"RREADY low in {bench.r_stalls} cycles with a beat offered"
+    bench.finish("full rate")

@@ -23,8 +23,9 @@ in this document. The reference model in ``dv/model`` implements it.
 ========
 
 There is one clock and one synchronous active-low reset. Every port is
-sampled on the rising edge of ``clk``. The ports are listed in the following
-table.
+sampled on the rising edge of ``clk``, and every output is driven from
+registers, with no combinational path from an input port. The ports are
+listed in the following table.
 
 =====================  =====  =====  ============================================
 Port                   Dir    Width  Description
@@ -83,9 +84,11 @@ to WLAST unless WREADY is low.
 2.1 Reset
 ---------
 
-While ``rst_n`` is low every valid and ready output is low and ``irq`` is low.
-All sequencing state returns to its reset value. RAM contents are not cleared.
-After ``rst_n`` rises, the register port accepts an access in the first cycle.
+From the first rising edge of ``clk`` at which ``rst_n`` is low, every valid
+and ready output is low and ``irq`` is low until reset ends. All sequencing
+state returns to its reset value. RAM contents are not cleared. After
+``rst_n`` rises, the register port takes accesses from the second cycle on,
+so an access offered in the first cycle is taken at the second rising edge.
 
 A reset discards every job in flight without records. The AXI4 memory and
 the stream source must be reset with the block, because a read response, a

@@ -169,7 +169,9 @@ class Block:
         The memory and register models watch rst_n and drop what they hold.
         The stream source keeps its queue through a reset, so it is cleared
         here. A register read is offered on the raw port in the cycle rst_n
-        rises and must be taken in that cycle. Returns the data read.
+        rises. The port's ready outputs are registers, so the read must be
+        refused in that cycle and taken at the next edge. Returns the data
+        read.
         """
         dut = self.dut
         await FallingEdge(dut.clk)
@@ -190,10 +192,14 @@ class Block:
         dut.s_axil_arvalid.value = 1
         dut.rst_n.value = 1
         await ReadOnly()
+        early = int(dut.s_axil_arready.value)
+        await FallingEdge(dut.clk)
+        await ReadOnly()
         taken = int(dut.s_axil_arready.value)
         await FallingEdge(dut.clk)
         dut.s_axil_arvalid.value = 0
-        assert taken, "read address not taken in the first cycle after reset"
+        assert not early, "read address taken in the first cycle after reset"
+        assert taken, "read address offered as reset ends not taken at the second edge"
 
         # handshakes are judged on the values held before each rising edge
         for _ in range(20):

@@ -104,7 +104,6 @@ module alm_layer_demap
       S_HOLD, S_DROP: s_axis_tready = 1'b1;
       default:        s_axis_tready = 1'b0;
     endcase
-    s_axis_tready = s_axis_tready && rst_n;
   end
 
   assign in_take = s_axis_tvalid && s_axis_tready;

@@ -189,8 +189,8 @@ module alm_job_ctrl_sva
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) reset_taken && !rst_n |-> !s_axil_awready && !s_axil_wready
-                   && !s_axil_arready);
+  assert property (disable iff (1'b0) reset_taken && !rst_n && !$past(rst_n)
+                   |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   a_reset_clears :
   assert property (disable iff (1'b0) clock_low && !rst_n |=> !s_axil_bvalid && !s_axil_rvalid
@@ -199,7 +199,7 @@ module alm_job_ctrl_sva
   a_ready_after_reset :
   assert property (disable iff (1'b0) $rose(
       rst_n
-  ) |-> s_axil_awready && s_axil_wready && s_axil_arready);
+  ) ##1 rst_n |-> s_axil_awready && s_axil_wready && s_axil_arready);
 
   // ===========================================================================
   // HARQ fill wait against write-back reports (also proven formally)

@@ -96,9 +96,20 @@ module alm_regs
   logic [AXIL_ADDR_W-1:0] write_addr;
   logic [AXIL_DATA_W-1:0] write_data;
   logic                   write_full;
+  logic                   port_open;
 
-  assign s_axil_awready = rst_n && !aw_held && !s_axil_bvalid;
-  assign s_axil_wready  = rst_n && !w_held && !s_axil_bvalid;
+  // The port opens one cycle after reset from a register, so that no path
+  // runs from rst_n to a ready output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_open <= 1'b0;
+    end else begin
+      port_open <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = port_open && !aw_held && !s_axil_bvalid;
+  assign s_axil_wready  = port_open && !w_held && !s_axil_bvalid;
   assign s_axil_bresp   = RESP_OKAY;
 
   always_comb begin
@@ -271,7 +282,7 @@ module alm_regs
     endcase
   end
 
-  assign s_axil_arready = rst_n && !s_axil_rvalid;
+  assign s_axil_arready = port_open && !s_axil_rvalid;
   assign s_axil_rresp   = RESP_OKAY;
 
   always_ff @(posedge clk) begin

@@ -463,8 +463,8 @@ module alm_harq_writeback
     end
   end
 
-  assign harq_wr.aw_valid = (aw_state == AW_ADDR) && rst_n;
-  assign harq_wr.w_valid  = (aw_state == AW_DATA) && rst_n;
+  assign harq_wr.aw_valid = (aw_state == AW_ADDR);
+  assign harq_wr.w_valid  = (aw_state == AW_DATA);
   assign harq_wr.w_data   = data_out;
   assign harq_wr.w_strb   = '1;
   assign harq_wr.w_last   = (w_left == 5'd1);

@@ -45,7 +45,8 @@ Unit                        Modules                            Job
 Job control                 alm_job_ctrl, alm_regs,            registers, ring fetch, parameter
                             alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts, slots,
                             alm_harq_table                     abort, interrupt
-AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux     one AXI4 master for four requesters
+AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for four requesters
+                            alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
 Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
@@ -65,6 +66,34 @@ divider, one quotient bit per cycle) and the RAM wrappers ``alm_ram_1rw`` and
 ``alm_ram_1r1w``. A wrapper holds a behavioral array up to 4,096 bits and
 tiles ASAP7 fakeram or fakeregfile macros above that. Every unit has a bound
 checker module with its concurrent assertions.
+
+2.1 AXI master
+--------------
+
+Four requesters share the AXI4 master. The descriptor fetch and the HARQ
+prefetch read through ``alm_axi_rd_mux``, and the HARQ write-back and the
+output DMA write through ``alm_axi_wr_mux``. Each block grants AR or AW to
+its two requesters in turn and registers the granted address before it
+leaves the block. A read is granted only while fewer than 16 are
+outstanding, counted from the grant to the RLAST handshake at the port. The
+write side keeps the requester of each granted burst in a four-entry queue,
+and W is taken from the requester at its head until WLAST.
+
+Responses are routed by ID. R and B first pass a two-entry register slice
+(``alm_axi_resp_slice``), and the ID of the beat held in the slice selects
+the requester. RREADY and BREADY are therefore registers, and a requester's
+ready acts on the port one cycle later. The slice takes a beat in every
+cycle while its output drains and lowers its ready only when both entries
+are full, so R keeps its rate of one beat per cycle. Each response gains
+one cycle of latency. A beat or response of an unknown ID is taken and
+dropped.
+
+No output port depends combinationally on an input port, ``rst_n``
+included. A ready output that must be low in reset comes from a register
+that reset clears, so it is low from the first rising edge in reset and
+rises one cycle after reset ends. This holds for RREADY, BREADY and the
+three ready outputs of the register port. Synthesis lists every path from
+an input port to an output port, and ``make synth`` fails if there is one.
 
 3. Jobs and tokens
 ==================

@@ -4,10 +4,12 @@
 # =============================================================================
 """Summarize a gatesyn run of alm_top by top-level instance.
 
-Reads results.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt and the run's
-log from the synthesis folder. Exits non-zero if a report is missing or a line
-cannot be read, if any endpoint misses the clock, and if an array over 4,096
-bits was built from registers outside the RAM wrappers.
+Reads results.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt,
+port_paths.rpt, port_timing.rpt and the run's log from the synthesis folder.
+Exits non-zero if a report is missing or a line cannot be read, if any
+endpoint misses the clock, if an array over 4,096 bits was built from
+registers outside the RAM wrappers, and if any path runs from an input port to
+an output port without a register.
 """
 
 import argparse
@@ -25,6 +27,10 @@ PATH_START = re.compile(r"^Startpoint (\S+),")
 PATH_CELL = re.compile(r"^\s+[\d.]+\s+[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -> \S+ \((\S+)\)")
 ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of ([\d.]+) ps is (met with|missed by) ([\d.]+) ps")
 MEMORY_LINE = re.compile(r"^\S+ (\S+): (\d+) x (\d+) = (\d+) bits")
+PORT_PATH = re.compile(r"^path (\S+) -> (\S+)$")
+PORT_TOTAL = re.compile(r"^inputs (\d+) paths (\d+)$")
+PORT_TIMED = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+NO_PATH = "no path is found"
 
 
 class ReportError(Exception):
@@ -119,6 +125,46 @@ def read_large_memories(folder):
     return large
 
 
+def read_port_paths(folder):
+    """Return the (input, output) pairs joined by logic alone, traced and timed.
+
+    The traced report ends with the number of inputs and paths, so a report
+    cut short is an error. The timed report gives one line for each output
+    reached, or gatesyn's line for none.
+    """
+    paths = set()
+    total = None
+    for line in read_lines(folder / "port_paths.rpt"):
+        if total is not None:
+            raise ReportError(f"port_paths.rpt: line after the total '{line}'")
+        match = PORT_PATH.match(line)
+        if match:
+            paths.add((match.group(1), match.group(2)))
+            continue
+        match = PORT_TOTAL.match(line)
+        if not match:
+            raise ReportError(f"port_paths.rpt: cannot read '{line}'")
+        total = (int(match.group(1)), int(match.group(2)))
+    if total is None:
+        raise ReportError("port_paths.rpt has no total line")
+    inputs, count = total
+    if inputs == 0 or count != len(paths):
+        raise ReportError(f"port_paths.rpt: {len(paths)} paths listed, total says {count} "
+                          f"over {inputs} inputs")
+
+    timed = set()
+    lines = read_lines(folder / "port_timing.rpt")
+    if not lines:
+        raise ReportError("port_timing.rpt is empty")
+    for line in lines:
+        match = PORT_TIMED.match(line)
+        if match:
+            timed.add((match.group(3), match.group(1)))
+        elif line.strip() != NO_PATH or len(lines) != 1:
+            raise ReportError(f"port_timing.rpt: cannot read '{line}'")
+    return inputs, paths, timed
+
+
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
@@ -134,6 +180,7 @@ def main():
         period, estimate = read_estimate(args.folder)
         endpoints = read_endpoints(args.folder)
         large = read_large_memories(args.folder)
+        inputs, port_paths, port_timed = read_port_paths(args.folder)
         paths = {}
         for unit in args.units:
             if unit in endpoints:
@@ -175,7 +222,15 @@ def main():
         print(f"FAIL timing: {failing} endpoints miss the clock")
     else:
         print("PASS timing")
-    return 1 if large or failing else 0
+    through = port_paths | port_timed
+    if through:
+        print(f"FAIL port paths: {len(through)} paths from an input port to an output port "
+              f"without a register")
+        for start, end in sorted(through):
+            print(f"  {start} -> {end}")
+    else:
+        print(f"PASS port paths: none from the {inputs} input bits to an output port")
+    return 1 if large or failing or through else 0
 
 
 if __name__ == "__main__":

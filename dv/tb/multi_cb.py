@@ -3,6 +3,7 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 from alm_model import record
@@ -88,9 +89,40 @@ def positions(c):
     return (0, c // 2, c - 1)
 
 
+class AwRaised:
+    """Port-log cycle at which AWVALID rose for each AW handshake, by (cycle, id, address).
+
+    A burst counts as issued when AWVALID rises, because it cannot be taken
+    back, so a handshake delayed by AWREADY may follow an error response.
+    """
+
+    def __init__(self, dut, log):
+        self.dut = dut
+        self.log = log
+        self.raised = {}
+        self.pending = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value) or not int(dut.m_axi_awvalid.value):
+                self.pending = None
+                continue
+            if self.pending is None:
+                self.pending = self.log.cycle
+            if int(dut.m_axi_awready.value):
+                key = (self.log.cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value))
+                self.raised[key] = self.pending
+                self.pending = None
+
+
 async def start(dut, salt, watchdog=400_000):
     harness = Harness(dut, P, seeded=SEEDED, ring_size=8, read_latency=40, write_latency=60)
     await harness.start(watchdog, salt=salt)
+    harness.aw_raised = AwRaised(dut, harness.log)
     harness.memory.backpressure(0.3, salt=salt)
     harness.block.stream.stall(0.3, salt=salt + 7)
     return harness
@@ -418,11 +450,13 @@ async def write_back_errors(harness, contexts, seed, shapes):
         if offsets != whole[:len(offsets)] or failed_offset not in offsets:
             errors.append(f"job {job.number}: CB {cb} bursts at {offsets}, expected a leading "
                           f"run of {whole} through {failed_offset}")
-        late = [(cycle, offset) for cycle, offset, _ in own
-                if offset > failed_offset and cycle > answered]
+        raised = harness.aw_raised.raised
+        late = [(raised.get((cycle, WRITEBACK_ID, low + offset), cycle), cycle, offset)
+                for cycle, offset, _ in own if offset > failed_offset]
+        late = [entry for entry in late if entry[0] > answered]
         if late:
-            errors.append(f"job {job.number}: CB {cb} bursts {late} issued after the error "
-                          f"response at cycle {answered}")
+            errors.append(f"job {job.number}: CB {cb} bursts (AWVALID, handshake, offset) "
+                          f"{late} issued after the error response at cycle {answered}")
         if not job.result.status & record.HARQ_WR_ERR:
             errors.append(f"job {job.number}: model sets no HARQ_WR_ERR")
     for job in queued:

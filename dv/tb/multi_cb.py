@@ -453,6 +453,8 @@ async def write_back_errors(harness, contexts, seed, shapes):
         raised = harness.aw_raised.raised
         late = [(raised.get((cycle, WRITEBACK_ID, low + offset), cycle), cycle, offset)
                 for cycle, offset, _ in own if offset > failed_offset]
+        cocotb.log.info("job %d CB %d: error response at cycle %d, later bursts (AWVALID, "
+                        "handshake, offset) %s", job.number, cb, answered, late)
         late = [entry for entry in late if entry[0] > answered]
         if late:
             errors.append(f"job {job.number}: CB {cb} bursts (AWVALID, handshake, offset) "

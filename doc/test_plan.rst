@@ -539,16 +539,16 @@ installs took under ten seconds with the packages already present.
 
 The four-CB folders at P = 320 were added after that run. Their times from
 ``make test`` with one job at a time, on the machine shared with other work,
-are given in the next table. Together they add about 22 CPU minutes to the
+are given in the next table. Together they add about 17 CPU minutes to the
 test step. The coverage step repeats them under Verilator, which was not
-measured, so the two-core estimate above grows by an estimated 20 minutes
-or more.
+measured, so the two-core estimate above grows by an estimated 15 to 20
+minutes.
 
 =========================  ======  =======
 Folder                     CPU s   Wall s
 =========================  ======  =======
-top_abort_four_cb          268     376
-top_harq_errors_four_cb    382     451
-top_harq_multi_cb          449     587
-top_out_errors_four_cb     243     236
+top_abort_four_cb          191     190
+top_harq_errors_four_cb    356     366
+top_harq_multi_cb          269     283
+top_out_errors_four_cb     229     224
 =========================  ======  =======

@@ -20,7 +20,7 @@ package alm_pkg;
   localparam int C2V_W     = 7;
   localparam int JOB_SLOTS = 8;
   localparam int HARQ_CTX  = 64;
-  localparam int CB_MAX    = 128;
+  localparam int CB_MAX    = 160;
   localparam int CB_BUFS   = 3;
 
   // ---------------------------------------------------------------------------
@@ -75,6 +75,11 @@ package alm_pkg;
   localparam int AXIS_USER_W = 16;
   localparam int MAX_READS   = 16;
   localparam int BURST_BEATS = 16;
+
+  // Record: CB counts of one byte in the header line, then one byte per CB
+  localparam int RECORD_COUNT_W = 8;
+  localparam int RECORD_LINES   = (CB_MAX + AXI_STRB_W - 1) / AXI_STRB_W;
+  localparam int RECORD_LINE_W  = $clog2(RECORD_LINES);
 
   localparam int SAMPLE_W = 16;
   localparam int SCALE_W  = 8;

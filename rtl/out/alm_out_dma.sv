@@ -206,12 +206,12 @@ module alm_out_dma
   // Record collection
   // ===========================================================================
 
-  logic [  CB_CNT_W-1:0] rec_cb_count;
-  logic [  CB_CNT_W-1:0] rec_pass_count;
-  logic [  CB_CNT_W-1:0] rec_skip_count;
-  logic                  rec_tb_crc_ok;
-  logic [           1:0] rec_line_index;
-  logic [AXI_DATA_W-1:0] rec_line;
+  logic [      CB_CNT_W-1:0] rec_cb_count;
+  logic [RECORD_COUNT_W-1:0] rec_pass_count;
+  logic [RECORD_COUNT_W-1:0] rec_skip_count;
+  logic                      rec_tb_crc_ok;
+  logic [ RECORD_LINE_W-1:0] rec_line_index;
+  logic [    AXI_DATA_W-1:0] rec_line;
 
   alm_out_record u_record (
       .clk         (clk),
@@ -361,8 +361,8 @@ module alm_out_dma
     header[15:0]   = rec_flags;
     header[31:16]  = slots.param[rec_slot].desc_index;
     header[39:32]  = 8'(rec_cb_count);
-    header[47:40]  = 8'(rec_pass_count);
-    header[55:48]  = 8'(rec_skip_count);
+    header[47:40]  = rec_pass_count;
+    header[55:48]  = rec_skip_count;
     header[95:64]  = slots.param[rec_slot].user_tag;
     header[119:96] = slots.param[rec_slot].tbs;
   end
@@ -447,7 +447,7 @@ module alm_out_dma
   assign w_last = (issue_beat == issue_beats - 1'b1);
   assign w_fire = w_valid && w_ready;
   assign w_done = (issue_state == IS_DROP) && line_out_valid && (issue_beat == issue_beats - 1'b1);
-  assign rec_line_index = 2'(issue_beat - 1'b1);
+  assign rec_line_index = RECORD_LINE_W'(issue_beat - 1'b1);
   assign line_pop       = ((issue_state == IS_W) && (issue_kind == WR_PAYLOAD) && w_fire)
                           || ((issue_state == IS_DROP) && line_out_valid);
 

@@ -5,28 +5,28 @@
 module alm_out_record
   import alm_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // CB status of the job being collected
-    input  logic                  status_valid,
-    input  logic                  crc_ok,
-    input  logic                  skipped,
-    input  logic [    ITER_W-1:0] iterations,
-    input  logic                  last_cb,
-    input  logic                  tb_crc_ok_in,
-    input  logic                  clear,
+    input  logic                      status_valid,
+    input  logic                      crc_ok,
+    input  logic                      skipped,
+    input  logic [        ITER_W-1:0] iterations,
+    input  logic                      last_cb,
+    input  logic                      tb_crc_ok_in,
+    input  logic                      clear,
     // summary
-    output logic [  CB_CNT_W-1:0] cb_count,
-    output logic [  CB_CNT_W-1:0] pass_count,
-    output logic [  CB_CNT_W-1:0] skip_count,
-    output logic                  tb_crc_ok,
+    output logic [      CB_CNT_W-1:0] cb_count,
+    output logic [RECORD_COUNT_W-1:0] pass_count,
+    output logic [RECORD_COUNT_W-1:0] skip_count,
+    output logic                      tb_crc_ok,
     // line r holds the bytes of CBs 32r to 32r+31
-    input  logic [           1:0] line_index,
-    output logic [AXI_DATA_W-1:0] line_data
+    input  logic [ RECORD_LINE_W-1:0] line_index,
+    output logic [    AXI_DATA_W-1:0] line_data
 );
 
   localparam int LineBytes = AXI_DATA_W / 8;
-  localparam int Lines = CB_MAX / LineBytes;
+  localparam int Lines = RECORD_LINES;
   localparam int ByteW = $clog2(LineBytes);
 
   logic [7:0] cb_bytes[Lines][LineBytes];
@@ -51,8 +51,8 @@ module alm_out_record
       tb_crc_ok  <= 1'b0;
     end else if (status_valid) begin
       cb_count   <= cb_count + 1'b1;
-      pass_count <= pass_count + CB_CNT_W'(crc_ok);
-      skip_count <= skip_count + CB_CNT_W'(skipped);
+      pass_count <= pass_count + RECORD_COUNT_W'(crc_ok);
+      skip_count <= skip_count + RECORD_COUNT_W'(skipped);
       tb_crc_ok  <= last_cb && tb_crc_ok_in;
     end
   end

@@ -43,6 +43,10 @@ module alm_job_setup
   localparam int DividendWidth = 26;
   localparam int DivisorWidth = 15;
 
+  // E / Qm reaches 4 * 65535 and E 32 * 65535 before the E1 check rejects it
+  localparam int RowSymbolsW = NRE_W + 2;
+  localparam int LlrsW = RowSymbolsW + 3;
+
   localparam logic [TBS_W-1:0] TbsCrc24Above = TBS_W'(3824);
 
 
@@ -113,17 +117,27 @@ module alm_job_setup
     endcase
   endfunction
 
-  // NL * Qm * count by one add and shifts, Qm being 2, 4, 6 or 8
-  function automatic logic [E_W-1:0] symbols_to_llrs(logic [NRE_W-1:0] count, logic [3:0] qm,
-                                                     logic two_layers);
-    logic [E_W-1:0] times_half_qm;
-    unique case (qm)
-      4'd4:    times_half_qm = E_W'(count) << 1;
-      4'd6:    times_half_qm = E_W'(count) + (E_W'(count) << 1);
-      4'd8:    times_half_qm = E_W'(count) << 2;
-      default: times_half_qm = E_W'(count);
+  // NL * count by one add and a shift, NL being 1 to 4
+  function automatic logic [RowSymbolsW-1:0] times_layers(logic [NRE_W-1:0] count,
+                                                          logic [1:0] layers_minus_1);
+    unique case (layers_minus_1)
+      2'd1:    return RowSymbolsW'(count) << 1;
+      2'd2:    return RowSymbolsW'(count) + (RowSymbolsW'(count) << 1);
+      2'd3:    return RowSymbolsW'(count) << 2;
+      default: return RowSymbolsW'(count);
     endcase
-    return times_half_qm << (two_layers ? 2 : 1);
+  endfunction
+
+  // Qm * symbols by one add and shifts, Qm being 2, 4, 6 or 8
+  function automatic logic [LlrsW-1:0] times_qm(logic [RowSymbolsW-1:0] symbols, logic [3:0] qm);
+    logic [LlrsW-1:0] times_half_qm;
+    unique case (qm)
+      4'd4:    times_half_qm = LlrsW'(symbols) << 1;
+      4'd6:    times_half_qm = LlrsW'(symbols) + (LlrsW'(symbols) << 1);
+      4'd8:    times_half_qm = LlrsW'(symbols) << 2;
+      default: times_half_qm = LlrsW'(symbols);
+    endcase
+    return times_half_qm << 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -146,28 +160,28 @@ module alm_job_setup
       desc.desc_index <= desc_index;
       desc.no_record  <= desc_skip;
       if (!desc_skip) begin
-        desc.tbs          <= word[0][23:0];
-        desc.n_re         <= word[1][15:0];
-        desc.bg2          <= word[1][16];
-        desc.layers_minus_1 <= {1'b0, word[1][17]};
-        desc.rv           <= word[1][19:18];
-        desc.ndi          <= word[1][20];
-        desc.et_en        <= word[1][21];
-        desc.new_ctx      <= word[1][22];
-        desc.qm           <= {word[1][26:24], 1'b0};
-        desc.iter_max     <= word[1][31:27];
-        desc.zc           <= word[2][8:0];
-        desc.ctx          <= word[2][21:16];
-        desc.tbs_lbrm     <= word[3][23:0];
-        desc.rnti         <= word[4][15:0];
-        desc.n_id         <= word[4][25:16];
-        desc.softbuf_addr <= {word[6][7:0], word[5]};
-        desc.out_addr     <= {word[8][7:0], word[7]};
-        desc.record_addr  <= {word[10][7:0], word[9][31:8], 8'd0};
-        desc.user_tag     <= word[11];
-        desc.scr_offset   <= word[12][SCR_OFFSET_W-1:0];
-        desc.llr_clip     <= desc_llr_clip;
-        desc.ms_offset    <= desc_ms_offset;
+        desc.tbs            <= word[0][23:0];
+        desc.n_re           <= word[1][15:0];
+        desc.bg2            <= word[1][16];
+        desc.layers_minus_1 <= {word[1][23], word[1][17]};
+        desc.rv             <= word[1][19:18];
+        desc.ndi            <= word[1][20];
+        desc.et_en          <= word[1][21];
+        desc.new_ctx        <= word[1][22];
+        desc.qm             <= {word[1][26:24], 1'b0};
+        desc.iter_max       <= word[1][31:27];
+        desc.zc             <= word[2][8:0];
+        desc.ctx            <= word[2][21:16];
+        desc.tbs_lbrm       <= word[3][23:0];
+        desc.rnti           <= word[4][15:0];
+        desc.n_id           <= word[4][25:16];
+        desc.softbuf_addr   <= {word[6][7:0], word[5]};
+        desc.out_addr       <= {word[8][7:0], word[7]};
+        desc.record_addr    <= {word[10][7:0], word[9][31:8], 8'd0};
+        desc.user_tag       <= word[11];
+        desc.scr_offset     <= word[12][SCR_OFFSET_W-1:0];
+        desc.llr_clip       <= desc_llr_clip;
+        desc.ms_offset      <= desc_ms_offset;
       end
     end
   end
@@ -240,10 +254,10 @@ module alm_job_setup
   logic         [        NRE_W-1:0] re_quotient;
   logic         [        NRE_W-1:0] re_ceil;
   logic         [          E_W-1:0] e0;
-  logic         [          E_W-1:0] e1;
+  logic         [        LlrsW-1:0] e1;
   logic         [     CB_CNT_W-1:0] first_e1;
-  logic         [             16:0] row_symbols0;
-  logic         [             16:0] row_symbols1;
+  logic         [  RowSymbolsW-1:0] row_symbols0;
+  logic         [  RowSymbolsW-1:0] row_symbols1;
   logic         [        NCB_W-1:0] ncb;
   logic         [        NCB_W-1:0] ncb_free;
   logic         [        NCB_W-1:0] k0;
@@ -476,11 +490,10 @@ module alm_job_setup
         end
       end
 
+      // E / Qm here and E in SETUP_NCB, one add on each path
       SETUP_E: begin
-        e0           <= symbols_to_llrs(re_quotient, desc.qm, desc.layers_minus_1[0]);
-        e1           <= symbols_to_llrs(re_ceil, desc.qm, desc.layers_minus_1[0]);
-        row_symbols0 <= desc.layers_minus_1[0] ? {re_quotient, 1'b0} : {1'b0, re_quotient};
-        row_symbols1 <= 17'(re_ceil) << desc.layers_minus_1[0];
+        row_symbols0 <= times_layers(re_quotient, desc.layers_minus_1);
+        row_symbols1 <= times_layers(re_ceil, desc.layers_minus_1);
         ncb          <= n_size;
       end
 
@@ -491,6 +504,8 @@ module alm_job_setup
       end
 
       SETUP_NCB: begin
+        e0       <= E_W'(times_qm(row_symbols0, desc.qm));
+        e1       <= times_qm(row_symbols1, desc.qm);
         ncb_free <= ncb - NCB_W'(f);
         k0       <= '0;
         if (ncb < NCB_W'(k_size - 15'(two_zc))) begin
@@ -500,7 +515,7 @@ module alm_job_setup
 
       SETUP_NCB_CHECK: begin
         k0_product <= 21'(ncb) * 21'(k0_numerator(desc.bg2, desc.rv));
-        if (21'(e1) > ({1'b0, 20'(ncb_free) << 4} - 21'(ncb_free))) begin
+        if (e1 > (LlrsW'(ncb_free) << 4) - LlrsW'(ncb_free)) begin
           error <= 1'b1;
         end
       end
@@ -613,7 +628,7 @@ module alm_job_setup
       slot_param.tb_crc24     = (desc.tbs > TbsCrc24Above);
       slot_param.cb_crc       = segmented;
       slot_param.e0           = e0;
-      slot_param.e1           = e1;
+      slot_param.e1           = E_W'(e1);
       slot_param.first_e1     = first_e1;
       slot_param.ncb          = ncb;
       slot_param.k0           = k0;

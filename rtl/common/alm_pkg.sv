@@ -182,7 +182,7 @@ package alm_pkg;
   // Stream beats between units
   // ---------------------------------------------------------------------------
 
-  // layer demapper to soft demapper: one RE, symbols in codeword order
+  // layer demapper to soft demapper: one or two symbols in codeword order
   typedef struct packed {
     job_tag_t                           job;
     logic [1:0]                         count;
@@ -195,6 +195,7 @@ package alm_pkg;
   // soft demapper to descrambler to CB splitter: LLRs in codeword order
   typedef struct packed {
     job_tag_t                           job;
+    logic [1:0]                         symbols;
     logic [FE_CNT_W-1:0]                count;
     logic [FE_LLRS-1:0][LLR_W-1:0]      llr;
     logic                               last;

@@ -23,7 +23,6 @@ module alm_cb_split
   logic      [   SLOT_W-1:0] in_slot;
   logic                      stage_valid;
   llr_beat_t                 stage_beat;
-  logic                      stage_two_layers;
   logic      [ CB_CNT_W-1:0] stage_first_e1;
   logic      [      E_W-1:0] stage_e0;
   logic      [      E_W-1:0] stage_e1;
@@ -46,11 +45,10 @@ module alm_cb_split
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      stage_beat       <= in_beat;
-      stage_two_layers <= slots.param[in_slot].layers_minus_1[0];
-      stage_first_e1   <= slots.param[in_slot].first_e1;
-      stage_e0         <= slots.param[in_slot].e0;
-      stage_e1         <= slots.param[in_slot].e1;
+      stage_beat     <= in_beat;
+      stage_first_e1 <= slots.param[in_slot].first_e1;
+      stage_e0       <= slots.param[in_slot].e0;
+      stage_e1       <= slots.param[in_slot].e1;
     end
   end
 
@@ -96,7 +94,7 @@ module alm_cb_split
   always_ff @(posedge clk) begin
     if (push) begin
       remain <= remain_now - E_W'(stage_beat.count);
-      symbol <= symbol_now + (stage_two_layers ? E_W'(2) : E_W'(1));
+      symbol <= symbol_now + E_W'(stage_beat.symbols);
       skip   <= skip_now;
     end
   end
@@ -108,7 +106,7 @@ module alm_cb_split
   always_comb begin
     beat.job          = stage_beat.job;
     beat.cb           = CB_W'(cb_now);
-    beat.symbols      = stage_two_layers ? 2'd2 : 2'd1;
+    beat.symbols      = stage_beat.symbols;
     beat.symbol_index = symbol_now;
     beat.llr          = stage_beat.llr;
     beat.first        = cb_start;

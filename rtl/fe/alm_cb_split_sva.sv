@@ -91,8 +91,10 @@ module alm_cb_split_sva
   // E LLRs per CB, C CBs per job
   // ---------------------------------------------------------------------------
 
-  a_symbols      : assert property (out_valid |-> out_data.symbols
-                                                  == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
+  a_symbols      : assert property (out_valid |-> (out_data.symbols == 2'd1) || (out_data.symbols == 2'd2));
+  a_in_count     : assert property (in_valid |-> in_data.count
+                                                 == FE_CNT_W'(slots.param[tag_slot(in_data.job)].qm)
+                                                    * FE_CNT_W'(in_data.symbols));
   a_first        : assert property (out_valid |-> out_data.first == !cb_open);
   a_cb_length    : assert property (out_valid |-> cb_llrs + E_W'(beat_llrs) <= cb_e);
   a_cb_last      : assert property (out_valid |-> out_data.last == (cb_llrs + E_W'(beat_llrs) == cb_e));
@@ -110,6 +112,8 @@ module alm_cb_split_sva
                                                 == slots.param[tag_slot(push_job)].c - 1'b1)));
 
   c_skip         : cover property (out_take && out_data.first && out_data.skip);
+  c_three_layers : cover property (out_take && out_data.last && (out_data.symbols == 2'd1)
+                                   && (slots.param[out_slot].layers_minus_1 == 2'd2));
   c_e1           : cover property (out_take && out_data.last
                                    && (CB_CNT_W'(out_data.cb) >= slots.param[out_slot].first_e1)
                                    && (slots.param[out_slot].e1 != slots.param[out_slot].e0));

@@ -53,17 +53,24 @@ module alm_descrambler_sva
   logic [     CwW-1:0] job_llrs;
   logic [     CwW-1:0] expected_llrs;
   logic [FE_CNT_W-1:0] expected_count;
+  logic [         1:0] layers_minus_1;
+  logic [         1:0] expected_symbols;
+  logic                in_second;
   logic                sign_only;
 
   assign in_slot = tag_slot(in_data.job);
 
+  // Two symbols a beat, but one with one layer and on every second beat of three
   always_comb begin
-    expected_count = FE_CNT_W'(slots.param[in_slot].qm);
-    if (slots.param[in_slot].layers_minus_1[0]) begin
-      expected_count = expected_count << 1;
+    layers_minus_1   = slots.param[in_slot].layers_minus_1;
+    expected_symbols = 2'd2;
+    if ((layers_minus_1 == 2'd0) || ((layers_minus_1 == 2'd2) && in_second)) begin
+      expected_symbols = 2'd1;
     end
-    expected_llrs = CwW'(slots.param[in_slot].n_re) * CwW'(expected_count);
-    sign_only     = 1'b1;
+    expected_count = FE_CNT_W'(slots.param[in_slot].qm) * FE_CNT_W'(expected_symbols);
+    expected_llrs  = CwW'(slots.param[in_slot].n_re) * CwW'(slots.param[in_slot].qm)
+                   * CwW'({1'b0, layers_minus_1} + 3'd1);
+    sign_only = 1'b1;
     for (int n = 0; n < FE_LLRS; n++) begin
       if ((beat.llr[n] != in_data.llr[n]) && (beat.llr[n] != -in_data.llr[n])) begin
         sign_only = 1'b0;
@@ -71,12 +78,14 @@ module alm_descrambler_sva
     end
   end
 
-  // LLRs of the open job before the current beat
+  // LLRs of the open job before the current beat, and the beat's place in its RE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_llrs <= '0;
+      job_llrs  <= '0;
+      in_second <= 1'b0;
     end else if (take) begin
-      job_llrs <= in_data.last ? '0 : job_llrs + CwW'(in_data.count);
+      job_llrs  <= in_data.last ? '0 : job_llrs + CwW'(in_data.count);
+      in_second <= !in_data.last && layers_minus_1[1] && !in_second;
     end
   end
 
@@ -103,11 +112,13 @@ module alm_descrambler_sva
                                               && !slots.param[tag_slot(issue_job)].no_record);
   a_restart_idle : assert property (restart |-> !issue && !(|stage_valid));
   a_beat_count   : assert property (take |-> in_data.count == expected_count);
+  a_beat_symbols : assert property (take |-> in_data.symbols == expected_symbols);
   a_job_llrs     : assert property (take |-> job_llrs + CwW'(in_data.count) <= expected_llrs);
   a_job_last     : assert property (take |-> in_data.last
                                              == (job_llrs + CwW'(in_data.count) == expected_llrs));
   a_pass_fields  : assert property (take |-> (beat.job == in_data.job) && (beat.count == in_data.count)
-                                             && (beat.last == in_data.last));
+                                             && (beat.last == in_data.last)
+                                             && (beat.symbols == in_data.symbols));
   a_sign_only    : assert property (take |-> sign_only);
 
   c_job_start    : cover property (start_take);

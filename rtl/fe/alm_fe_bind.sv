@@ -18,7 +18,8 @@ bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
     .flag_job     (flag.job),
     .flag_flags   (flag.flags),
     .seen         (seen),
-    .window_lap   (window_lap)
+    .window_lap   (window_lap),
+    .second_beat  (second_beat)
 );
 
 bind alm_soft_demap alm_soft_demap_sva u_alm_soft_demap_sva (

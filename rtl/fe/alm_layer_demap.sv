@@ -33,15 +33,21 @@ module alm_layer_demap
   job_tag_t                  job;
   logic      [    NRE_W-1:0] last_re;
   logic      [    NRE_W-1:0] re_count;
-  logic                      two_layers;
+  logic      [          1:0] layers_minus_1;
+  logic                      two_beats;
+  logic                      second_beat;
   logic      [   SLOT_W-1:0] job_slot;
   logic                      job_rejected;
   logic      [    NRE_W-1:0] job_n_re;
-  logic                      job_two_layers;
+  logic      [          1:0] job_layers_minus_1;
   logic                      in_take;
   logic                      out_ready;
   logic                      out_push;
   logic                      at_last_re;
+  logic                      re_end;
+  logic                      at_last_beat;
+  logic                      count_beat;
+  logic                      one_symbol;
   sym_beat_t                 beat;
   logic                      flag_short;
   logic                      flag_long;
@@ -58,11 +64,20 @@ module alm_layer_demap
   // Job parameters
   // ---------------------------------------------------------------------------
 
-  assign job_slot       = tag_slot(job);
-  assign job_rejected   = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
-  assign job_n_re       = slots.param[job_slot].n_re;
-  assign job_two_layers = slots.param[job_slot].layers_minus_1[0];
-  assign at_last_re     = (re_count == last_re);
+  assign job_slot           = tag_slot(job);
+  assign job_rejected       = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
+  assign job_n_re           = slots.param[job_slot].n_re;
+  assign job_layers_minus_1 = slots.param[job_slot].layers_minus_1;
+
+  // ---------------------------------------------------------------------------
+  // Position in the packet
+  // ---------------------------------------------------------------------------
+
+  // With three or four layers an RE is two beats, layers 0 and 1 then 2 and 3
+  assign two_beats          = layers_minus_1[1];
+  assign re_end             = !two_beats || second_beat;
+  assign at_last_re         = (re_count == last_re);
+  assign at_last_beat       = at_last_re && re_end;
 
   // ---------------------------------------------------------------------------
   // Jobs seen ahead
@@ -108,25 +123,27 @@ module alm_layer_demap
   end
 
   assign in_take = s_axis_tvalid && s_axis_tready;
-  assign hold_last = (state == S_PASS) && in_take && at_last_re && !s_axis_tlast;
-  assign out_push  = ((state == S_PASS) && in_take && !hold_last)
-                  || (((state == S_PAD) || (state == S_FLUSH)) && out_ready);
-  assign job_done  = ((state == S_PASS) && in_take && at_last_re && s_axis_tlast)
-                  || ((state == S_PAD) && out_ready && at_last_re)
-                  || ((state == S_FLUSH) && out_ready)
-                  || ((state == S_DROP) && in_take && s_axis_tlast);
+  assign hold_last = (state == S_PASS) && in_take && at_last_beat && !s_axis_tlast;
+  assign out_push   = ((state == S_PASS) && in_take && !hold_last)
+                   || (((state == S_PAD) || (state == S_FLUSH)) && out_ready);
+  assign count_beat = ((state == S_PASS) && in_take) || ((state == S_PAD) && out_ready);
+  assign job_done   = ((state == S_PASS) && in_take && at_last_beat && s_axis_tlast)
+                   || ((state == S_PAD) && out_ready && at_last_beat)
+                   || ((state == S_FLUSH) && out_ready)
+                   || ((state == S_DROP) && in_take && s_axis_tlast);
 
   // ---------------------------------------------------------------------------
   // Framing
   // ---------------------------------------------------------------------------
 
-  // The last RE of a long packet is held until TLAST, so the job cannot retire
-  // before INPUT_LONG is raised and the rest of its packet is dropped.
+  // The last beat of a long packet is held until TLAST, so the job cannot
+  // retire before INPUT_LONG is raised and the rest of its packet is dropped.
+  // A TLAST before the last beat pads from the next beat on, which with two
+  // beats per RE may be the second half of the RE that TLAST ended.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state      <= S_WAIT;
       job        <= '0;
-      re_count   <= '0;
       flag_short <= 1'b0;
       flag_long  <= 1'b0;
     end else begin
@@ -134,7 +151,6 @@ module alm_layer_demap
       flag_long  <= 1'b0;
       unique case (state)
         S_WAIT: begin
-          re_count <= '0;
           if (slots.live(job)) begin
             state <= job_rejected ? S_DROP : S_PASS;
           end else if (seen[job_slot]) begin
@@ -143,11 +159,10 @@ module alm_layer_demap
         end
         S_PASS: begin
           if (in_take) begin
-            re_count <= re_count + 1'b1;
-            if (at_last_re && s_axis_tlast) begin
+            if (at_last_beat && s_axis_tlast) begin
               job   <= tag_next(job);
               state <= S_WAIT;
-            end else if (at_last_re) begin
+            end else if (at_last_beat) begin
               state     <= S_HOLD;
               flag_long <= 1'b1;
             end else if (s_axis_tlast) begin
@@ -157,12 +172,9 @@ module alm_layer_demap
           end
         end
         S_PAD: begin
-          if (out_ready) begin
-            re_count <= re_count + 1'b1;
-            if (at_last_re) begin
-              job   <= tag_next(job);
-              state <= S_WAIT;
-            end
+          if (out_ready && at_last_beat) begin
+            job   <= tag_next(job);
+            state <= S_WAIT;
           end
         end
         S_HOLD: begin
@@ -191,10 +203,24 @@ module alm_layer_demap
     flag_job <= job;
   end
 
+  // RE and beat counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      re_count    <= '0;
+      second_beat <= 1'b0;
+    end else if (state == S_WAIT) begin
+      re_count    <= '0;
+      second_beat <= 1'b0;
+    end else if (count_beat) begin
+      re_count    <= re_end ? re_count + 1'b1 : re_count;
+      second_beat <= two_beats && !second_beat;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == S_WAIT) begin
-      last_re    <= job_n_re - 1'b1;
-      two_layers <= job_two_layers;
+      last_re        <= job_n_re - 1'b1;
+      layers_minus_1 <= job_layers_minus_1;
     end
   end
 
@@ -202,16 +228,19 @@ module alm_layer_demap
   // Symbol beat
   // ---------------------------------------------------------------------------
 
+  // One symbol from one layer and from the second beat of three layers
+  assign one_symbol = (layers_minus_1 == 2'd0) || ((layers_minus_1 == 2'd2) && second_beat);
+
   always_comb begin
     re_beat.job         = job;
-    re_beat.count       = two_layers ? 2'd2 : 2'd1;
-    re_beat.last        = at_last_re;
+    re_beat.count       = one_symbol ? 2'd1 : 2'd2;
+    re_beat.last        = at_last_beat;
     re_beat.sample_i[0] = s_axis_tdata[15:0];
     re_beat.sample_q[0] = s_axis_tdata[31:16];
     re_beat.scale[0]    = s_axis_tuser[7:0];
-    re_beat.sample_i[1] = two_layers ? s_axis_tdata[47:32] : '0;
-    re_beat.sample_q[1] = two_layers ? s_axis_tdata[63:48] : '0;
-    re_beat.scale[1]    = two_layers ? s_axis_tuser[15:8] : '0;
+    re_beat.sample_i[1] = one_symbol ? '0 : s_axis_tdata[47:32];
+    re_beat.sample_q[1] = one_symbol ? '0 : s_axis_tdata[63:48];
+    re_beat.scale[1]    = one_symbol ? '0 : s_axis_tuser[15:8];
   end
 
   always_ff @(posedge clk) begin
@@ -220,7 +249,7 @@ module alm_layer_demap
     end
   end
 
-  // Padding REs carry zero samples and zero scale
+  // Padding beats carry zero samples and zero scale
   always_comb begin
     unique case (state)
       S_PAD: begin

@@ -20,7 +20,8 @@ module alm_layer_demap_sva
     input job_tag_t                            flag_job,
     input status_t                             flag_flags,
     input logic              [  JOB_SLOTS-1:0] seen,
-    input logic              [  JOB_SLOTS-1:0] window_lap
+    input logic              [  JOB_SLOTS-1:0] window_lap,
+    input logic                                second_beat
 );
 
   default clocking cb @(posedge clk);
@@ -43,23 +44,42 @@ module alm_layer_demap_sva
   logic     [  SLOT_W-1:0] out_slot;
   logic                    out_take;
   logic     [   NRE_W-1:0] out_res;
+  logic                    out_second;
+  logic     [         1:0] out_layers_minus_1;
+  logic                    out_two_beats;
+  logic                    out_re_end;
+  logic     [         1:0] out_symbols;
   job_tag_t                next_job;
   job_tag_t                open_job;
   logic     [2**SEQ_W-1:0] order_ok;
   status_t                 job_flags;
   job_tag_t                job_flags_tag;
 
-  assign out_slot = tag_slot(out_data.job);
-  assign out_take = out_valid && out_ready;
+  assign out_slot           = tag_slot(out_data.job);
+  assign out_take           = out_valid && out_ready;
+  assign out_layers_minus_1 = slots.param[out_slot].layers_minus_1;
+  assign out_two_beats      = out_layers_minus_1[1];
+  assign out_re_end         = !out_two_beats || out_second;
 
-  // REs sent for the open job and the tag the next job must carry
+  // Symbols by layer count and beat: 1, 2, 2 then 1, 2 then 2
+  always_comb begin
+    unique case (out_layers_minus_1)
+      2'd0:    out_symbols = 2'd1;
+      2'd2:    out_symbols = out_second ? 2'd1 : 2'd2;
+      default: out_symbols = 2'd2;
+    endcase
+  end
+
+  // REs and beats sent for the open job and the tag the next job must carry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_res  <= '0;
-      next_job <= '0;
+      out_res    <= '0;
+      out_second <= 1'b0;
+      next_job   <= '0;
     end else if (out_take) begin
-      out_res  <= out_data.last ? '0 : out_res + 1'b1;
-      open_job <= out_data.job;
+      out_res    <= out_data.last ? '0 : (out_res + NRE_W'(out_re_end));
+      out_second <= !out_data.last && out_two_beats && !out_second;
+      open_job   <= out_data.job;
       if (out_data.last) begin
         next_job <= tag_next(out_data.job);
       end
@@ -132,13 +152,18 @@ module alm_layer_demap_sva
   a_out_live       : assert property (out_valid |-> slots.live(out_data.job));
   a_out_accepted   : assert property (out_valid |-> !slots.param[out_slot].param_err
                                                     && !slots.param[out_slot].no_record);
-  a_out_symbols    : assert property (out_valid |-> out_data.count
-                                                    == (slots.param[out_slot].layers_minus_1[0] ? 2'd2 : 2'd1));
+  a_out_symbols    : assert property (out_valid |-> out_data.count == out_symbols);
+  a_out_one_zero   : assert property (out_valid && (out_data.count == 2'd1)
+                                      |-> (out_data.sample_i[1] == '0) && (out_data.sample_q[1] == '0)
+                                          && (out_data.scale[1] == '0));
   a_out_re_bound   : assert property (out_valid |-> out_res < slots.param[out_slot].n_re);
   a_out_last       : assert property (out_valid |-> out_data.last
-                                                    == (out_res == slots.param[out_slot].n_re - 1'b1));
-  a_out_job_open   : assert property (out_valid && (out_res != '0) |-> out_data.job == open_job);
-  a_out_job_order  : assert property (out_valid && (out_res == '0) |-> order_ok[out_data.job]);
+                                                    == ((out_res == slots.param[out_slot].n_re - 1'b1)
+                                                        && out_re_end));
+  a_out_job_open   : assert property (out_valid && ((out_res != '0) || out_second)
+                                      |-> out_data.job == open_job);
+  a_out_job_order  : assert property (out_valid && (out_res == '0) && !out_second
+                                      |-> order_ok[out_data.job]);
 
   // Only a rejected job may retire before its packet has been taken
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_window
@@ -160,6 +185,9 @@ module alm_layer_demap_sva
 
   c_short          : cover property (flag_valid && flag_flags[FLAG_IN_SHORT]);
   c_long           : cover property (flag_valid && flag_flags[FLAG_IN_LONG]);
+  c_one_of_three   : cover property (out_take && (out_layers_minus_1 == 2'd2) && out_second);
+  c_second_of_four : cover property (out_take && (out_layers_minus_1 == 2'd3) && out_second);
+  c_short_half_re  : cover property (flag_valid && flag_flags[FLAG_IN_SHORT] && second_beat);
   c_stall          : cover property (s_axis_tvalid && !s_axis_tready);
   c_back_to_back   : cover property (out_take && out_data.last ##1 out_take);
 

@@ -286,10 +286,11 @@ module alm_soft_demap
   // LLR k of symbol s goes to lane s * Qm + k, bit k taken from component
   // k mod 2 and level k / 2.
   always_comb begin
-    beat       = '0;
-    beat.job   = stage_job[Stages-1];
-    beat.last  = stage_last[Stages-1];
-    beat.count = FE_CNT_W'({stage_mod[Stages-1], 1'b0}) + FE_CNT_W'(2);
+    beat         = '0;
+    beat.job     = stage_job[Stages-1];
+    beat.last    = stage_last[Stages-1];
+    beat.symbols = stage_count[Stages-1];
+    beat.count   = FE_CNT_W'({stage_mod[Stages-1], 1'b0}) + FE_CNT_W'(2);
     if (stage_count[Stages-1] == 2'd2) begin
       beat.count = beat.count << 1;
     end

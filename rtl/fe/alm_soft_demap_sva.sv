@@ -80,7 +80,7 @@ module alm_soft_demap_sva
     logic signed [LLR_W-1:0] value;
     logic signed [LLR_W-1:0] clip;
     expected_count = FE_CNT_W'(slots.param[out_slot].qm);
-    if (slots.param[out_slot].layers_minus_1[0]) begin
+    if (queue[read_ptr].count == 2'd2) begin
       expected_count = expected_count << 1;
     end
     clip     = LLR_W'(slots.param[out_slot].llr_clip);
@@ -114,6 +114,8 @@ module alm_soft_demap_sva
   a_out_job     : assert property (out_valid |-> out_data.job == queue[read_ptr].job
                                                  && out_data.last == queue[read_ptr].last);
   a_out_count   : assert property (out_valid |-> out_data.count == expected_count);
+  a_out_symbols : assert property (out_valid |-> out_data.symbols == queue[read_ptr].count);
+  a_in_symbols  : assert property (in_valid |-> (in_data.count == 2'd1) || (in_data.count == 2'd2));
   a_out_lanes   : assert property (out_valid |-> lanes_ok);
 
   c_two_symbols : cover property (out_take && (queue[read_ptr].count == 2'd2));

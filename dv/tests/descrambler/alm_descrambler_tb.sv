@@ -19,7 +19,8 @@
 //   in_valid      in   1            input beat valid
 //   in_ready      out  1            input beat ready
 //   in_job        in   4            job tag
-//   in_count      in   5            LLRs in the beat, NL*Qm
+//   in_symbols    in   2            symbols in the beat, 1 or 2
+//   in_count      in   5            LLRs in the beat, Qm per symbol
 //   in_llr        in   128          LLR n of the beat in bits 8n+7 : 8n
 //   in_last       in   1            last beat of the job
 //   out_valid     out  1            output beat valid
@@ -49,6 +50,7 @@ module alm_descrambler_tb
     input  logic                     in_valid,
     output logic                     in_ready,
     input  logic [        SEQ_W-1:0] in_job,
+    input  logic [              1:0] in_symbols,
     input  logic [     FE_CNT_W-1:0] in_count,
     input  logic [FE_LLRS*LLR_W-1:0] in_llr,
     input  logic                     in_last,
@@ -99,12 +101,13 @@ module alm_descrambler_tb
   // Descrambler
   // ---------------------------------------------------------------------------
 
-  assign llr_in.valid      = in_valid;
-  assign in_ready          = llr_in.ready;
-  assign llr_in.data.job   = in_job;
-  assign llr_in.data.count = in_count;
-  assign llr_in.data.llr   = in_llr;
-  assign llr_in.data.last  = in_last;
+  assign llr_in.valid        = in_valid;
+  assign in_ready            = llr_in.ready;
+  assign llr_in.data.job     = in_job;
+  assign llr_in.data.symbols = in_symbols;
+  assign llr_in.data.count   = in_count;
+  assign llr_in.data.llr     = in_llr;
+  assign llr_in.data.last    = in_last;
 
   alm_descrambler u_descrambler (
       .clk    (clk),

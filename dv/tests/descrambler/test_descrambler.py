@@ -84,8 +84,8 @@ class Job:
         out = []
         for index in range(self.params.desc.n_re):
             chunk = self.llrs[index * self.count:(index + 1) * self.count]
-            out.append({"job": self.tag, "count": self.count, "llr": pack_llrs(chunk),
-                         "last": int(index == self.params.desc.n_re - 1)})
+            out.append({"job": self.tag, "symbols": self.params.desc.layers, "count": self.count,
+                        "llr": pack_llrs(chunk), "last": int(index == self.params.desc.n_re - 1)})
         return out
 
 
@@ -94,7 +94,8 @@ class Bench:
         self.dut = dut
         self.draw = rng(salt)
         self.slots = SlotTable(dut)
-        fields = {"job": "in_job", "count": "in_count", "llr": "in_llr", "last": "in_last"}
+        fields = {"job": "in_job", "symbols": "in_symbols", "count": "in_count", "llr": "in_llr",
+                  "last": "in_last"}
         self.source = FlatSource(dut, "in_valid", "in_ready", fields, self.draw, gap)
         out_fields = {"job": "out_job", "count": "out_count", "llr": "out_llr", "last": "out_last"}
         self.sink = FlatSink(dut, "out_valid", "out_ready", out_fields, self.draw, stall)

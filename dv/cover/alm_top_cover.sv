@@ -71,14 +71,22 @@ module alm_top_cover
   // Modulation and layers
   // ---------------------------------------------------------------------------
 
-  c_qpsk_1_layer    : cover property (decoded && job.qm == 4'd2 && !job.layers_minus_1[0]);
-  c_qpsk_2_layers   : cover property (decoded && job.qm == 4'd2 &&  job.layers_minus_1[0]);
-  c_16qam_1_layer   : cover property (decoded && job.qm == 4'd4 && !job.layers_minus_1[0]);
-  c_16qam_2_layers  : cover property (decoded && job.qm == 4'd4 &&  job.layers_minus_1[0]);
-  c_64qam_1_layer   : cover property (decoded && job.qm == 4'd6 && !job.layers_minus_1[0]);
-  c_64qam_2_layers  : cover property (decoded && job.qm == 4'd6 &&  job.layers_minus_1[0]);
-  c_256qam_1_layer  : cover property (decoded && job.qm == 4'd8 && !job.layers_minus_1[0]);
-  c_256qam_2_layers : cover property (decoded && job.qm == 4'd8 &&  job.layers_minus_1[0]);
+  c_qpsk_1_layer    : cover property (decoded && job.qm == 4'd2 && job.layers_minus_1 == 2'd0);
+  c_qpsk_2_layers   : cover property (decoded && job.qm == 4'd2 && job.layers_minus_1 == 2'd1);
+  c_qpsk_3_layers   : cover property (decoded && job.qm == 4'd2 && job.layers_minus_1 == 2'd2);
+  c_qpsk_4_layers   : cover property (decoded && job.qm == 4'd2 && job.layers_minus_1 == 2'd3);
+  c_16qam_1_layer   : cover property (decoded && job.qm == 4'd4 && job.layers_minus_1 == 2'd0);
+  c_16qam_2_layers  : cover property (decoded && job.qm == 4'd4 && job.layers_minus_1 == 2'd1);
+  c_16qam_3_layers  : cover property (decoded && job.qm == 4'd4 && job.layers_minus_1 == 2'd2);
+  c_16qam_4_layers  : cover property (decoded && job.qm == 4'd4 && job.layers_minus_1 == 2'd3);
+  c_64qam_1_layer   : cover property (decoded && job.qm == 4'd6 && job.layers_minus_1 == 2'd0);
+  c_64qam_2_layers  : cover property (decoded && job.qm == 4'd6 && job.layers_minus_1 == 2'd1);
+  c_64qam_3_layers  : cover property (decoded && job.qm == 4'd6 && job.layers_minus_1 == 2'd2);
+  c_64qam_4_layers  : cover property (decoded && job.qm == 4'd6 && job.layers_minus_1 == 2'd3);
+  c_256qam_1_layer  : cover property (decoded && job.qm == 4'd8 && job.layers_minus_1 == 2'd0);
+  c_256qam_2_layers : cover property (decoded && job.qm == 4'd8 && job.layers_minus_1 == 2'd1);
+  c_256qam_3_layers : cover property (decoded && job.qm == 4'd8 && job.layers_minus_1 == 2'd2);
+  c_256qam_4_layers : cover property (decoded && job.qm == 4'd8 && job.layers_minus_1 == 2'd3);
 
   // ---------------------------------------------------------------------------
   // Base graph and lifting size

@@ -63,6 +63,7 @@
 /* -------------------------------------------------------------------------- */
 
 #define ALM_DESC_BYTES           64u
+#define ALM_CB_MAX               160u
 
 #define ALM_MOD_QPSK             1u
 #define ALM_MOD_QAM16            2u
@@ -86,9 +87,13 @@ typedef struct {
   uint32_t reserved[3];
 } alm_desc_t;
 
+/* Every reserved descriptor bit must be written as zero */
+
 #define ALM_DESC_N_RE(v)         ((uint32_t)(v) & 0xFFFFu)
 #define ALM_DESC_BG2             (1u << 16)
-#define ALM_DESC_TWO_LAYERS      (1u << 17)
+#define ALM_DESC_LAYERS(nl)      (((((uint32_t)(nl) - 1u) & 0x1u) << 17) | \
+                                  ((((uint32_t)(nl) - 1u) & 0x2u) << 22))
+#define ALM_DESC_TWO_LAYERS      ALM_DESC_LAYERS(2u)
 #define ALM_DESC_RV(v)           (((uint32_t)(v) & 0x3u) << 18)
 #define ALM_DESC_NDI             (1u << 20)
 #define ALM_DESC_ET_EN           (1u << 21)
@@ -117,8 +122,11 @@ typedef struct {
   uint32_t user_tag;
   uint32_t tbs;
   uint32_t reserved1[4];
-  uint8_t  cb[];          /* one byte per CB                                 */
+  uint8_t  cb[];          /* one byte per CB, up to ALM_CB_MAX               */
 } alm_record_t;
+
+#define ALM_REC_ALIGN            256u
+#define ALM_REC_BYTES(c)         ((32u + (uint32_t)(c) + 31u) & ~31u)
 
 #define ALM_REC_TB_CRC_OK        (1u << 0)
 #define ALM_REC_PARAM_ERR        (1u << 1)

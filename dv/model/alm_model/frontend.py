@@ -16,7 +16,12 @@ NC = 1600
 
 @dataclass
 class Beat:
-    """One input RE: layer 0 and 1 samples as signed ints, unsigned scales."""
+    """One input beat: two samples as signed ints and their unsigned scales.
+
+    With one or two layers a beat is one RE (layers 0 and 1). With three or
+    four layers an RE takes two beats, layers 0 and 1 in the first and layers
+    2 and 3 in the second.
+    """
     i0: int = 0
     q0: int = 0
     i1: int = 0
@@ -38,19 +43,39 @@ class Beat:
         return cls(signed(tdata), signed(tdata >> 16), signed(tdata >> 32), signed(tdata >> 48),
                    tuser & 0xFF, tuser >> 8 & 0xFF)
 
+    def halves(self):
+        return (self.i0, self.q0, self.scale0), (self.i1, self.q1, self.scale1)
+
+
+def beats_per_re(layers):
+    return 2 if layers > 2 else 1
+
 
 def layer_demap(beats, n_re, layers):
-    """Codeword symbols (i, q, scale), None for a padded RE, and the flags."""
+    """Codeword symbols (i, q, scale), None for a padded symbol, and the flags.
+
+    Codeword symbol layers * i + l is layer l of RE i (TS 38.211 section
+    6.3.1.3), so the symbols are the beats' halves in order. A packet that
+    ends inside RE i pads the rest of RE i and every later RE. Beats from
+    RE n_re on are dropped.
+    """
+    per_re = beats_per_re(layers)
+    used = beats[:per_re * n_re]
     symbols = []
-    for index in range(n_re):
-        if index < len(beats):
-            beat = beats[index]
-            symbols.append((beat.i0, beat.q0, beat.scale0))
+    for position, beat in enumerate(used):
+        first, second = beat.halves()
+        if per_re == 1:
+            symbols.append(first)
             if layers == 2:
-                symbols.append((beat.i1, beat.q1, beat.scale1))
+                symbols.append(second)
+        elif position % 2 == 0:
+            symbols.extend((first, second))
         else:
-            symbols.extend([None] * layers)
-    return symbols, len(beats) < n_re, len(beats) > n_re
+            symbols.append(first)
+            if layers == 4:
+                symbols.append(second)
+    symbols.extend([None] * (layers * n_re - len(symbols)))
+    return symbols, len(beats) < per_re * n_re, len(beats) > per_re * n_re
 
 
 # =============================================================================

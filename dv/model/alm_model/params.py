@@ -5,7 +5,7 @@
 import ast
 import math
 import re
-from dataclasses import dataclass, fields
+from dataclasses import InitVar, dataclass, fields
 from pathlib import Path
 
 PKG_PATH = Path(__file__).resolve().parents[3] / "rtl" / "common" / "alm_pkg.sv"
@@ -32,7 +32,8 @@ CRC24A = (24, 0x864CFB)
 CRC24B = (24, 0x800063)
 CRC16 = (16, 0x1021)
 
-CB_MAX = 128
+CB_MAX = 160
+MAX_LAYERS = 4
 MAX_COMBINE = 15
 DEFAULT_P = 384
 
@@ -53,7 +54,7 @@ class Descriptor:
     tbs: int = 0
     n_re: int = 0
     bg2: int = 0
-    two_layers: int = 0
+    layers_minus_1: int = 0
     rv: int = 0
     ndi: int = 0
     et_en: int = 0
@@ -70,6 +71,12 @@ class Descriptor:
     record_addr: int = 0
     user_tag: int = 0
     scr_offset: int = 0
+    two_layers: InitVar[int] = None
+
+    def __post_init__(self, two_layers):
+        # one-bit layer count of release 1.0, kept as a keyword
+        if two_layers is not None:
+            self.layers_minus_1 = 1 if two_layers else 0
 
     @property
     def qm(self):
@@ -77,12 +84,13 @@ class Descriptor:
 
     @property
     def layers(self):
-        return 2 if self.two_layers else 1
+        return (self.layers_minus_1 & 3) + 1
 
     def pack(self):
         words = [0] * 16
         words[0] = self.tbs & 0xFFFFFF
-        words[1] = ((self.n_re & 0xFFFF) | (self.bg2 & 1) << 16 | (self.two_layers & 1) << 17
+        words[1] = ((self.n_re & 0xFFFF) | (self.bg2 & 1) << 16
+                    | (self.layers_minus_1 & 1) << 17 | (self.layers_minus_1 >> 1 & 1) << 23
                     | (self.rv & 3) << 18 | (self.ndi & 1) << 20 | (self.et_en & 1) << 21
                     | (self.new_ctx & 1) << 22 | (self.mod & 7) << 24 | (self.iter_max & 31) << 27)
         words[2] = (self.zc & 0x1FF) | (self.ctx & 0x3F) << 16
@@ -104,7 +112,8 @@ class Descriptor:
 
         w1 = words[1]
         return cls(
-            tbs=words[0] & 0xFFFFFF, n_re=w1 & 0xFFFF, bg2=w1 >> 16 & 1, two_layers=w1 >> 17 & 1,
+            tbs=words[0] & 0xFFFFFF, n_re=w1 & 0xFFFF, bg2=w1 >> 16 & 1,
+            layers_minus_1=(w1 >> 17 & 1) | (w1 >> 23 & 1) << 1,
             rv=w1 >> 18 & 3, ndi=w1 >> 20 & 1, et_en=w1 >> 21 & 1, new_ctx=w1 >> 22 & 1,
             mod=w1 >> 24 & 7, iter_max=w1 >> 27 & 31, zc=words[2] & 0x1FF, ctx=words[2] >> 16 & 0x3F,
             tbs_lbrm=words[3] & 0xFFFFFF, rnti=words[4] & 0xFFFF, n_id=words[4] >> 16 & 0x3FF,
@@ -206,7 +215,7 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     zc = desc.zc
     bg2 = bool(desc.bg2)
     qm = 2 * desc.mod
-    layers = 2 if desc.two_layers else 1
+    layers = desc.layers
 
     if not 1 <= desc.mod <= 4:
         errors.append("MOD")

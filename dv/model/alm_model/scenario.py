@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import record
-from .frontend import Beat
+from .frontend import Beat, beats_per_re
 from .params import Descriptor, derive
 from .top import JobResult
 from .vectors import encode_tb, n_re_for_rate, transmit
@@ -98,14 +98,17 @@ def raw_job(desc, beats=None, name=""):
     """
     if beats is None:
         rng = np.random.default_rng(desc.n_re * 7 + desc.tbs)
-        count = max(1, desc.n_re)
+        count = max(1, desc.n_re) * beats_per_re(desc.layers)
         samples = rng.integers(-12000, 12000, (count, 4))
         beats = [Beat(*map(int, s), 40, 40) for s in samples]
     return Job(desc, beats, name or "raw")
 
 
 def resize_packet(job, count, seed=0):
-    """Cut the packet to count REs, or pad it with random REs past N_RE."""
+    """Cut the packet to count beats, or pad it with random beats.
+
+    A beat is an RE with one or two layers and half an RE with three or four.
+    """
     beats = list(job.beats[:count])
     rng = np.random.default_rng(seed)
     while len(beats) < count:

@@ -203,7 +203,7 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
     scale is one value or one per layer; noise_layers gives a per-layer SNR in
     dB and overrides snr_db.
     """
-    desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, two_layers=int(layers == 2), rv=rv,
+    desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, layers_minus_1=layers - 1, rv=rv,
                       mod=mod, zc=tb.zc, rnti=rnti, n_id=n_id, tbs_lbrm=tbs_lbrm, **desc_fields)
     params = derive(desc)
     if params.param_err:
@@ -216,7 +216,12 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
     symbols = np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
 
     # Layer mapping (TS 38.211 section 6.3.1.3)
+    # py3gpp's nrLayerMap only returns the mapping's dimensions, so the
+    # mapping itself is done here and checked against them.
     per_layer = symbols.reshape(n_re, layers)
+    shape = py3gpp.nrLayerMap(symbols.reshape(-1, 1), layers)[0]
+    if (int(shape[0]), int(shape[1])) != (n_re, layers):
+        raise AssertionError(f"layer map of {len(symbols)} symbols is {shape}")
     rng = np.random.default_rng(seed)
     levels = [snr_db] * layers if noise_layers is None else list(noise_layers)
     received = per_layer.copy()
@@ -232,10 +237,16 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
     scales = list(scale) if np.ndim(scale) else [int(scale)] * layers
     beats = []
     for i in range(n_re):
-        beat = Beat(int(samples[i, 0, 0]), int(samples[i, 0, 1]), 0, 0, scales[0], 0)
-        if layers == 2:
-            beat.i1, beat.q1, beat.scale1 = int(samples[i, 1, 0]), int(samples[i, 1, 1]), scales[1]
-        beats.append(beat)
+        for first in range(0, layers, 2):
+            beat = Beat(int(samples[i, first, 0]), int(samples[i, first, 1]), 0, 0, scales[first], 0)
+            if first + 1 < layers:
+                beat.i1, beat.q1 = int(samples[i, first + 1, 0]), int(samples[i, first + 1, 1])
+                beat.scale1 = scales[first + 1]
+            elif layers == 3:
+                # the ignored half of a three-layer RE carries junk
+                beat.i1, beat.q1 = (int(v) for v in rng.integers(-32768, 32768, 2))
+                beat.scale1 = int(rng.integers(0, 256))
+            beats.append(beat)
     return Transmission(desc, e_bits, bits, symbols, samples, beats)
 
 

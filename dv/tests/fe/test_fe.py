@@ -10,7 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 from alm_model import params as P
-from alm_model.frontend import SAMPLE_ONE, Beat, front_end
+from alm_model.frontend import SAMPLE_ONE, Beat, beats_per_re, front_end
 from tb.axi import StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
@@ -33,9 +33,13 @@ def unpack_llrs(word):
 
 
 class Job:
-    """One TB: its parameters, its packet, and the model's CB beats."""
+    """One TB: its parameters, its packet, and the model's CB beats.
 
-    def __init__(self, number, desc, draw, clip=127, sent=None, noise=600.0,
+    sent gives the packet length in REs and sent_beats in beats; with three
+    or four layers an RE is two beats.
+    """
+
+    def __init__(self, number, desc, draw, clip=127, sent=None, sent_beats=None, noise=600.0,
                  zero_scale_layer=None, rejected=False, aborted=False):
         self.number = number
         self.tag = job_tag(number)
@@ -44,17 +48,20 @@ class Job:
         if not rejected:
             assert not self.params.param_err, self.params.errors
         self.aborted = aborted
-        n_re = desc.n_re
-        sent = n_re if sent is None else sent
-        self.beats = self.make_beats(desc, sent, draw, noise, zero_scale_layer)
-        self.short = sent < n_re
-        self.long = sent > n_re
+        per_re = beats_per_re(desc.layers)
+        full = desc.n_re * per_re
+        if sent_beats is None:
+            sent_beats = full if sent is None else sent * per_re
+        self.beats = self.make_beats(desc, sent_beats, draw, noise, zero_scale_layer)
+        self.short = sent_beats < full
+        self.long = sent_beats > full
         if not self.rejected:
             self.result = front_end(self.beats, self.params)
         self.flags = 0
 
     @staticmethod
     def make_beats(desc, count, draw, noise, zero_scale_layer):
+        """count beats of random points; halves past the layer count carry noise too."""
         symbols = count * 2
         mod = desc.mod if desc.mod in MODULATIONS else 1
         bits = np.array([draw.getrandbits(1) for _ in range(symbols * 2 * mod)])
@@ -66,11 +73,12 @@ class Job:
         for index in draw.sample(range(symbols), min(symbols, 4)):
             i[index] = draw.choice((-32768, 32767))
             q[index] = draw.choice((-32768, 32767, 0))
+        per_re = beats_per_re(desc.layers)
         beats = []
         for n in range(count):
             scales = [draw.randint(0, 255), draw.randint(0, 255)]
-            if zero_scale_layer is not None:
-                scales[zero_scale_layer] = 0
+            if zero_scale_layer is not None and zero_scale_layer // 2 == n % per_re:
+                scales[zero_scale_layer % 2] = 0
             beats.append(Beat(int(i[2 * n]), int(q[2 * n]), int(i[2 * n + 1]), int(q[2 * n + 1]),
                               *scales))
         return beats
@@ -81,18 +89,22 @@ class Job:
         return P.pack_job_param(values, P_BUILD)
 
     def expected_beats(self):
+        """CB beats: every RE in one beat of one or two symbols, or in two beats of
+        two and then one or two symbols."""
         params = self.params
         qm, layers = params.qm, params.layers
+        pattern = {1: (1,), 2: (2,), 3: (2, 1), 4: (2, 2)}[layers]
         out = []
         for block in self.result.blocks:
-            count = len(block.llr) // (qm * layers)
-            for index in range(count):
-                j = index * layers
+            counts = list(pattern) * (len(block.llr) // (qm * layers))
+            j = 0
+            for index, symbols in enumerate(counts):
                 lanes = np.zeros(LANES, dtype=np.int64)
-                lanes[:qm * layers] = block.llr[j * qm:(j + layers) * qm]
-                out.append({"job": self.tag, "cb": block.cb, "symbols": layers,
+                lanes[:qm * symbols] = block.llr[j * qm:(j + symbols) * qm]
+                out.append({"job": self.tag, "cb": block.cb, "symbols": symbols,
                             "symbol_index": j, "llr": lanes, "first": int(index == 0),
-                            "last": int(index == count - 1), "skip": int(self.aborted)})
+                            "last": int(index == len(counts) - 1), "skip": int(self.aborted)})
+                j += symbols
         return out
 
 
@@ -202,7 +214,7 @@ class Bench:
 
 def small_descriptor(draw, **change):
     values = dict(tbs=1000, bg2=1, zc=104, iter_max=4, mod=draw.randint(1, 4),
-                  two_layers=draw.getrandbits(1), n_re=draw.randint(1, 300),
+                  layers_minus_1=draw.getrandbits(1), n_re=draw.randint(1, 300),
                   rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
     values.update(change)
     return P.Descriptor(**values)
@@ -211,7 +223,7 @@ def small_descriptor(draw, **change):
 def segmented_descriptor(draw, **change):
     # 8 CBs of graph 1 at Zc = 384
     values = dict(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, iter_max=4, mod=draw.randint(1, 4),
-                  two_layers=draw.getrandbits(1), n_re=draw.randint(8, 700),
+                  layers_minus_1=draw.getrandbits(1), n_re=draw.randint(8, 700),
                   rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
     values.update(change)
     return P.Descriptor(**values)
@@ -420,3 +432,128 @@ async def full_rate_at_256qam_on_two_layers(dut):
     dut._log.info("REs taken %d, stall cycles after the first %d", counts["taken"], counts["stalled"])
     assert counts["taken"] == 3000
     assert counts["stalled"] == 0, f"{counts['stalled']} stall cycles in a packet of 3000 REs"
+
+
+# =============================================================================
+# Three and four layers
+# =============================================================================
+
+@cocotb.test()
+async def every_modulation_on_three_and_four_layers(dut):
+    """Every modulation on three and four layers, one CB and eight, with gaps and backpressure."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    for mod in (1, 2, 3, 4):
+        for layers in (3, 4):
+            jobs.append(bench.job(small_descriptor(draw, mod=mod, layers_minus_1=layers - 1)))
+            jobs.append(bench.job(segmented_descriptor(draw, mod=mod, layers_minus_1=layers - 1)))
+    assert any(j.params.e0 != j.params.e1 for j in jobs if j.params.layers == 3)
+    assert any(j.params.e0 != j.params.e1 for j in jobs if j.params.layers == 4)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def short_and_long_packets_on_three_and_four_layers(dut):
+    """A TLAST on a first beat pads the rest of its RE; a first beat past N_RE is dropped."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    for layers in (3, 4):
+        for n_re in (1, 2, 300):
+            for sent_beats in (2 * n_re - 1, 2 * n_re + 1, 2 * n_re + 2):
+                make = small_descriptor if n_re < 8 else segmented_descriptor
+                desc = make(draw, n_re=n_re, layers_minus_1=layers - 1)
+                jobs.append(bench.job(desc, sent_beats=sent_beats))
+        # inside the packet: on a first beat, on a second beat, and one beat
+        for sent_beats in (75, 74, 1):
+            jobs.append(bench.job(segmented_descriptor(draw, n_re=300, layers_minus_1=layers - 1),
+                                  sent_beats=sent_beats))
+    assert sum(j.short for j in jobs) == 12 and sum(j.long for j in jobs) == 12
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def back_to_back_jobs_with_different_layer_counts(dut):
+    """Jobs of one to four layers in turn, without gaps, then with heavy backpressure."""
+    bench = Bench(dut, 13, gap=0.0, stall=0.0)
+    await bench.start()
+    draw = bench.draw
+    order = [1, 3, 2, 4, 4, 3, 3, 1, 4, 2, 3, 1, 2, 4]
+    jobs = [bench.job(small_descriptor(draw, n_re=draw.randint(1, 40), layers_minus_1=nl - 1))
+            for nl in order]
+    await bench.run(jobs)
+    bench.sink.stall = 0.7
+    jobs = [bench.job(segmented_descriptor(draw, n_re=draw.randint(8, 100), layers_minus_1=nl - 1))
+            for nl in (3, 1, 4, 2)]
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def zero_scale_on_layers_two_and_three(dut):
+    """A layer of the second beat at scale zero gives zero LLRs for that layer only."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw, layers_minus_1=3), zero_scale_layer=2),
+            bench.job(small_descriptor(draw, layers_minus_1=3), zero_scale_layer=3),
+            bench.job(small_descriptor(draw, layers_minus_1=2), zero_scale_layer=2),
+            bench.job(small_descriptor(draw, layers_minus_1=2), zero_scale_layer=0)]
+    await bench.run(jobs)
+    for job, layer in zip(jobs, (2, 3, 2, 0)):
+        layers, qm = job.params.layers, job.params.qm
+        llrs = job.result.llrs.reshape(-1, layers, qm)
+        assert np.all(llrs[:, layer, :] == 0) and np.any(llrs != 0)
+
+
+@cocotb.test()
+async def rejected_and_aborted_jobs_on_four_layers(dut):
+    """A rejected four-layer job drops both beats of every RE; an aborted one marks every CB."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    draw = bench.draw
+    jobs = [bench.job(small_descriptor(draw, layers_minus_1=3)),
+            bench.job(small_descriptor(draw, mod=0, n_re=50, layers_minus_1=3), rejected=True),
+            bench.job(segmented_descriptor(draw, layers_minus_1=2), aborted=True),
+            bench.job(small_descriptor(draw, n_re=30, layers_minus_1=3), rejected=True),
+            bench.job(small_descriptor(draw, layers_minus_1=2))]
+    await bench.run(jobs, skipped={jobs[3].number})
+
+
+async def _full_rate(dut, salt, layers):
+    bench = Bench(dut, salt, gap=0.0, stall=0.0)
+    await bench.start()
+    counts = {"taken": 0, "stalled": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axis_tvalid.value):
+                if int(dut.s_axis_tready.value):
+                    counts["taken"] += 1
+                elif counts["taken"]:
+                    counts["stalled"] += 1
+
+    watcher = cocotb.start_soon(watch())
+    job = bench.job(segmented_descriptor(bench.draw, mod=4, layers_minus_1=layers - 1, n_re=1500))
+    await bench.run([job])
+    watcher.cancel()
+    dut._log.info("beats taken %d, stall cycles after the first %d", counts["taken"],
+                  counts["stalled"])
+    assert counts["taken"] == 3000
+    assert counts["stalled"] == 0, f"{counts['stalled']} stall cycles in a packet of 3000 beats"
+
+
+@cocotb.test()
+async def full_rate_at_256qam_on_three_layers(dut):
+    """Beats of two and one symbols alternate at one beat per cycle."""
+    await _full_rate(dut, 16, 3)
+
+
+@cocotb.test()
+async def full_rate_at_256qam_on_four_layers(dut):
+    """Two beats of two symbols per RE at one beat per cycle."""
+    await _full_rate(dut, 17, 4)

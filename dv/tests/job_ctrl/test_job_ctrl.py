@@ -241,13 +241,17 @@ def compare_slot(params, fields):
 # Random descriptors
 # =============================================================================
 
-def random_descriptor(draw, bg2, zc, rv=None, limited=None):
-    """A valid descriptor for (bg2, zc), or None when the pair allows no TB."""
+def random_descriptor(draw, bg2, zc, rv=None, limited=None, layers=None, mod=None):
+    """A valid descriptor for (bg2, zc), or None when the pair allows no TB.
+
+    Without a layer count the descriptor has one or two layers.
+    """
     k = (10 if bg2 else 22) * zc
     for _ in range(300):
         tbs = 8 * draw.randint(1, max(1, k * draw.choice((1, 1, 2, 4)) // 8))
         desc = P.Descriptor(
-            tbs=tbs, bg2=bg2, zc=zc, mod=draw.randint(1, 4), two_layers=draw.getrandbits(1),
+            tbs=tbs, bg2=bg2, zc=zc, mod=draw.randint(1, 4) if mod is None else mod,
+            layers_minus_1=draw.getrandbits(1) if layers is None else layers - 1,
             rv=draw.randint(0, 3) if rv is None else rv, ndi=draw.getrandbits(1),
             et_en=draw.getrandbits(1), new_ctx=int(draw.random() < 0.1),
             iter_max=draw.randint(1, 31), ctx=draw.randint(0, 63), rnti=draw.getrandbits(16),
@@ -255,7 +259,7 @@ def random_descriptor(draw, bg2, zc, rv=None, limited=None):
             out_addr=draw.getrandbits(35) << 5, record_addr=draw.getrandbits(40),
             user_tag=draw.getrandbits(32), n_re=1)
         job = P.derive(desc, p=P_BUILD)
-        if job.f < 0 or job.c > 128 or "B_DIV_C" in job.errors or job.fill_start < 0:
+        if job.f < 0 or job.c > P.CB_MAX or "B_DIV_C" in job.errors or job.fill_start < 0:
             continue
         use_lbrm = draw.random() < 0.5 if limited is None else limited
         if use_lbrm:
@@ -870,3 +874,111 @@ async def enable_gates_fetch(dut):
         await bench.finish(entry[1], entry[2])
     await bench.wait_slots(0)
     assert await bench.read(COMPLETED_COUNT) == 3
+
+
+# =============================================================================
+# Three and four layers
+# =============================================================================
+
+def four_layer_descriptor(**change):
+    values = dict(tbs=1000, n_re=600, bg2=1, mod=2, layers_minus_1=3, iter_max=8, zc=104, ctx=1,
+                  rnti=5, softbuf_addr=0x2000, out_addr=0x4000, record_addr=0x8000)
+    values.update(change)
+    return P.Descriptor(**values)
+
+
+@cocotb.test()
+async def slot_contents_on_three_and_four_layers(dut):
+    """E0, E1, row offsets and columns for every modulation on three and four layers."""
+    bench = Bench(dut, 13)
+    await bench.start(watchdog_cycles=2_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    descs = []
+    for layers in (3, 4):
+        for mod in (1, 2, 3, 4):
+            for limited in (False, True):
+                for _ in range(3):
+                    desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                             limited=limited, layers=layers, mod=mod)
+                    if desc is not None:
+                        descs.append(desc)
+            # eight CBs of two sizes
+            descs.append(four_layer_descriptor(
+                tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, mod=mod, layers_minus_1=layers - 1,
+                rv=draw.randint(0, 3), ctx=draw.randint(0, 63), n_re=8 * draw.randint(1, 400) + 3))
+    draw.shuffle(descs)
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    for layers in (3, 4):
+        assert sum(j.e0 != j.e1 for j in jobs if j.desc.layers == layers) >= 4
+    dut._log.info("%d descriptors", len(descs))
+    failures = await run_batches(bench, descs)
+    assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
+
+
+@cocotb.test()
+async def largest_four_layer_tb_and_cb_limit(dut):
+    """TBS 1,277,992 on four layers at 256-QAM has C = 152; C = 160 is set up, C = 161 rejected."""
+    bench = Bench(dut, 14)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+
+    def big(tbs, n_re=273 * 156):
+        return four_layer_descriptor(tbs=tbs, n_re=n_re, bg2=0, mod=4, zc=384, ndi=1, new_ctx=1)
+
+    # K' = 8448 exactly: the largest TBs of 160 and 161 CBs
+    largest = big(1_277_992)
+    at_limit = big(160 * 8424 - 24)
+    over = big(161 * 8424 - 24)
+    jobs = [P.derive(d, p=P_BUILD) for d in (largest, at_limit, over)]
+    assert [j.c for j in jobs] == [152, 160, 161], [j.c for j in jobs]
+    assert not jobs[0].param_err and not jobs[1].param_err
+    assert jobs[2].errors == ("C",), jobs[2].errors
+    failures = await run_batches(bench, [largest, at_limit, over])
+    assert not failures, report(failures)
+
+
+@cocotb.test()
+async def parameter_errors_on_three_and_four_layers(dut):
+    """E1 at and just past 15 (Ncb - F), N_RE below C, and an E past 2^20 LLRs."""
+    bench = Bench(dut, 15)
+    await bench.start()
+    await bench.open_ring(16)
+    base = four_layer_descriptor()
+    limit = P.MAX_COMBINE * P.derive(base, p=P_BUILD).ncb_free
+    descs = []
+    for layers in (3, 4):
+        for mod in (1, 4):
+            per_re = layers * 2 * mod
+            fits = limit // per_re
+            descs.append(four_layer_descriptor(layers_minus_1=layers - 1, mod=mod, n_re=fits))
+            descs.append(four_layer_descriptor(layers_minus_1=layers - 1, mod=mod, n_re=fits + 1))
+    # one CB of 32 * 65,535 LLRs overflows a 20-bit E
+    descs.append(four_layer_descriptor(mod=4, n_re=65535))
+    descs.append(four_layer_descriptor(layers_minus_1=2, mod=3, n_re=65535))
+    # eight CBs on seven REs
+    descs.append(four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, n_re=7))
+    descs.append(four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, n_re=8))
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    assert [j.param_err for j in jobs] == [0, 1] * 4 + [1, 1, 1, 0], [j.errors for j in jobs]
+    failures = await run_batches(bench, descs)
+    assert not failures, report(failures)
+
+
+@cocotb.test()
+async def layer_count_changes_between_transmissions(dut):
+    """Jobs of one to four layers back to back; a retransmission on other layers is no HARQ_LOST."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    await bench.open_ring(16)
+    draw = bench.draw
+    descs = []
+    for ctx, order in ((20, (2, 4, 3, 1)), (21, (4, 3, 1, 2)), (22, (3, 1, 4, 4))):
+        for rv, layers in enumerate(order):
+            descs.append(four_layer_descriptor(ctx=ctx, rnti=0x300 + ctx, ndi=1, rv=rv,
+                                               layers_minus_1=layers - 1, mod=draw.randint(1, 4),
+                                               n_re=draw.randint(100, 1500)))
+    failures = await run_batches(bench, descs)
+    assert not failures, report(failures)
+    classes = [(j.harq_retx, j.harq_lost) for j in bench.jobs]
+    assert classes == [(0, 0), (1, 0), (1, 0), (1, 0)] * 3, classes

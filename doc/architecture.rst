@@ -9,7 +9,7 @@ Almondsbury-PUSCH block architecture
 1. Design
 =========
 
-The block decodes one PUSCH codeword on one or two layers. Each transport
+The block decodes one PUSCH codeword on one to four layers. Each transport
 block (TB) is described by a descriptor in a ring in memory. Job control
 fetches the descriptor into one of eight job slots and derives the TB and
 code-block (CB) parameters. The TB's resource elements (REs) arrive as one
@@ -86,15 +86,19 @@ tokens in and out, and its checker compares them.
 4. Front end
 ============
 
-The layer demapper accepts a packet only when the next job has been set up,
-and restores codeword symbol order (layer 0, then layer 1 of each RE). It
-pads a short packet and drops the tail of a long one. The soft demapper
-computes two symbols per cycle as piecewise-linear functions of each
-component, scales them by the layer's 8-bit scale and clips them. The
+The layer demapper accepts a packet only when the next job has been set up.
+Input beats are already in codeword symbol order, layer by layer within each
+RE, so the demapper only frames them. It turns each input beat into a beat of
+one or two symbols, pads a short packet and drops the tail of a long one. The
+soft demapper computes two symbols per cycle as piecewise-linear functions of
+each component, scales them by the layer's 8-bit scale and clips them. The
 descrambler flips LLR signs with the Gold sequence (section 4.1). The CB
 splitter cuts the stream into CBs of E0 and E1 LLRs and tags each beat with
 its symbol index, which together with the lane gives the interleaver row.
-The front end sustains 16 LLRs per cycle.
+Every unit from the soft demapper to the rate recovery takes the symbol count
+of each beat from the beat itself (``count`` of ``sym_beat_t``, ``symbols`` of
+``llr_beat_t`` and ``cb_beat_t``), never from the job. The front end sustains
+one beat per cycle, which is 16 LLRs at 256-QAM.
 
 4.1 Descrambler
 ---------------
@@ -139,6 +143,44 @@ keep one beat per cycle when they were set up ahead. At the top level the
 layer demapper takes a packet only once its job is set up, and its beats pass
 the nine stages of the soft demapper before they reach the descrambler, so by
 this count the jump is ready first. No top-level test measures this wait.
+
+4.2 Three and four layers
+-------------------------
+
+The input port stays 64 bits wide, so an RE of three or four layers arrives
+as two beats, layers 0 and 1 first and layers 2 and 3 second. The layer
+demapper keeps the beat's position within its RE beside the RE count. A
+first beat gives two symbols, and a second beat gives one symbol with three
+layers and two with four. With three layers the beats after the demapper
+therefore alternate two and one symbols. Every CB boundary falls at the end
+of an RE, because E0 and E1 are multiples of NL * Qm, so a beat never
+straddles two CBs.
+
+Padding and dropping work on whole REs. A TLAST on a first beat below RE
+N_RE leaves the demapper on the second beat of that RE, and it pads from
+there, so layers 2 and 3 of that RE become zero LLRs. A first beat at RE
+N_RE or later belongs to no RE of the job and is dropped with the rest of the
+packet. As with one beat per RE, the last beat of the job is held until TLAST
+so the flag reaches the record before the job can retire.
+
+Job setup loads the layer count from bits 17 and 23 of descriptor word 1. It
+forms E / Qm = NL * floor(N_RE / C) and NL * ceil(N_RE / C) in one cycle and
+E0 and E1 from them in a later one, so each path holds one adder (three
+times a value is the value plus twice the value). E grows to 21 bits before
+the check of E1 against 15 (Ncb - F), because 32 LLRs per RE times 65,535 REs
+exceeds 20 bits. A job that passes the check has E below 2^20, which is the
+width kept in the slot. The layer count does not take part in HARQ
+classification, so a retransmission may use another layer count than the
+first transmission of its TB.
+
+With four layers at 256-QAM a beat carries 16 LLRs, as with two. With three
+layers the beats average 12 LLRs, and a 9,384-LLR CB takes 782 beats, which
+is still less than the decoder's time per CB at rate 0.9.
+
+CB_MAX is 160, because the largest four-layer TB (273 PRBs, 256-QAM, rate
+948/1024, TBS 1,277,992) has 152 CBs. The CB index is eight bits and the CB
+count nine. The record holds five lines of CB status after its header, so it
+is at most six beats and stays inside its 256-byte block.
 
 5. Rate recovery, CB buffers and HARQ
 =====================================

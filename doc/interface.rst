@@ -10,7 +10,7 @@ Almondsbury-PUSCH interface specification
 ===========
 
 The Almondsbury-PUSCH decodes the 5G NR uplink shared channel for one codeword
-on one or two layers. Software posts one 64-byte descriptor per transport
+on one to four layers. Software posts one 64-byte descriptor per transport
 block (TB) in a ring in memory and advances ``RING_TAIL``. The block fetches
 the descriptor, takes the TB's resource elements (REs) from the AXI4-Stream
 input, decodes every code block (CB), writes the decoded payload and a
@@ -53,9 +53,9 @@ m_axi_ar*              out    40     AXI4 read address (arid, araddr, arlen,
                                      arready)
 m_axi_r*               in     256    AXI4 read data (rid, rdata, rresp, rlast,
                                      rvalid, rready)
-s_axis_tdata           in     64     one RE of both layers
-s_axis_tuser           in     16     per-layer scale
-s_axis_tlast           in     1      last RE of the TB
+s_axis_tdata           in     64     samples of two layers (section 5)
+s_axis_tuser           in     16     scales of the same two layers
+s_axis_tlast           in     1      last beat of the TB
 s_axis_tvalid          in     1      stream valid
 s_axis_tready          out    1      stream ready
 irq                    out    1      level interrupt
@@ -201,11 +201,12 @@ Word  Bits     Field         Meaning
 0     23:0     TBS           transport block size A in bits
 1     15:0     N_RE          REs per layer in the packet
 1     16       BG            base graph, 0 = graph 1, 1 = graph 2
-1     17       LAYERS        0 = one layer, 1 = two layers
+1     17       LAYERS[0]     low bit of NL - 1
 1     19:18    RV            redundancy version
 1     20       NDI           new data indicator
 1     21       ET_EN         early termination enable
 1     22       NEW_CTX       force new data on this context
+1     23       LAYERS[1]     high bit of NL - 1
 1     26:24    MOD           1 = QPSK, 2 = 16-QAM, 3 = 64-QAM, 4 = 256-QAM
 1     31:27    ITER_MAX      iteration limit, 1 to 31
 2     8:0      ZC            lifting size
@@ -222,7 +223,13 @@ Word  Bits     Field         Meaning
 ====  =======  ============  ==================================================
 
 Addresses are 64-bit little-endian pairs of words; bits 63:40 are ignored.
-Unlisted bits are reserved and ignored. Qm = 2 * MOD, and NL is 1 or 2.
+Qm = 2 * MOD, and the layer count NL = LAYERS + 1 is 1 to 4.
+
+Unlisted bits are reserved and must be written as zero. The block ignores
+them, but a later release may give them a meaning, as this one did with bit 23
+of word 1. A descriptor written for the one- and two-layer release therefore
+keeps its meaning only where its reserved bits are zero, because a one in bit
+23 now selects three or four layers.
 
 4.1 Derived parameters
 ----------------------
@@ -270,7 +277,7 @@ it lies in buffer column 2 + floor(p / Zc), lane p mod Zc.
 A job is rejected with ``PARAM_ERR`` when any of the following holds:
 MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
 a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; K' < 2 * Zc; B + C * L is
-not a multiple of C; C > 128; N_RE = 0; N_RE < C (a CB would get no LLRs);
+not a multiple of C; C > 160; N_RE = 0; N_RE < C (a CB would get no LLRs);
 Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SOFTBUF_ADDR is not 512-byte aligned;
 OUT_ADDR is not 32-byte aligned. The low eight bits of RECORD_ADDR are
 ignored, so a record never crosses 4 KB.
@@ -281,35 +288,53 @@ written but its record, and its HARQ context is not touched.
 5. Input stream
 ===============
 
-Each beat carries one RE of both layers. The fields are given in the next
-table. Samples are signed 16-bit two's complement, where 8192 (2^13)
+Each beat carries the samples of two layers. The fields are given in the
+next table. Samples are signed 16-bit two's complement, where 8192 (2^13)
 represents amplitude 1.0 of the normalized constellation of TS 38.211
 section 5.1.
 
 ===========  ======================================
 Bits         Field
 ===========  ======================================
-15:0         layer 0, I
-31:16        layer 0, Q
-47:32        layer 1, I
-63:48        layer 1, Q
-tuser 7:0    layer 0 scale (unsigned)
-tuser 15:8   layer 1 scale (unsigned)
+15:0         first layer of the beat, I
+31:16        first layer of the beat, Q
+47:32        second layer of the beat, I
+63:48        second layer of the beat, Q
+tuser 7:0    first layer's scale (unsigned)
+tuser 15:8   second layer's scale (unsigned)
 ===========  ======================================
 
 One TB is one packet ended by TLAST, and packets arrive in descriptor order.
-With one layer, bits 63:32 and tuser 15:8 are ignored. Codeword symbol
-2i + l is layer l of RE i (TS 38.211 section 6.3.1.3), so with two layers
-layer 0's symbol comes first. TREADY is low until the job of the next packet
-has been set up.
+With one or two layers an RE is one beat, which carries layers 0 and 1. With
+three or four layers an RE is two consecutive beats. The first carries layers
+0 and 1 and the second carries layers 2 and 3. The beats of one packet are
+given in the next table.
 
-A packet shorter than N_RE REs is padded with REs of zero LLRs to N_RE, and
-the job is flagged ``INPUT_SHORT``. REs past N_RE are dropped up to TLAST,
-and the job is flagged ``INPUT_LONG``. The last RE of a long packet is passed
-on only after TLAST has been taken, so the record always carries the flag.
-The packet of a rejected job is dropped whole and raises neither flag. Note
-that the block cannot tell a short packet from a late one, because TLAST ends
-the packet. TREADY is low for at least one cycle after each TLAST.
+======  =============  =============  ==================================
+NL      Beats per RE   Packet beats   Ignored
+======  =============  =============  ==================================
+1       1              N_RE           bits 63:32 and tuser 15:8
+2       1              N_RE           nothing
+3       2              2 * N_RE       bits 63:32 and tuser 15:8 of the
+                                      second beat of each RE
+4       2              2 * N_RE       nothing
+======  =============  =============  ==================================
+
+Codeword symbol NL * i + l is layer l of RE i (TS 38.211 section 6.3.1.3),
+so the symbols arrive in codeword order. TREADY is low until the job of the
+next packet has been set up.
+
+A packet that ends early is padded to N_RE REs with zero LLRs, and the job is
+flagged ``INPUT_SHORT``. With three or four layers a TLAST on the first beat
+of an RE below N_RE ends the packet inside that RE, so layers 2 and 3 of that
+RE are padded as well, and a packet of 2 * N_RE - 1 beats is short. Beats past
+the last beat of RE N_RE - 1 are dropped up to TLAST, and the job is flagged
+``INPUT_LONG``. A packet of 2 * N_RE + 1 beats is therefore long. The last
+beat of a long packet's last RE is passed on only after TLAST has been taken,
+so the record always carries the flag. The packet of a rejected job is
+dropped whole and raises neither flag. Note that the block cannot tell a
+short packet from a late one, because TLAST ends the packet. TREADY is low
+for at least one cycle after each TLAST.
 
 6. Processing
 =============
@@ -465,8 +490,10 @@ arrives complete normally.
 
 After every payload and HARQ write-back response of the job has returned,
 the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
-strobe set. Bytes 7, 16 to 31 and those past 32 + C are zero. Jobs with C = 0
-do not wait for write-back responses, because they have none. The record is given in the next table.
+strobe set. Bytes 7, 16 to 31 and those past 32 + C are zero. C is at most
+160, so a record takes at most six beats (192 bytes) and never leaves its
+256-byte aligned block. Jobs with C = 0 do not wait for write-back responses,
+because they have none. The record is given in the next table.
 
 =======  =======  =============================================
 Bytes    Bits     Field

@@ -226,10 +226,9 @@ Addresses are 64-bit little-endian pairs of words; bits 63:40 are ignored.
 Qm = 2 * MOD, and the layer count NL = LAYERS + 1 is 1 to 4.
 
 Unlisted bits are reserved and must be written as zero. The block ignores
-them, but a later release may give them a meaning, as this one did with bit 23
-of word 1. A descriptor written for the one- and two-layer release therefore
-keeps its meaning only where its reserved bits are zero, because a one in bit
-23 now selects three or four layers.
+them, but a later release may give them a meaning. Bit 23 of word 1 was
+reserved in release 1.0 and is now the high bit of LAYERS, so a release 1.0
+descriptor keeps its meaning only where its reserved bits are zero.
 
 4.1 Derived parameters
 ----------------------

@@ -67,12 +67,18 @@ module alm_out_record
   // Line read
   // ===========================================================================
 
-  // Bytes past the job's last CB hold older jobs' data and read as zero
+  // The line is picked by comparison because the index can name more lines
+  // than CB_MAX needs. Bytes past the job's last CB hold older jobs' data and
+  // read as zero.
   always_comb begin
     line_data = '0;
-    for (int index = 0; index < LineBytes; index++) begin
-      if ((CB_CNT_W'(line_index) * CB_CNT_W'(LineBytes) + CB_CNT_W'(index)) < cb_count) begin
-        line_data[8*index+:8] = cb_bytes[line_index][index];
+    for (int line = 0; line < Lines; line++) begin
+      if (line_index == RECORD_LINE_W'(line)) begin
+        for (int index = 0; index < LineBytes; index++) begin
+          if ((CB_CNT_W'(line * LineBytes + index)) < cb_count) begin
+            line_data[8*index+:8] = cb_bytes[line][index];
+          end
+        end
       end
     end
   end

@@ -592,3 +592,19 @@ async def aborted_before_first_cb(dut):
     await bench.run(jobs)
     await bench.settle()
     bench.verdict(jobs)
+
+
+@cocotb.test()
+async def records_up_to_160_cbs(dut):
+    """Records of 129, 152 and 160 CBs fill the fifth status line; C = 32 and 33 border a line."""
+    bench = Bench(dut, 10)
+    await bench.start()
+    draw = bench.np_draw
+    sizes = (129, 152, 160, 32, 33)
+    # payloads of up to 169 KB, each in its own megabyte
+    jobs = [make_job(n, draw, 300 + n, tbs=c * 8424 - 24, out_addr=0x5_0000_0000 + n * 0x10_0000)
+            for n, c in enumerate(sizes)]
+    assert [job.params.c for job in jobs] == list(sizes)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)

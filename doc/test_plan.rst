@@ -34,18 +34,21 @@ Test                    Scope
 ======================  =========================================================
 fifo, skid,             common blocks
 seq_div, ram
-job_ctrl                registers, ring fetch, derived parameters, parameter
-                        errors, HARQ classification, retirement, descriptor read
-                        errors with RESUME and SKIP
+job_ctrl                registers, ring fetch, derived parameters on one to four
+                        layers, parameter errors, the 160-CB limit, HARQ
+                        classification, retirement, descriptor read errors with
+                        RESUME and SKIP
 descrambler             descrambler alone, jump-ahead across the offset range
-fe                      layer demapper to CB splitter: every modulation, one and
-                        two layers, zero scale, clip levels, short and long
-                        packets, backpressure
+fe                      layer demapper to CB splitter: every modulation on one
+                        to four layers, zero scale, clip levels, short and long
+                        packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
+                        four layers), mixed layer counts, backpressure
 rr                      rate recovery, CB buffers and HARQ manager against the
                         model's circular buffer and soft-buffer memory
 ldpc                    decoder against the bit-exact model, cycles per iteration
 crc_deseg               CB CRC at every lifting size, TB CRC, payload packing
-out_dma                 payload bursts, strobes, 4 KB splits, records, errors
+out_dma                 payload bursts, strobes, 4 KB splits, records of up to
+                        160 CBs, errors
 top_regs                register access through the top, first cycle after reset
 top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
                         every modulation, RV and layer count, noisy TBs, jobs
@@ -186,8 +189,8 @@ are given in the next table.
 ==============================  ===============================================
 Point (module)                  Hit when
 ==============================  ===============================================
-``c_<mod>_<n>_layer(s)``        a job of each modulation on one and on two
-(top)                           layers retires (8 points)
+``c_<mod>_<n>_layer(s)``        a job of each modulation on each layer count
+(top)                           from one to four retires (16 points)
 ``c_bg1_zc_2``,                 a job of each base graph at its smallest
 ``c_bg2_zc_3``,                 usable lifting size and at Zc = 384 retires
 ``c_bg<g>_zc_384`` (top)

@@ -20,7 +20,7 @@
 //   col_valid           in   1              readout column valid
 //   col_ready           out  1              readout column ready
 //   col_job             in   4              job tag
-//   col_cb              in   7              CB index
+//   col_cb              in   8              CB index
 //   col_column          in   5              systematic column, 0 first
 //   col_bits            in   P              hard decisions, bit k of CB in lane k mod Zc
 //   col_last            in   1              last column of the readout
@@ -29,7 +29,7 @@
 //   done_valid          in   1              decision valid
 //   done_ready          out  1              decision ready
 //   done_job            in   4              job tag
-//   done_cb             in   7              CB index
+//   done_cb             in   8              CB index
 //   done_skip           in   1              skipped CB, no columns were sent
 //   done_commit         in   1              keep the readout (0 = discard)
 //   done_iterations     in   5              iterations used
@@ -43,7 +43,7 @@
 //   status_valid        out  1              CB status valid
 //   status_ready        in   1              CB status ready
 //   status_job          out  4              job tag
-//   status_cb           out  7              CB index
+//   status_cb           out  8              CB index
 //   status_crc_ok       out  1              CB CRC passed
 //   status_skipped      out  1              CB was skipped
 //   status_iterations   out  5              iterations used

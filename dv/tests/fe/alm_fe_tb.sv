@@ -11,10 +11,10 @@
 //   ---------------  ---  ----------------  -------------------------------------
 //   clk              in   1                 clock
 //   rst_n            in   1                 synchronous reset, active low
-//   s_axis_tdata     in   64                one RE: layer 0 I, Q in 31:0, layer 1
-//                                           I, Q in 63:32
-//   s_axis_tuser     in   16                scale of layer 0 in 7:0, layer 1 in 15:8
-//   s_axis_tlast     in   1                 last RE of the packet
+//   s_axis_tdata     in   64                two layers: I, Q of the first in 31:0,
+//                                           of the second in 63:32
+//   s_axis_tuser     in   16                scales of the two layers, first in 7:0
+//   s_axis_tlast     in   1                 last beat of the packet
 //   s_axis_tvalid    in   1                 stream valid
 //   s_axis_tready    out  1                 stream ready
 //   slot_write       in   1                 load slot_param into slot slot_index
@@ -27,8 +27,8 @@
 //   cb_ready         in   1                 CB beat ready
 //   cb_data          out  CB_BEAT_W         packed cb_beat_t
 //   cb_job           out  4                 job tag
-//   cb_cb            out  7                 CB index within the job
-//   cb_symbols       out  2                 symbols in the beat (layers)
+//   cb_cb            out  8                 CB index within the job
+//   cb_symbols       out  2                 symbols in the beat, 1 or 2
 //   cb_symbol_index  out  20                index in the CB of the first symbol
 //   cb_llr           out  128               LLR k of symbol s in bits
 //                                           8(s*Qm+k)+7 : 8(s*Qm+k), unused zero

@@ -27,7 +27,7 @@
 //   status_valid        in   1              CB status valid
 //   status_ready        out  1              CB status ready
 //   status_job          in   4              job tag
-//   status_cb           in   7              CB index
+//   status_cb           in   8              CB index
 //   status_crc_ok       in   1              CB CRC passed
 //   status_skipped      in   1              CB was skipped
 //   status_iterations   in   5              iterations used

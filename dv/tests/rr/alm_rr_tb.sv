@@ -23,7 +23,7 @@
 //   cb_valid             in   1        beat valid
 //   cb_ready             out  1        beat taken
 //   cb_job               in   4        job tag
-//   cb_cb                in   7        CB index in the job
+//   cb_cb                in   8        CB index in the job
 //   cb_symbols           in   2        symbols in the beat (1 or 2 = layers)
 //   cb_symbol_index      in   20       index j of the first symbol in the CB
 //   cb_llr               in   128      16 LLRs, lane n in bits 8n+7:8n;
@@ -64,7 +64,7 @@
 //   dec_token_valid      out  1        a CB buffer is ready to drain
 //   dec_token_ready      in   1        token taken
 //   dec_token_job        out  4        job tag
-//   dec_token_cb         out  7        CB index
+//   dec_token_cb         out  8        CB index
 //   dec_token_buffer     out  2        buffer to read
 //   dec_token_skip       out  1        CB skipped, release at once
 //   dec_token_last_cb    out  1        last CB of the job

@@ -5,6 +5,7 @@ common/alm_ram_1rw_sva.sv
 common/alm_ram_1r1w_sva.sv
 common/alm_common_bind.sv
 job/alm_job_ctrl_sva.sv
+job/alm_job_setup_sva.sv
 job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv
 job/alm_job_bind.sv

@@ -90,3 +90,16 @@ bind alm_axi_wr_mux alm_axi_wr_mux_sva u_alm_axi_wr_mux_sva (
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready)
 );
+
+bind alm_job_setup alm_job_setup_sva u_alm_job_setup_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .desc_valid(desc_valid),
+    .desc_ready(desc_ready),
+    .desc_words(desc_words),
+    .desc_skip (desc_skip),
+    .desc      (desc),
+    .slot_write(slot_write),
+    .slot_param(slot_param),
+    .e1_wide   (e1[LlrsW-1])
+);

@@ -1,0 +1,87 @@
+// =============================================================================
+// alm_job_setup_sva.sv : layer count and CB size checks for job setup
+// =============================================================================
+
+module alm_job_setup_sva
+  import alm_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               desc_valid,
+    input logic               desc_ready,
+    input logic       [511:0] desc_words,
+    input logic               desc_skip,
+    input job_param_t         desc,
+    input logic               slot_write,
+    input job_param_t         slot_param,
+    input logic               e1_wide
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Random start: the simulator may show a rising edge at time zero, before
+  // any register was reset, so every check takes only the edges that follow
+  // a low clock.
+  bit clock_low = 1'b0;
+  always @(negedge clk) clock_low <= 1'b1;
+  default disable iff (!rst_n || !clock_low);
+
+  // ---------------------------------------------------------------------------
+  // Sizes of the written job
+  // ---------------------------------------------------------------------------
+
+  localparam int SizeW = 32;
+
+  logic             accepted;
+  logic [SizeW-1:0] per_re;
+  logic [SizeW-1:0] cbs;
+  logic [SizeW-1:0] cbs_e0;
+  logic [SizeW-1:0] e0;
+  logic [SizeW-1:0] e1;
+  logic [SizeW-1:0] codeword;
+
+  assign accepted = slot_write && !slot_param.param_err && !slot_param.no_record;
+  assign per_re   = SizeW'(slot_param.qm) * (SizeW'(slot_param.layers_minus_1) + 1);
+  assign cbs      = SizeW'(slot_param.c);
+  assign cbs_e0   = SizeW'(slot_param.first_e1);
+  assign e0       = SizeW'(slot_param.e0);
+  assign e1       = SizeW'(slot_param.e1);
+  assign codeword = per_re * SizeW'(slot_param.n_re);
+
+  // verilog_format: off
+
+  // ---------------------------------------------------------------------------
+  // Layer count from bits 17 and 23 of word 1
+  // ---------------------------------------------------------------------------
+
+  a_layers_loaded : assert property (desc_valid && desc_ready && !desc_skip
+                                     |=> desc.layers_minus_1 == $past({desc_words[32+23], desc_words[32+17]}));
+
+  // ---------------------------------------------------------------------------
+  // E0 and E1 are whole REs and add up to G
+  // ---------------------------------------------------------------------------
+
+  a_cb_count      : assert property (accepted |-> (cbs >= 1) && (cbs <= SizeW'(CB_MAX)));
+  a_e0_whole_res  : assert property (accepted |-> (e0 != '0) && (e0 % per_re == '0));
+  a_e1_step       : assert property (accepted |-> (e1 == e0) || (e1 == e0 + per_re));
+  a_e_sum         : assert property (accepted |-> e0 * cbs_e0 + e1 * (cbs - cbs_e0) == codeword);
+  a_e1_combine    : assert property (accepted |-> e1 <= 15 * SizeW'(slot_param.ncb_free));
+  a_e1_wide       : assert property (slot_write && e1_wide && !slot_param.no_record
+                                     |-> slot_param.param_err);
+  a_row_offsets   : assert property (accepted
+                                     |-> (SizeW'(slot_param.row_off0)
+                                          == (e0 / SizeW'(slot_param.qm)) % SizeW'(slot_param.ncb_free))
+                                         && (SizeW'(slot_param.row_off1)
+                                          == (e1 / SizeW'(slot_param.qm)) % SizeW'(slot_param.ncb_free)));
+
+  c_one_layer     : cover property (accepted && (slot_param.layers_minus_1 == 2'd0));
+  c_two_layers    : cover property (accepted && (slot_param.layers_minus_1 == 2'd1));
+  c_three_layers  : cover property (accepted && (slot_param.layers_minus_1 == 2'd2) && (e0 != e1));
+  c_four_layers   : cover property (accepted && (slot_param.layers_minus_1 == 2'd3) && (e0 != e1));
+  c_cb_max        : cover property (accepted && (cbs == SizeW'(CB_MAX)));
+  c_e1_wide       : cover property (slot_write && e1_wide && !slot_param.no_record);
+
+  // verilog_format: on
+
+endmodule

@@ -953,14 +953,16 @@ async def parameter_errors_on_three_and_four_layers(dut):
             fits = limit // per_re
             descs.append(four_layer_descriptor(layers_minus_1=layers - 1, mod=mod, n_re=fits))
             descs.append(four_layer_descriptor(layers_minus_1=layers - 1, mod=mod, n_re=fits + 1))
-    # one CB of 32 * 65,535 LLRs overflows a 20-bit E
+    # One CB of E past 2^20 LLRs, where E mod 2^20 (32 and 14) would pass the E1 check
+    descs.append(four_layer_descriptor(mod=4, n_re=32769))
+    descs.append(four_layer_descriptor(layers_minus_1=2, mod=3, n_re=58255))
     descs.append(four_layer_descriptor(mod=4, n_re=65535))
-    descs.append(four_layer_descriptor(layers_minus_1=2, mod=3, n_re=65535))
     # eight CBs on seven REs
     descs.append(four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, n_re=7))
     descs.append(four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, n_re=8))
     jobs = [P.derive(d, p=P_BUILD) for d in descs]
-    assert [j.param_err for j in jobs] == [0, 1] * 4 + [1, 1, 1, 0], [j.errors for j in jobs]
+    assert [j.param_err for j in jobs] == [0, 1] * 4 + [1, 1, 1, 1, 0], [j.errors for j in jobs]
+    assert [j.e1 % 2 ** 20 for j in jobs[8:10]] == [32, 14]
     failures = await run_batches(bench, descs)
     assert not failures, report(failures)
 

@@ -73,6 +73,9 @@ class Job:
         self.offset = offset
         self.count = desc.layers * desc.qm
         self.llrs = np.array([draw.randint(-127, 127) for _ in range(self.count * desc.n_re)])
+        # symbols per beat: three and four layers take two beats per RE
+        pattern = {1: (1,), 2: (2,), 3: (2, 1), 4: (2, 2)}[desc.layers]
+        self.symbols = [s for _ in range(desc.n_re) for s in pattern]
         self.expected = SEQUENCES.descramble(self.llrs, desc.rnti, desc.n_id, offset)
 
     def word(self):
@@ -82,10 +85,13 @@ class Job:
 
     def beats(self):
         out = []
-        for index in range(self.params.desc.n_re):
-            chunk = self.llrs[index * self.count:(index + 1) * self.count]
-            out.append({"job": self.tag, "symbols": self.params.desc.layers, "count": self.count,
-                        "llr": pack_llrs(chunk), "last": int(index == self.params.desc.n_re - 1)})
+        start = 0
+        qm = self.params.desc.qm
+        for index, symbols in enumerate(self.symbols):
+            chunk = self.llrs[start:start + symbols * qm]
+            start += symbols * qm
+            out.append({"job": self.tag, "symbols": symbols, "count": symbols * qm,
+                        "llr": pack_llrs(chunk), "last": int(index == len(self.symbols) - 1)})
         return out
 
 
@@ -113,7 +119,7 @@ class Bench:
     def descriptor(self, **change):
         draw = self.draw
         values = dict(tbs=1000, n_re=draw.randint(1, 400), bg2=1, zc=104, iter_max=4,
-                      mod=draw.randint(1, 4), two_layers=draw.getrandbits(1),
+                      mod=draw.randint(1, 4), layers_minus_1=draw.getrandbits(1),
                       rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
         values.update(change)
         return P.Descriptor(**values)
@@ -158,7 +164,8 @@ class Bench:
             if job.rejected:
                 self.slots.free(job.number)
                 continue
-            beats = job.params.desc.n_re
+            beats = len(job.symbols)
+            qm = job.params.desc.qm
             seen = []
             while len(seen) < beats:
                 if self.sink.beats:
@@ -168,9 +175,9 @@ class Bench:
             values = []
             for index, beat in enumerate(seen):
                 assert beat["job"] == job.tag, f"job tag {beat['job']} for {job.tag}"
-                assert beat["count"] == job.count
+                assert beat["count"] == job.symbols[index] * qm
                 assert beat["last"] == int(index == beats - 1), f"last flag at beat {index}"
-                values.extend(unpack_llrs(beat["llr"], job.count))
+                values.extend(unpack_llrs(beat["llr"], job.symbols[index] * qm))
             values = np.array(values)
             wrong = np.flatnonzero(values != job.expected)
             assert not len(wrong), (
@@ -191,6 +198,18 @@ async def random_jobs_with_backpressure(dut):
     descs += [bench.descriptor() for _ in range(16)]
     descs += [bench.descriptor(rnti=0, n_id=0), bench.descriptor(rnti=0xFFFF, n_id=1023),
               bench.descriptor(rnti=0x8000, n_id=1), bench.descriptor(n_re=1)]
+    offsets = [bench.draw.choice((0, bench.draw.randint(1, 50_000))) for _ in descs]
+    await bench.run(descs, offsets=offsets)
+
+
+@cocotb.test()
+async def three_and_four_layers(dut):
+    """Beats of two and one symbols with three layers, two and two with four, at every modulation."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    descs = [bench.descriptor(mod=mod, layers_minus_1=layers - 1)
+             for mod in (1, 2, 3, 4) for layers in (3, 4)]
+    descs += [bench.descriptor(layers_minus_1=bench.draw.randint(0, 3)) for _ in range(8)]
     offsets = [bench.draw.choice((0, bench.draw.randint(1, 50_000))) for _ in descs]
     await bench.run(descs, offsets=offsets)
 

@@ -5,16 +5,18 @@
 module alm_layer_demap
   import alm_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                [AXIS_DATA_W-1:0] s_axis_tdata,
-    input  logic                [AXIS_USER_W-1:0] s_axis_tuser,
-    input  logic                                  s_axis_tlast,
-    input  logic                                  s_axis_tvalid,
-    output logic                                  s_axis_tready,
-           alm_slot_if.reader                     slots,
-           alm_flag_if.source                     flag,
-           alm_stream_if.source                   sym_out
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                    [AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic                    [AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                                      s_axis_tlast,
+    input  logic                                      s_axis_tvalid,
+    output logic                                      s_axis_tready,
+           alm_slot_if.reader                         slots,
+           alm_slot_rd_if.reader                      slot_rd,
+           alm_slot_view_if.monitor                   slot_view,
+           alm_flag_if.source                         flag,
+           alm_stream_if.source                       sym_out
 );
 
   typedef enum logic [2:0] {
@@ -65,9 +67,10 @@ module alm_layer_demap
   // ---------------------------------------------------------------------------
 
   assign job_slot           = tag_slot(job);
-  assign job_rejected       = slots.param[job_slot].param_err || slots.param[job_slot].no_record;
-  assign job_n_re           = slots.param[job_slot].n_re;
-  assign job_layers_minus_1 = slots.param[job_slot].layers_minus_1;
+  assign slot_rd.slot       = job_slot;
+  assign job_rejected       = slot_rd.fields.param_err || slot_rd.fields.no_record;
+  assign job_n_re           = slot_rd.fields.n_re;
+  assign job_layers_minus_1 = slot_rd.fields.layers_minus_1;
 
   // ---------------------------------------------------------------------------
   // Position in the packet
@@ -151,7 +154,7 @@ module alm_layer_demap
       flag_long  <= 1'b0;
       unique case (state)
         S_WAIT: begin
-          if (slots.live(job)) begin
+          if (tag_live(job, slots.ready, slots.lap)) begin
             state <= job_rejected ? S_DROP : S_PASS;
           end else if (seen[job_slot]) begin
             state <= S_DROP;

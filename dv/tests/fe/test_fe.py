@@ -438,11 +438,16 @@ async def full_rate_at_256qam_on_two_layers(dut):
 # Three and four layers
 # =============================================================================
 
+# These runs take under 15,000 cycles each, so a hang ends well inside the
+# wall-clock limit of the whole test even when an earlier case hung as well.
+WATCHDOG_FOUR_LAYERS = 200_000
+
+
 @cocotb.test()
 async def every_modulation_on_three_and_four_layers(dut):
     """Every modulation on three and four layers, one CB and eight, with gaps and backpressure."""
     bench = Bench(dut, 11)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     draw = bench.draw
     jobs = []
     for mod in (1, 2, 3, 4):
@@ -458,7 +463,7 @@ async def every_modulation_on_three_and_four_layers(dut):
 async def short_and_long_packets_on_three_and_four_layers(dut):
     """A TLAST on a first beat pads the rest of its RE; a first beat past N_RE is dropped."""
     bench = Bench(dut, 12)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     draw = bench.draw
     jobs = []
     for layers in (3, 4):
@@ -479,7 +484,7 @@ async def short_and_long_packets_on_three_and_four_layers(dut):
 async def back_to_back_jobs_with_different_layer_counts(dut):
     """Jobs of one to four layers in turn, without gaps, then with heavy backpressure."""
     bench = Bench(dut, 13, gap=0.0, stall=0.0)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     draw = bench.draw
     order = [1, 3, 2, 4, 4, 3, 3, 1, 4, 2, 3, 1, 2, 4]
     jobs = [bench.job(small_descriptor(draw, n_re=draw.randint(1, 40), layers_minus_1=nl - 1))
@@ -495,7 +500,7 @@ async def back_to_back_jobs_with_different_layer_counts(dut):
 async def zero_scale_on_layers_two_and_three(dut):
     """A layer of the second beat at scale zero gives zero LLRs for that layer only."""
     bench = Bench(dut, 14)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     draw = bench.draw
     jobs = [bench.job(small_descriptor(draw, layers_minus_1=3), zero_scale_layer=2),
             bench.job(small_descriptor(draw, layers_minus_1=3), zero_scale_layer=3),
@@ -512,7 +517,7 @@ async def zero_scale_on_layers_two_and_three(dut):
 async def rejected_and_aborted_jobs_on_four_layers(dut):
     """A rejected four-layer job drops both beats of every RE; an aborted one marks every CB."""
     bench = Bench(dut, 15)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     draw = bench.draw
     jobs = [bench.job(small_descriptor(draw, layers_minus_1=3)),
             bench.job(small_descriptor(draw, mod=0, n_re=50, layers_minus_1=3), rejected=True),
@@ -524,7 +529,7 @@ async def rejected_and_aborted_jobs_on_four_layers(dut):
 
 async def _full_rate(dut, salt, layers):
     bench = Bench(dut, salt, gap=0.0, stall=0.0)
-    await bench.start()
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
     counts = {"taken": 0, "stalled": 0}
 
     async def watch():

@@ -215,7 +215,10 @@ def test_job_param_layout_follows_package():
         assert names[0] == "desc_index" and names[-1] == "crc_azc"
         assert layout[-1][1:] == (0, 576)
         widths = dict((name, width) for name, _, width in layout)
-        assert widths["zc"] == 9 and widths["c"] == 8 and widths["ncb"] == 15
+        constants = P.package_constants(p)
+        assert constants["CB_MAX"] == P.CB_MAX
+        assert widths["zc"] == 9 and widths["c"] == constants["CB_CNT_W"] and widths["ncb"] == 15
+        assert 1 << widths["c"] > P.CB_MAX
         assert widths["groups"] == (2 if p == 64 else 5)
         assert sum(widths.values()) == total
         top = total

@@ -33,7 +33,7 @@ def random_job(draw, number):
         if tbs + 16 < 2 * zc:
             continue
         mod = draw.randint(1, 4)
-        layers = draw.randint(1, 2)
+        layers = draw.randint(1, 4)
         rate = draw.uniform(0.15, 0.9)
         n_re = max(1, round((tbs + 16) / rate / (2 * mod * layers)))
         rv = draw.randint(0, 3)

@@ -47,7 +47,7 @@ class Process:
         self.tb = vectors.encode_tb(8 * draw.randint(low // 8, high // 8), bg2, zc,
                                     seed=draw.getrandbits(24))
         self.mod = draw.randint(1, 4)
-        self.layers = draw.randint(1, 2)
+        self.layers = draw.randint(1, 4)
         self.rate = draw.uniform(0.2, 0.9)
         self.snr = None if draw.random() < 0.25 else draw.uniform(-2.0, 14.0) + 3 * self.mod
         self.tbs_lbrm = 0
@@ -74,8 +74,9 @@ class Process:
                 pass
         rv = self.order[self.step]
         mod = self.mod if draw.random() < 0.8 else draw.randint(1, 4)
+        layers = self.layers if draw.random() < 0.8 else draw.randint(1, 4)
         n_re = vectors.n_re_for_rate(self.tb, self.rate, self.mod, self.layers)
-        tx = vectors.transmit(self.tb, n_re, mod, self.layers, rv, rnti=self.rnti, n_id=self.n_id,
+        tx = vectors.transmit(self.tb, n_re, mod, layers, rv, rnti=self.rnti, n_id=self.n_id,
                               snr_db=self.snr, seed=draw.getrandbits(24),
                               tbs_lbrm=self.tbs_lbrm, ndi=self.ndi, new_ctx=int(self.new_ctx),
                               iter_max=draw.randint(2, 8), et_en=draw.randint(0, 1), ctx=self.ctx)
@@ -84,7 +85,7 @@ class Process:
         self.sent += 1
         tb = self.tb
         return Job(tx.desc, tx.beats, f"ctx {self.ctx} A={tb.tbs} BG{2 if tb.bg2 else 1} "
-                   f"Zc={tb.zc} Qm={2 * mod} NL={self.layers} RV{rv} NDI{self.ndi}"
+                   f"Zc={tb.zc} Qm={2 * mod} NL={layers} RV{rv} NDI{self.ndi}"
                    f"{' NEW_CTX' if tx.desc.new_ctx else ''} LBRM={self.tbs_lbrm}", tb=tb)
 
 

@@ -155,3 +155,61 @@ it. A test named "not yet written" does not exist in the repository.
      - OUT_ADDR must be 32-byte aligned (PARAM_ERR otherwise), payload
        bursts split at 4 KB, record addresses forced to 256-byte alignment.
      - out_dma: four_kb_boundaries; checker assertion on AW
+
+2. Four-layer reception
+=======================
+
+The four-layer extension was reviewed against the requirements before
+design work. Its findings are listed in the next table, numbered on from
+the first table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - The largest four-layer TB (273 PRBs, N'_RE = 156, 256-QAM at
+       R = 948/1024, TBS 1,277,992) has 152 CBs, above the CB limit of 128,
+       so setup rejects it.
+     - serious
+     - CB_MAX raised to 160, with every structure sized by it grown to
+       match. A record of 32 + 160 bytes still fits its 256-byte alignment.
+     - top_four_layer_largest (perf): largest_tb_decodes and
+       one_cb_above_the_limit_rejected; job_ctrl; model tests
+   * - 20
+     - At carrier pace the input of four layers above 16-QAM outruns one
+       decoder core, so the latency target does not hold for that case.
+     - minor
+     - None in the design. The target stays measured on two layers in
+       16-QAM, and the four-layer 64-QAM figure at rate 1/3 is reported
+       beside it.
+     - top_four_layer_perf (perf):
+       four_layers_64qam_latency_at_carrier_pace; top_latency (perf)
+   * - 21
+     - A TLAST on the first beat of an RE at or past N_RE was both short
+       and long by the two packet rules.
+     - serious
+     - Only a packet that ends below RE N_RE is short. A first beat at RE
+       N_RE or later is dropped with the rest of the packet.
+     - fe; top_four_layer: packets_one_beat_short_and_long;
+       top_four_layer_multi_cb: noisy_and_short_multi_cb; model tests
+   * - 22
+     - A 1.0 descriptor with its reserved bit 23 set reads as three or four
+       layers and fails as INPUT_SHORT.
+     - minor
+     - Compatibility holds only for reserved bits written as zero, which the
+       interface specification now requires.
+     - interface specification, descriptor section; model test of bit 23
+   * - 23
+     - The rate-0.9 throughput case (E = 9,392) is no multiple of NL Qm on
+       four layers, and three layers carry 12 LLRs per beat on average.
+     - minor
+     - Throughput on three and four layers is measured at 256-QAM with E of
+       9,384 and 9,408.
+     - top_four_layer_perf (perf): three_layers_rate_090_target and
+       four_layers_rate_090_target

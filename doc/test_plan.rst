@@ -58,8 +58,27 @@ top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
 top_e2e_large           top level at P = 384: TBs of two and three CBs with two
                         E sizes, noisy multi-CB TBs, segmentation rejections
 top_e2e_random          top level at P = 64 and 96 (``top_e2e_random_p96``):
-                        random TB shapes, noise, decoder settings, ring sizes,
-                        memory latency and backpressure, on fixed seeds
+                        random TB shapes, one to four layers, noise, decoder
+                        settings, ring sizes, memory latency and backpressure,
+                        on fixed seeds
+top_four_layer          top level at P = 64 on three and four layers: noiseless
+                        TBs at every modulation and RV, noisy TBs, all four RVs
+                        combined with the layer count and the modulation
+                        changing between transmissions, one layer at zero
+                        scale, packets of 2 N_RE - 1, 2 N_RE - 2, 2 N_RE + 1
+                        and 2 N_RE + 3 beats, jobs of one to four layers back
+                        to back under AXI and stream backpressure, parameter
+                        errors whose two-beat REs are dropped
+top_four_layer_multi_cb top level at P = 288: TBs of two and three CBs with two
+                        E sizes on three and four layers, noisy, one beat short,
+                        and retransmitted on four, three and two layers with
+                        each write-back compared with the model
+top_four_layer_largest  top level at P = 384 (perf suite): the four-layer TB of
+                        152 CBs (TBS 1,277,992) decoded with its TB CRC passing,
+                        and a TB of 161 CBs rejected
+top_four_layer_perf     top level at P = 384 (perf suite): payload rate on three
+                        and four layers at rate 0.9 against the target, and the
+                        four-layer latency at carrier pace
 top_abort               top level at P = 64: ABORT of one index and of all jobs
                         at random cycles, at the end of a packet and after a
                         payload burst, and while the ring is halted, under AXI
@@ -90,10 +109,11 @@ top_harq_combine        top level at P = 64: TBs that fail their TB CRC at RV0
                         that the retransmissions wrap, each job's soft-buffer
                         write-back compared with the model
 top_harq_random         top level at P = 64: random HARQ traffic on 18 contexts
-                        with random RV orders, NDI toggles, NEW_CTX reuse,
-                        limited buffer on and off, eight jobs in flight and
-                        random memory latency and backpressure, each job's
-                        soft-buffer write-back compared with the model
+                        on one to four layers, with the layer count changing
+                        between transmissions, random RV orders, NDI toggles,
+                        NEW_CTX reuse, limited buffer on and off, eight jobs in
+                        flight and random memory latency and backpressure, each
+                        job's soft-buffer write-back compared with the model
 top_lifting_sweep       top level at P = 384 (perf suite): noiseless TBs at all
                         51 lifting sizes on both graphs, decoded in one
                         iteration, and with early termination in one or two
@@ -137,6 +157,12 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
+One of four layers at zero SINR (scale 0)          fe, top_four_layer
+2 N_RE - 1 and 2 N_RE + 1 beats on three and four  fe, top_four_layer
+layers
+Retransmission changing the layer count            job_ctrl, top_four_layer,
+                                                   top_four_layer_multi_cb, top_harq_random
+Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 =================================================  ==============================================
 
 4. Coverage

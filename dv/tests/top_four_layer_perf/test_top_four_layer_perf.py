@@ -79,19 +79,6 @@ async def measure_throughput(dut, layers):
 
 
 @cocotb.test()
-async def three_layers_rate_090_bit_exact(dut):
-    """Four TBs of eight CBs, 256-QAM on three layers, E = 9,384, 200-cycle memory."""
-    await measure_throughput(dut, 3)
-
-
-@cocotb.test()
-async def three_layers_rate_090_target(dut):
-    """The three-layer figure against 2.0 Gb/s."""
-    assert 3 in measured, "no three-layer measurement"
-    assert measured[3] >= TARGET_GBPS, f"{measured[3]:.3f} Gb/s, target {TARGET_GBPS} Gb/s"
-
-
-@cocotb.test()
 async def four_layers_rate_090_bit_exact(dut):
     """Four TBs of eight CBs, 256-QAM on four layers, E = 9,408, 200-cycle memory."""
     await measure_throughput(dut, 4)
@@ -161,3 +148,20 @@ async def four_layers_64qam_latency_at_carrier_pace(dut):
                   "last input beat to record response %d cycles, beside the %d-cycle target "
                   "of the two-layer 16-QAM case, not checked against it",
                   input_cycles, cycles, TARGET_CYCLES)
+
+
+# =============================================================================
+# Throughput on three layers
+# =============================================================================
+
+@cocotb.test()
+async def three_layers_rate_090_bit_exact(dut):
+    """Four TBs of eight CBs, 256-QAM on three layers, E = 9,384, 200-cycle memory."""
+    await measure_throughput(dut, 3)
+
+
+@cocotb.test()
+async def three_layers_rate_090_target(dut):
+    """The three-layer figure against 2.0 Gb/s."""
+    assert 3 in measured, "no three-layer measurement"
+    assert measured[3] >= TARGET_GBPS, f"{measured[3]:.3f} Gb/s, target {TARGET_GBPS} Gb/s"

@@ -197,7 +197,7 @@ the first table.
      - Only a packet that ends below RE N_RE is short. A first beat at RE
        N_RE or later is dropped with the rest of the packet.
      - fe; top_four_layer: packets_one_beat_short_and_long;
-       top_four_layer_multi_cb: noisy_and_short_multi_cb; model tests
+       top_four_layer_multicb: noisy_and_short_multi_cb; model tests
    * - 22
      - A 1.0 descriptor with its reserved bit 23 set reads as three or four
        layers and fails as INPUT_SHORT.

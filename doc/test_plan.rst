@@ -69,7 +69,7 @@ top_four_layer          top level at P = 64 on three and four layers: noiseless
                         and 2 N_RE + 3 beats, jobs of one to four layers back
                         to back under AXI and stream backpressure, parameter
                         errors whose two-beat REs are dropped
-top_four_layer_multi_cb top level at P = 288: TBs of two and three CBs with two
+top_four_layer_multicb  top level at P = 288: TBs of two and three CBs with two
                         E sizes on three and four layers, noisy, one beat short,
                         and retransmitted on four, three and two layers with
                         each write-back compared with the model
@@ -158,10 +158,9 @@ Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 One of four layers at zero SINR (scale 0)          fe, top_four_layer
-2 N_RE - 1 and 2 N_RE + 1 beats on three and four  fe, top_four_layer
-layers
+Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
-                                                   top_four_layer_multi_cb, top_harq_random
+                                                   top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 =================================================  ==============================================
 
@@ -312,6 +311,40 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+Three and four layers are measured by ``make perf`` in the same build
+(``top_four_layer_perf``). The payload rate uses the conditions of the
+two-layer run above, with 256-QAM on three layers at E = 9,384 (782 beats
+per CB) and on four layers at E = 9,408 (588 beats per CB), so that E is a
+multiple of NL * Qm. The four-layer latency is measured as above for four
+CBs at rate 1/3 (E = 25,344) in 64-QAM on four layers, with the input at the
+carrier's RE rate, which is two beats every 3.5 cycles. It is reported
+beside the target, which stays defined by the two-layer 16-QAM case. The
+results are given in the next table.
+
+=================================  ============  =============
+Case                               Result        Target
+=================================  ============  =============
+Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Latency, four layers, 64-QAM       4,297 cycles  reported only
+=================================  ============  =============
+
+The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
+CRC in the model. In the latency run the input took 14,857 cycles and all
+four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
+the latency is close to that of the two-layer case and well below the
+8,700 cycles estimated in Architecture, section 14. The three-layer rate is
+not measured, because the rate recovery still takes one symbol count per
+job and its checker stops the run on the first beat of one symbol.
+
+The largest four-layer TB is decoded by ``make perf`` in
+``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
+Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
+noiseless, at most three iterations with early termination. The record,
+payload and soft buffers match the model and the TB CRC passes. A TB of 161
+CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
+takes about 23 minutes, most of it in encoding the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_four_layer_multi_cb.py : TBs of several CBs on three and four layers
+# test_top_four_layer_multicb.py : TBs of several CBs on three and four layers
 # =============================================================================
 
 import cocotb

@@ -103,32 +103,38 @@ Parameters are read through read ports (``alm_slot_rd_if``). A unit drives a
 slot index and receives a packed structure of only the fields that it uses,
 named as in ``job_param_t``. The multiplexers sit with the table, one per
 port, and each selects the projection of its unit (a function of the same
-name in ``alm_pkg``). All ports are combinational: every unit reads the
-fields in the cycle in which it presents the index, as it did when the whole
-table reached it. The read ports are listed in the next table.
+name in ``alm_pkg``). A combinational port returns the fields in the cycle of
+the index, which the units need where the index comes with a stream beat or
+is used in the cycle in which it changes. A registered port takes the index
+that the unit's tag register will hold in the next cycle, and returns that
+slot's fields from a register, with a setup write to the slot passed
+through. Both kinds give the fields that the table holds in the cycle of
+use, so the units behave as they did when the whole table reached them. The
+read ports are listed in the next table.
 
-===============  ========================  ===============================  ======================
-Port             Type                      Reader                           Index
-===============  ========================  ===============================  ======================
-layer_demap_rd   ``layer_demap_slot_t``    layer demapper                   job awaiting its packet
-soft_demap_rd    ``soft_demap_slot_t``     soft demapper                    input beat
-descrambler_rd   ``descrambler_slot_t``    descrambler                      job being issued
-cb_split_rd      ``cb_split_slot_t``       CB splitter                      input beat
-rr_rd            ``rr_slot_t``             rate recovery                    CB at the head
-prefetch_rd      ``prefetch_slot_t``       HARQ prefetch                    job being filled
-writeback_rd     ``writeback_slot_t``      HARQ write-back                  CB being written back
-ldpc_rd          ``ldpc_slot_t``           LDPC sequencer                   decoder token
-crc_rd           ``crc_slot_t``            CB CRC check                     readout column
-unpack_rd        ``unpack_slot_t``         desegmentation unpacker          CB leaving the queue
-pack_rd          ``pack_slot_t``           desegmentation packer            chunk
-front_rd         ``out_front_slot_t``      output DMA intake                job taking payload
-burst_rd         ``out_burst_slot_t``      output DMA payload bursts        job being written
-record_rd        ``out_record_slot_t``     output DMA records               job awaiting its record
-status_rd        ``status_t``              output DMA records               job awaiting its record
-===============  ========================  ===============================  ======================
+===============  ========================  ===========================  =========================  =============
+Port             Type                      Reader                       Index                      Port kind
+===============  ========================  ===========================  =========================  =============
+layer_demap_rd   ``layer_demap_slot_t``    layer demapper               job awaiting its packet    combinational
+soft_demap_rd    ``soft_demap_slot_t``     soft demapper                input beat                 combinational
+descrambler_rd   ``descrambler_slot_t``    descrambler                  job being issued           combinational
+cb_split_rd      ``cb_split_slot_t``       CB splitter                  input beat                 combinational
+rr_rd            ``rr_slot_t``             rate recovery                CB at the head             combinational
+prefetch_rd      ``prefetch_slot_t``       HARQ prefetch                next job to be filled      registered
+writeback_rd     ``writeback_slot_t``      HARQ write-back              CB being written back      combinational
+ldpc_rd          ``ldpc_slot_t``           LDPC sequencer               decoder token              combinational
+crc_rd           ``crc_slot_t``            CB CRC check                 readout column             combinational
+unpack_rd        ``unpack_slot_t``         desegmentation unpacker      CB leaving the queue       combinational
+pack_rd          ``pack_slot_t``           desegmentation packer        chunk                      combinational
+front_rd         ``out_front_slot_t``      output DMA intake            next job taking payload    registered
+burst_rd         ``out_burst_slot_t``      output DMA payload bursts    next job being written     registered
+record_rd        ``out_record_slot_t``     output DMA records           next job awaiting record   registered
+status_rd        ``status_t``              output DMA records           job awaiting its record    combinational
+===============  ========================  ===========================  =========================  =============
 
 The status port carries the flags that the units raised for the job, with
-the abort mark folded into ``ABORTED``. The whole table is also shown on
+the abort mark folded into ``ABORTED``. It stays combinational because flags
+may arrive in any cycle before the record is written. The whole table is also shown on
 ``alm_slot_view_if``, which the units pass to their bound checkers only.
 Synthesis removes it, and the unit layouts tie it off rather than give it
 pins.

@@ -77,9 +77,25 @@ module alm_out_dma_formal
     end
   end
 
-  assign front_rd.fields  = out_front_slot(param[front_rd.slot]);
-  assign burst_rd.fields  = out_burst_slot(param[burst_rd.slot]);
-  assign record_rd.fields = out_record_slot(param[record_rd.slot]);
+  // Front, burst and record ports registered as in job control, with a
+  // setup write to their slot passed through
+  job_param_t front_next;
+  job_param_t burst_next;
+  job_param_t record_next;
+
+  assign front_next  = (rst_n && do_setup && (tag_slot(setup_tag) == front_rd.slot)) ? setup_param
+                     : param[front_rd.slot];
+  assign burst_next  = (rst_n && do_setup && (tag_slot(setup_tag) == burst_rd.slot)) ? setup_param
+                     : param[burst_rd.slot];
+  assign record_next = (rst_n && do_setup && (tag_slot(setup_tag) == record_rd.slot)) ? setup_param
+                     : param[record_rd.slot];
+
+  always_ff @(posedge clk) begin
+    front_rd.fields  <= out_front_slot(front_next);
+    burst_rd.fields  <= out_burst_slot(burst_next);
+    record_rd.fields <= out_record_slot(record_next);
+  end
+
   assign status_rd.fields = '0;
 
   assign slots.ready   = ready;

@@ -219,15 +219,36 @@ module alm_job_slots
   assign descrambler_rd.fields = descrambler_slot(param[descrambler_rd.slot]);
   assign cb_split_rd.fields    = cb_split_slot(param[cb_split_rd.slot]);
   assign rr_rd.fields          = rr_slot(param[rr_rd.slot]);
-  assign prefetch_rd.fields    = prefetch_slot(param[prefetch_rd.slot]);
   assign writeback_rd.fields   = writeback_slot(param[writeback_rd.slot]);
   assign ldpc_rd.fields        = ldpc_slot(param[ldpc_rd.slot]);
   assign crc_rd.fields         = crc_slot(param[crc_rd.slot]);
   assign unpack_rd.fields      = unpack_slot(param[unpack_rd.slot]);
   assign pack_rd.fields        = pack_slot(param[pack_rd.slot]);
-  assign front_rd.fields       = out_front_slot(param[front_rd.slot]);
-  assign burst_rd.fields       = out_burst_slot(param[burst_rd.slot]);
-  assign record_rd.fields      = out_record_slot(param[record_rd.slot]);
   assign status_rd.fields      = report[status_rd.slot];
+
+  // The HARQ prefetch port and the output DMA's front, burst and record
+  // ports are registered. The unit gives each the slot that it will read in
+  // the next cycle, and a setup write to that slot is passed through, so the
+  // fields are those of the table in that cycle.
+  job_param_t prefetch_next;
+  job_param_t front_next;
+  job_param_t burst_next;
+  job_param_t record_next;
+
+  assign prefetch_next = (setup_write && (setup_slot == prefetch_rd.slot)) ? setup_param
+                       : param[prefetch_rd.slot];
+  assign front_next    = (setup_write && (setup_slot == front_rd.slot)) ? setup_param
+                       : param[front_rd.slot];
+  assign burst_next    = (setup_write && (setup_slot == burst_rd.slot)) ? setup_param
+                       : param[burst_rd.slot];
+  assign record_next   = (setup_write && (setup_slot == record_rd.slot)) ? setup_param
+                       : param[record_rd.slot];
+
+  always_ff @(posedge clk) begin
+    prefetch_rd.fields <= prefetch_slot(prefetch_next);
+    front_rd.fields    <= out_front_slot(front_next);
+    burst_rd.fields    <= out_burst_slot(burst_next);
+    record_rd.fields   <= out_record_slot(record_next);
+  end
 
 endmodule

@@ -48,7 +48,7 @@ bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (
     .status_cb     (cb_status.data.cb),
     .status_last_cb(cb_status.data.last_cb),
     .front_tag     (front_tag),
-    .front_bytes   (slot_view.param[front_slot].tbs[TBS_W-1:3]),
+    .front_bytes   (slot_view.param[tag_slot(front_tag)].tbs[TBS_W-1:3]),
     .issue_payload (issue_kind == WR_PAYLOAD),
     .issue_record  (issue_kind == WR_RECORD),
     .issue_job     (issue_job),

@@ -90,7 +90,7 @@ module alm_out_dma
   // ===========================================================================
 
   job_tag_t                 front_tag;
-  logic     [   SLOT_W-1:0] front_slot;
+  job_tag_t                 front_tag_next;
   logic                     front_live;
   logic                     front_data;
   logic                     pay_done;
@@ -103,8 +103,6 @@ module alm_out_dma
   logic                     stat_fire;
   logic                     line_in_ready;
 
-  assign front_slot = tag_slot(front_tag);
-  assign front_rd.slot = front_slot;
   assign front_live = rst_n && tag_live(front_tag, slots.ready, slots.lap);
   assign front_data = !front_rd.fields.param_err && !front_rd.fields.no_record
                       && (front_rd.fields.c != '0);
@@ -122,6 +120,11 @@ module alm_out_dma
 
   assign front_complete  = front_live && !record_full && (pay_done || !front_data)
                            && (stat_done || !front_data);
+  assign front_tag_next = front_complete ? tag_next(front_tag) : front_tag;
+
+  // The front, burst and record ports are registered in the table, so each
+  // is given the tag that its register takes at the next edge.
+  assign front_rd.slot = rst_n ? tag_slot(front_tag_next) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,8 +133,8 @@ module alm_out_dma
       stat_done   <= 1'b0;
       record_full <= 1'b0;
     end else begin
+      front_tag <= front_tag_next;
       if (front_complete) begin
-        front_tag   <= tag_next(front_tag);
         pay_done    <= 1'b0;
         stat_done   <= 1'b0;
         record_full <= 1'b1;
@@ -239,6 +242,8 @@ module alm_out_dma
   // ===========================================================================
 
   job_tag_t                  burst_tag;
+  job_tag_t                  burst_tag_next;
+  logic                      burst_end;
   logic     [    SLOT_W-1:0] burst_slot;
   logic                      burst_active;
   logic     [ LineShift-1:0] burst_tail;
@@ -254,7 +259,6 @@ module alm_out_dma
   logic                      pay_grant;
 
   assign burst_slot = tag_slot(burst_tag);
-  assign burst_rd.slot = burst_slot;
   assign load_data  = !burst_rd.fields.param_err && !burst_rd.fields.no_record
                       && (burst_rd.fields.c != '0);
   assign load_lines = load_data ? LineCntW'((burst_rd.fields.tbs + TBS_W'(8 * LineBytes - 1))
@@ -273,21 +277,27 @@ module alm_out_dma
     end
   end
 
-  assign pay_req  = burst_active && (line_count >= ($clog2(BURST_BEATS + 1))'(burst_len));
+  assign pay_req = burst_active && (line_count >= ($clog2(BURST_BEATS + 1))'(burst_len));
   assign pay_drop = slots.abort[burst_slot] || out_err[burst_slot];
+
+  assign burst_end = pay_grant && (burst_lines_left == LineCntW'(burst_len));
+  assign burst_tag_next = ((burst_load && (load_lines == '0)) || (!burst_load && burst_end))
+                          ? tag_next(
+      burst_tag
+  ) : burst_tag;
+  assign burst_rd.slot = rst_n ? tag_slot(burst_tag_next) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       burst_tag    <= '0;
       burst_active <= 1'b0;
-    end else if (burst_load) begin
-      burst_active <= (load_lines != '0);
-      if (load_lines == '0) begin
-        burst_tag <= tag_next(burst_tag);
+    end else begin
+      burst_tag <= burst_tag_next;
+      if (burst_load) begin
+        burst_active <= (load_lines != '0);
+      end else if (burst_end) begin
+        burst_active <= 1'b0;
       end
-    end else if (pay_grant && (burst_lines_left == LineCntW'(burst_len))) begin
-      burst_active <= 1'b0;
-      burst_tag    <= tag_next(burst_tag);
     end
   end
 
@@ -307,13 +317,15 @@ module alm_out_dma
   // ===========================================================================
 
   job_tag_t              rec_tag;
+  job_tag_t              rec_tag_next;
   logic     [SLOT_W-1:0] rec_slot;
   logic                  rec_no_write;
   logic                  rec_req;
   logic                  rec_grant;
 
   assign rec_slot = tag_slot(rec_tag);
-  assign record_rd.slot = rec_slot;
+  assign rec_tag_next = rec_grant ? tag_next(rec_tag) : rec_tag;
+  assign record_rd.slot = rst_n ? tag_slot(rec_tag_next) : '0;
   assign status_rd.slot = rec_slot;
   assign rec_no_write = record_rd.fields.no_record;
 
@@ -325,8 +337,8 @@ module alm_out_dma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_tag <= '0;
-    end else if (rec_grant) begin
-      rec_tag <= tag_next(rec_tag);
+    end else begin
+      rec_tag <= rec_tag_next;
     end
   end
 

@@ -55,6 +55,8 @@ module alm_harq_prefetch
 
   fill_state_t                   fill_state;
   job_tag_t                      fill_tag;
+  job_tag_t                      fill_tag_next;
+  logic                          fill_tag_step;
   logic        [    SLOT_W-1:0]  fill_slot;
 
   // Only a few job fields are read here
@@ -88,7 +90,6 @@ module alm_harq_prefetch
   flag_event_t                   fill_flag_head;
 
   assign fill_slot      = tag_slot(fill_tag);
-  assign slot_rd.slot   = fill_slot;
   assign fill_param     = slot_rd.fields;
   assign fill_job_empty = fill_param.param_err || fill_param.no_record || (fill_param.c == '0);
   assign ar_fire        = harq_rd.ar_valid && harq_rd.ar_ready;
@@ -98,19 +99,24 @@ module alm_harq_prefetch
   // Fill sequence, one CB ahead of the combiner
   // ===========================================================================
 
+  // The read port is registered in the table, so it is given the tag that
+  // fill_tag takes at the next edge.
+  assign fill_tag_step = ((fill_state == FILL_IDLE) && tag_live(fill_tag, slots.ready, slots.lap)
+                          && fill_job_empty)
+                         || ((fill_state == FILL_DONE) && (fill_cb == fill_count - 1'b1));
+  assign fill_tag_next = fill_tag_step ? tag_next(fill_tag) : fill_tag;
+  assign slot_rd.slot  = rst_n ? tag_slot(fill_tag_next) : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_state <= FILL_IDLE;
       fill_tag   <= '0;
     end else begin
+      fill_tag <= fill_tag_next;
       unique case (fill_state)
         FILL_IDLE: begin
-          if (tag_live(fill_tag, slots.ready, slots.lap)) begin
-            if (fill_job_empty) begin
-              fill_tag <= tag_next(fill_tag);
-            end else begin
-              fill_state <= FILL_CLASS;
-            end
+          if (tag_live(fill_tag, slots.ready, slots.lap) && !fill_job_empty) begin
+            fill_state <= FILL_CLASS;
           end
         end
         FILL_CLASS: begin
@@ -138,7 +144,6 @@ module alm_harq_prefetch
         end
         default: begin
           if (fill_cb == fill_count - 1'b1) begin
-            fill_tag   <= tag_next(fill_tag);
             fill_state <= FILL_IDLE;
           end else begin
             fill_state <= FILL_CB;

@@ -142,10 +142,26 @@ module alm_out_dma_tb
       .slot_view  (slot_view)
   );
 
-  // Read ports answered from the table
-  assign front_rd.fields  = out_front_slot(slot_view.param[front_rd.slot]);
-  assign burst_rd.fields  = out_burst_slot(slot_view.param[burst_rd.slot]);
-  assign record_rd.fields = out_record_slot(slot_view.param[record_rd.slot]);
+  // Read ports answered from the table. The front, burst and record ports
+  // are registered as in job control, with a write to their slot passed
+  // through.
+  job_param_t front_next;
+  job_param_t burst_next;
+  job_param_t record_next;
+
+  assign front_next  = (param_we && (param_slot == front_rd.slot)) ? job_param_t'(param_data)
+                     : slot_view.param[front_rd.slot];
+  assign burst_next  = (param_we && (param_slot == burst_rd.slot)) ? job_param_t'(param_data)
+                     : slot_view.param[burst_rd.slot];
+  assign record_next = (param_we && (param_slot == record_rd.slot)) ? job_param_t'(param_data)
+                     : slot_view.param[record_rd.slot];
+
+  always_ff @(posedge clk) begin
+    front_rd.fields  <= out_front_slot(front_next);
+    burst_rd.fields  <= out_burst_slot(burst_next);
+    record_rd.fields <= out_record_slot(record_next);
+  end
+
   assign status_rd.fields = slot_view.status[status_rd.slot];
 
   // ===========================================================================

@@ -224,9 +224,19 @@ module alm_rr_tb
   );
 
   // Read ports answered from the table
-  assign rr_rd.fields            = rr_slot(slot_view.param[rr_rd.slot]);
-  assign prefetch_rd.fields      = prefetch_slot(slot_view.param[prefetch_rd.slot]);
-  assign writeback_rd.fields     = writeback_slot(slot_view.param[writeback_rd.slot]);
+  assign rr_rd.fields        = rr_slot(slot_view.param[rr_rd.slot]);
+  assign writeback_rd.fields = writeback_slot(slot_view.param[writeback_rd.slot]);
+
+  // The prefetch port is registered as in job control, with a write to its
+  // slot passed through
+  job_param_t prefetch_next;
+
+  assign prefetch_next = (param_we && (param_slot == prefetch_rd.slot)) ? job_param_t'(param_data)
+                       : slot_view.param[prefetch_rd.slot];
+
+  always_ff @(posedge clk) begin
+    prefetch_rd.fields <= prefetch_slot(prefetch_next);
+  end
 
   // ---------------------------------------------------------------------------
   // Streams and handshakes

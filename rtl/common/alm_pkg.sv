@@ -213,7 +213,6 @@ package alm_pkg;
   // rate recovery
   typedef struct packed {
     logic                bg2;
-    logic [1:0]          layers_minus_1;
     logic [3:0]          qm;
     logic [ZC_W-1:0]     zc;
     logic [K_W-1:0]      f;
@@ -346,17 +345,16 @@ package alm_pkg;
 
   function automatic rr_slot_t rr_slot(job_param_t param);
     rr_slot_t fields;
-    fields.bg2            = param.bg2;
-    fields.layers_minus_1 = param.layers_minus_1;
-    fields.qm             = param.qm;
-    fields.zc             = param.zc;
-    fields.f              = param.f;
-    fields.first_e1       = param.first_e1;
-    fields.q0             = param.q0;
-    fields.fill_start     = param.fill_start;
-    fields.ncb_free       = param.ncb_free;
-    fields.row_off0       = param.row_off0;
-    fields.row_off1       = param.row_off1;
+    fields.bg2        = param.bg2;
+    fields.qm         = param.qm;
+    fields.zc         = param.zc;
+    fields.f          = param.f;
+    fields.first_e1   = param.first_e1;
+    fields.q0         = param.q0;
+    fields.fill_start = param.fill_start;
+    fields.ncb_free   = param.ncb_free;
+    fields.row_off0   = param.row_off0;
+    fields.row_off1   = param.row_off1;
     return fields;
   endfunction
 

@@ -35,7 +35,8 @@ it. A test named "not yet written" does not exist in the repository.
        write-back responses.
      - rr: back_to_back_on_one_context; job_ctrl: fill_waits_for_earlier_write_back; out_dma: record_waits_for_writeback;
        top_harq_random (several jobs on one context in flight, each job's
-       write-back compared with the model); formal: alm_harq_table
+       write-back compared with the model); top_harq_multi_cb (the same
+       with TBs of four and five CBs); formal: alm_harq_table
    * - 2
      - A new TB on a context with a stale, longer buffer; its RV2
        retransmission raises the high-water column and reads columns the new
@@ -66,7 +67,8 @@ it. A test named "not yet written" does not exist in the repository.
        last job that passed its first fill.
      - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors and
        abort_mid_job; top_axi_errors: write_back_error; top_abort:
-       retransmission on every aborted context; top_recovery_multi_cb
+       retransmission on every aborted context; top_recovery_multi_cb;
+       top_abort_four_cb; top_harq_errors_four_cb
    * - 6
      - Units sampling an abort at different CB boundaries shift one CB's LLRs
        into the next job.
@@ -75,7 +77,8 @@ it. A test named "not yet written" does not exist in the repository.
        abort at its own boundary.
      - rr: abort_mid_job; out_dma: aborted_before_first_cb; top_abort:
        abort_one_job_at_random_cycles and abort_all_at_random_cycles;
-       top_recovery_multi_cb (abort of three-CB jobs)
+       top_recovery_multi_cb (abort of three-CB jobs); top_abort_four_cb
+       (abort of four- and five-CB jobs on both graphs)
    * - 7
      - Chaining fixed powers of the CRC matrix gives A^(a + 2^j), so the CB
        CRC fails at all but one lifting size.
@@ -127,7 +130,9 @@ it. A test named "not yet written" does not exist in the repository.
      - serious
      - Readability is decided at the first fill from the last job that
        passed its own first fill, not from the setup-time owner.
-     - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors
+     - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors;
+       top_harq_errors_four_cb (write-back error in the first, a middle and
+       the last CB with a queued retransmission)
    * - 15
      - A context reassigned to another process with equal NDI and geometry
        is taken as a retransmission.
@@ -147,7 +152,8 @@ it. A test named "not yet written" does not exist in the repository.
      - serious
      - CTRL.RESUME refetches the failed index; CTRL.SKIP writes it off and
        drops its packet.
-     - job_ctrl: descriptor_read_error_resume_and_skip; top_regs
+     - job_ctrl: descriptor_read_error_resume_and_skip; top_regs;
+       top_out_errors_four_cb
    * - 18
      - An output address without alignment lets a 16-beat payload burst
        cross 4 KB.
@@ -155,3 +161,61 @@ it. A test named "not yet written" does not exist in the repository.
      - OUT_ADDR must be 32-byte aligned (PARAM_ERR otherwise), payload
        bursts split at 4 KB, record addresses forced to 256-byte alignment.
      - out_dma: four_kb_boundaries; checker assertion on AW
+
+2. Four-layer reception
+=======================
+
+The four-layer extension was reviewed against the requirements before
+design work. Its findings are listed in the next table, numbered on from
+the first table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - The largest four-layer TB (273 PRBs, N'_RE = 156, 256-QAM at
+       R = 948/1024, TBS 1,277,992) has 152 CBs, above the CB limit of 128,
+       so setup rejects it.
+     - serious
+     - CB_MAX raised to 160, with every structure sized by it grown to
+       match. A record of 32 + 160 bytes still fits its 256-byte alignment.
+     - top_four_layer_largest (perf): largest_tb_decodes and
+       one_cb_above_the_limit_rejected; job_ctrl; model tests
+   * - 20
+     - At carrier pace the input of four layers above 16-QAM outruns one
+       decoder core, so the latency target does not hold for that case.
+     - minor
+     - None in the design. The target stays measured on two layers in
+       16-QAM, and the four-layer 64-QAM figure at rate 1/3 is reported
+       beside it.
+     - top_four_layer_perf (perf):
+       four_layers_64qam_latency_at_carrier_pace; top_latency (perf)
+   * - 21
+     - A TLAST on the first beat of an RE at or past N_RE was both short
+       and long by the two packet rules.
+     - serious
+     - Only a packet that ends below RE N_RE is short. A first beat at RE
+       N_RE or later is dropped with the rest of the packet.
+     - fe; top_four_layer: packets_one_beat_short_and_long;
+       top_four_layer_multicb: noisy_and_short_multi_cb; model tests
+   * - 22
+     - A 1.0 descriptor with its reserved bit 23 set reads as three or four
+       layers and fails as INPUT_SHORT.
+     - minor
+     - Compatibility holds only for reserved bits written as zero, which the
+       interface specification now requires.
+     - interface specification, descriptor section; model test of bit 23
+   * - 23
+     - The rate-0.9 throughput case (E = 9,392) is no multiple of NL Qm on
+       four layers, and three layers carry 12 LLRs per beat on average.
+     - minor
+     - Throughput on three and four layers is measured at 256-QAM with E of
+       9,384 and 9,408.
+     - top_four_layer_perf (perf): three_layers_rate_090_target and
+       four_layers_rate_090_target

@@ -29,77 +29,140 @@ P = 64.
 The testbenches are listed in the next table. ``make test`` runs them all and
 ``make test T=<name>`` runs one.
 
-======================  =========================================================
-Test                    Scope
-======================  =========================================================
-fifo, skid,             common blocks
+==========================  =========================================================
+Test                        Scope
+==========================  =========================================================
+fifo, skid,                 common blocks
 seq_div, ram
-job_ctrl                registers, ring fetch, derived parameters, parameter
-                        errors, HARQ classification, retirement, descriptor read
-                        errors with RESUME and SKIP
-descrambler             descrambler alone, jump-ahead across the offset range
-fe                      layer demapper to CB splitter: every modulation, one and
-                        two layers, zero scale, clip levels, short and long
-                        packets, backpressure
-rr                      rate recovery, CB buffers and HARQ manager against the
-                        model's circular buffer and soft-buffer memory
-ldpc                    decoder against the bit-exact model, cycles per iteration
-crc_deseg               CB CRC at every lifting size, TB CRC, payload packing
-out_dma                 payload bursts, strobes, 4 KB splits, records, errors
-top_regs                register access through the top, first cycle after reset
-top_e2e_small           top level at P = 64: noiseless TBs of both graphs at
-                        every modulation, RV and layer count, noisy TBs, jobs
-                        in flight with AXI and stream backpressure, short and
-                        long packets, parameter errors, zero scale, register
-                        writes in flight, reset in mid-traffic
-top_e2e_large           top level at P = 384: TBs of two and three CBs with two
-                        E sizes, noisy multi-CB TBs, segmentation rejections
-top_e2e_random          top level at P = 64 and 96 (``top_e2e_random_p96``):
-                        random TB shapes, noise, decoder settings, ring sizes,
-                        memory latency and backpressure, on fixed seeds
-top_abort               top level at P = 64: ABORT of one index and of all jobs
-                        at random cycles, at the end of a packet and after a
-                        payload burst, and while the ring is halted, under AXI
-                        and stream backpressure, with records, payloads and
-                        every soft-buffer region checked against the model,
-                        queued and later retransmissions on the aborted
-                        contexts (combined exactly when the job wrote its
-                        buffer back in full), later jobs bit-exact, and ABORT
-                        of retired and unfetched indices
-top_axi_errors          top level at P = 64: SLVERR and DECERR on descriptor
-                        reads (RESUME and SKIP), HARQ prefetch reads, write-back,
-                        payload and record writes, alone and together, beside
-                        traffic on other contexts, with records, STATUS, the
-                        interrupt, queued retransmissions and every soft-buffer
-                        region checked against the model
-top_recovery_multi_cb   top level at P = 288 with TBs of three CBs: ABORT
-                        while the CBs are streaming, combining, being written
-                        back and being written out, with the per-CB record
-                        status, whole-CB write-back and the context's
-                        readable state checked, SLVERR on the second
-                        write-back burst of the middle CB with the last CB
-                        still written back and a queued retransmission
-                        becoming HARQ_LOST, DECERR on one CB's prefetch, and
-                        DECERR on a payload of several bursts
-top_harq_combine        top level at P = 64: TBs that fail their TB CRC at RV0
-                        and pass after combining, on both graphs at a low and a
-                        high rate, with a modulation change and a limited buffer
-                        that the retransmissions wrap, each job's soft-buffer
-                        write-back compared with the model
-top_harq_random         top level at P = 64: random HARQ traffic on 18 contexts
-                        with random RV orders, NDI toggles, NEW_CTX reuse,
-                        limited buffer on and off, eight jobs in flight and
-                        random memory latency and backpressure, each job's
-                        soft-buffer write-back compared with the model
-top_lifting_sweep       top level at P = 384 (perf suite): noiseless TBs at all
-                        51 lifting sizes on both graphs, decoded in one
-                        iteration, and with early termination in one or two
-top_scr_offset          top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
-                        noiseless and noisy TBs and on retransmissions
-top_throughput          decoded payload rate at Zc = 384 against the targets
-top_latency             last input beat to last record at Zc = 384, at carrier
-                        pace against the target and at full rate
-======================  =========================================================
+job_ctrl                    registers, ring fetch, derived parameters on one to four
+                            layers, parameter errors, the 160-CB limit, HARQ
+                            classification, retirement, descriptor read errors with
+                            RESUME and SKIP
+descrambler                 descrambler alone, jump-ahead across the offset range
+fe                          layer demapper to CB splitter: every modulation on one
+                            to four layers, zero scale, clip levels, short and long
+                            packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
+                            four layers), mixed layer counts, backpressure
+rr                          rate recovery, CB buffers and HARQ manager against the
+                            model's circular buffer and soft-buffer memory
+ldpc                        decoder against the bit-exact model, cycles per iteration
+crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
+out_dma                     payload bursts, strobes, 4 KB splits, records of up to
+                            160 CBs, errors
+top_regs                    register access through the top, first cycle after reset
+top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
+                            every modulation, RV and layer count, noisy TBs, jobs
+                            in flight with AXI and stream backpressure, short and
+                            long packets, parameter errors, zero scale, register
+                            writes in flight, reset in mid-traffic
+top_e2e_large               top level at P = 384: TBs of two and three CBs with two
+                            E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_random              top level at P = 64 and 96 (``top_e2e_random_p96``):
+                            random TB shapes, one to four layers, noise, decoder
+                            settings, ring sizes, memory latency and backpressure,
+                            on fixed seeds
+top_four_layer              top level at P = 64 on three and four layers: noiseless
+                            TBs at every modulation and RV, noisy TBs, all four RVs
+                            combined with the layer count and the modulation
+                            changing between transmissions, one layer at zero
+                            scale, packets of 2 N_RE - 1, 2 N_RE - 2, 2 N_RE + 1
+                            and 2 N_RE + 3 beats, jobs of one to four layers back
+                            to back under AXI and stream backpressure, parameter
+                            errors whose two-beat REs are dropped
+top_four_layer_multicb      top level at P = 288: TBs of two and three CBs with two
+                            E sizes on three and four layers, noisy, one beat short,
+                            and retransmitted on four, three and two layers with
+                            each write-back compared with the model
+top_four_layer_largest      top level at P = 384 (perf suite): the four-layer TB of
+                            152 CBs (TBS 1,277,992) decoded with its TB CRC passing,
+                            and a TB of 161 CBs rejected
+top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
+                            and four layers at rate 0.9 against the target, and the
+                            four-layer latency at carrier pace
+top_abort                   top level at P = 64: ABORT of one index and of all jobs
+                            at random cycles, at the end of a packet and after a
+                            payload burst, and while the ring is halted, under AXI
+                            and stream backpressure, with records, payloads and
+                            every soft-buffer region checked against the model,
+                            queued and later retransmissions on the aborted
+                            contexts (combined exactly when the job wrote its
+                            buffer back in full), later jobs bit-exact, and ABORT
+                            of retired and unfetched indices
+top_axi_errors              top level at P = 64: SLVERR and DECERR on descriptor
+                            reads (RESUME and SKIP), HARQ prefetch reads, write-back,
+                            payload and record writes, alone and together, beside
+                            traffic on other contexts, with records, STATUS, the
+                            interrupt, queued retransmissions and every soft-buffer
+                            region checked against the model
+top_recovery_multi_cb       top level at P = 288 with TBs of three CBs: ABORT
+                            while the CBs are streaming, combining, being written
+                            back and being written out, with the per-CB record
+                            status, whole-CB write-back and the context's
+                            readable state checked, SLVERR on the second
+                            write-back burst of the middle CB with the last CB
+                            still written back and a queued retransmission
+                            becoming HARQ_LOST, DECERR on one CB's prefetch, and
+                            DECERR on a payload of several bursts
+top_abort_four_cb           top level at P = 320 with TBs of four and five CBs on
+                            both graphs: ABORT of one index or of every slot at a
+                            random cycle after the victim's first input beat, on
+                            first transmissions and retransmissions, with the
+                            per-CB record status, each CB prefetched and written
+                            back in full or not at all as a leading run, every
+                            soft-buffer region and the context's readable state
+                            checked, then a retransmission on every aborted
+                            context and a fresh four-CB job
+top_harq_errors_four_cb     top level at P = 320 with TBs of four and five CBs:
+                            SLVERR and DECERR on a HARQ prefetch and on a
+                            write-back burst in the first, a middle and the last
+                            CB, on both graphs, with the other CBs read and
+                            written in full, the failing CB's later bursts held
+                            back after the error response, queued
+                            retransmissions becoming HARQ_LOST, later
+                            retransmissions combining, and every soft-buffer
+                            region checked against the model
+top_out_errors_four_cb      top level at P = 320 with TBs of four CBs: SLVERR and
+                            DECERR on a payload line of the first, a middle and
+                            the last CB, a record error on a two-beat record, and
+                            descriptor read errors with RESUME and SKIP while
+                            four-CB jobs of both graphs run, with the
+                            retransmissions after them combining
+top_harq_combine            top level at P = 64: TBs that fail their TB CRC at RV0
+                            and pass after combining, on both graphs at a low and a
+                            high rate, with a modulation change and a limited buffer
+                            that the retransmissions wrap, each job's soft-buffer
+                            write-back compared with the model
+top_harq_random             top level at P = 64: random HARQ traffic on 18 contexts
+                            with random RV orders, NDI toggles, NEW_CTX reuse,
+                            limited buffer on and off, eight jobs in flight and
+                            random memory latency and backpressure, each job's
+                            soft-buffer write-back compared with the model
+top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
+                            graphs that fail their TB CRC at RV0 and pass after
+                            combining, over all four RVs with a modulation change
+                            and a limited buffer that the retransmissions wrap,
+                            interleaved with eight jobs in flight, each job's
+                            write-back checked in CB and address order against
+                            the model's buffer after that job
+top_recovery_four_cb_long   top level at P = 320 (perf suite, seeds 2 and 3):
+                            twelve random abort trials on four- and five-CB jobs,
+                            and every error class of ``top_harq_errors_four_cb``
+                            and ``top_out_errors_four_cb`` at the first, a middle
+                            and the last CB on each graph
+top_lifting_sweep           top level at P = 384 (perf suite): noiseless TBs at all
+                            51 lifting sizes on both graphs, decoded in one
+                            iteration, and with early termination in one or two
+top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
+                            noiseless and noisy TBs and on retransmissions
+top_throughput              decoded payload rate at Zc = 384 against the targets
+top_latency                 last input beat to last record at Zc = 384, at carrier
+                            pace against the target and at full rate
+==========================  =========================================================
+
+The segmentation rule gives C from Kcb alone, so no TB has two CBs below
+Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
+K' above 2,886 on graph 2 and above 6,342 on graph 1, which Zc = 320 is the
+first lifting size to hold, so the four-CB tests run at P = 320.
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
@@ -120,25 +183,34 @@ that carries each. A case whose test is not yet written is marked so.
 Case                                               Test
 =================================================  ==============================================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
-Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random
+Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random,
+                                                   top_harq_multi_cb
 Retransmission changing the modulation order       rr, top_e2e, top_harq_combine, top_harq_random
 NDI toggle on a context holding stale data         rr, top_e2e, top_harq_random
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
 N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
 Context reuse with equal NDI and NEW_CTX           job_ctrl, top_harq_random
-RV0 failure passing after combining                top_harq_combine
+RV0 failure passing after combining                top_harq_combine, top_harq_multi_cb
 Every lifting size on both graphs, noiseless       top_lifting_sweep (perf)
 SCR_OFFSET from 0 to 2^24 - 1                      descrambler, top_scr_offset
-Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors
+Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors,
+                                                   top_out_errors_four_cb
 Payload starting 32 to 512 bytes below 4 KB        out_dma
 Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
-                                                   top_recovery_multi_cb
+                                                   top_recovery_multi_cb,
+                                                   top_harq_errors_four_cb
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
-                                                   top_recovery_multi_cb
+                                                   top_recovery_multi_cb,
+                                                   top_abort_four_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
+One of four layers at zero SINR (scale 0)          fe, top_four_layer
+Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
+Retransmission changing the layer count            job_ctrl, top_four_layer,
+                                                   top_four_layer_multicb, top_harq_random
+Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 =================================================  ==============================================
 
 4. Coverage
@@ -191,8 +263,8 @@ are given in the next table.
 ==============================  ===============================================
 Point (module)                  Hit when
 ==============================  ===============================================
-``c_<mod>_<n>_layer(s)``        a job of each modulation on one and on two
-(top)                           layers retires (8 points)
+``c_<mod>_<n>_layer(s)``        a job of each modulation on each layer count
+(top)                           from one to four retires (16 points)
 ``c_bg1_zc_2``,                 a job of each base graph at its smallest
 ``c_bg2_zc_3``,                 usable lifting size and at Zc = 384 retires
 ``c_bg<g>_zc_384`` (top)
@@ -288,6 +360,40 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+Three and four layers are measured by ``make perf`` in the same build
+(``top_four_layer_perf``). The payload rate uses the conditions of the
+two-layer run above, with 256-QAM on three layers at E = 9,384 (782 beats
+per CB) and on four layers at E = 9,408 (588 beats per CB), so that E is a
+multiple of NL * Qm. The four-layer latency is measured as above for four
+CBs at rate 1/3 (E = 25,344) in 64-QAM on four layers, with the input at the
+carrier's RE rate, which is two beats every 3.5 cycles. It is reported
+beside the target, which stays defined by the two-layer 16-QAM case. The
+results are given in the next table.
+
+=================================  ============  =============
+Case                               Result        Target
+=================================  ============  =============
+Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Latency, four layers, 64-QAM       4,297 cycles  reported only
+=================================  ============  =============
+
+The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
+CRC in the model. In the latency run the input took 14,857 cycles and all
+four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
+the latency is close to that of the two-layer case and well below the
+8,700 cycles estimated in Architecture, section 14. The three-layer rate is
+not measured, because the rate recovery still takes one symbol count per
+job and its checker stops the run on the first beat of one symbol.
+
+The largest four-layer TB is decoded by ``make perf`` in
+``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
+Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
+noiseless, at most three iterations with early termination. The record,
+payload and soft buffers match the model and the TB CRC passes. A TB of 161
+CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
+takes about 23 minutes, most of it in encoding the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN
@@ -491,3 +597,19 @@ but above the 70-minute aim. Most of the CPU time of the top-level runs is
 spent in the Python model and vector generation, and the coverage step
 repeats every run of the test step under Verilator. The apt and pip
 installs took under ten seconds with the packages already present.
+
+The four-CB folders at P = 320 were added after that run. Their times from
+``make test`` with one job at a time, on the machine shared with other work,
+are given in the next table. Together they add about 17 CPU minutes to the
+test step. The coverage step repeats them under Verilator, which was not
+measured, so the two-core estimate above grows by an estimated 15 to 20
+minutes.
+
+=========================  ======  =======
+Folder                     CPU s   Wall s
+=========================  ======  =======
+top_abort_four_cb          191     190
+top_harq_errors_four_cb    356     366
+top_harq_multi_cb          269     283
+top_out_errors_four_cb     229     224
+=========================  ======  =======

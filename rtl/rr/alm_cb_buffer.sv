@@ -15,7 +15,6 @@ module alm_cb_buffer
 
   localparam int BankWidth = GROUP_LANES * ACC_W;
   localparam int LLR_MAX = (1 << (LLR_W - 1)) - 1;
-  localparam int DecExtraStages = COL_READ_LATENCY - 3;
 
   typedef enum logic [1:0] {
     ST_FILL,
@@ -297,9 +296,7 @@ module alm_cb_buffer
     end
   end
 
-  // Decoder columns. The request register, the bank read and the saturated
-  // output register take three cycles; output stages make up the rest of
-  // COL_READ_LATENCY.
+  // Decoder columns: request register, bank read, saturated output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dec_req_q   <= 1'b0;
@@ -321,36 +318,14 @@ module alm_cb_buffer
     end
   end
 
-  if (DecExtraStages < 0) begin : g_latency_check
-    $error("alm_cb_buffer: COL_READ_LATENCY must be at least 3");
-  end else if (DecExtraStages == 0) begin : g_dec_out
-    assign dec_col.rsp_valid = dec_valid_q;
-    assign dec_col.rsp_llr   = dec_llr_q;
-  end else begin : g_dec_stages
-    logic [DecExtraStages-1:0]                   valid_stage;
-    logic [DecExtraStages-1:0][P-1:0][LLR_W-1:0] llr_stage;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        valid_stage <= '0;
-      end else begin
-        valid_stage[0] <= dec_valid_q;
-        for (int s = 1; s < DecExtraStages; s++) begin
-          valid_stage[s] <= valid_stage[s-1];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      llr_stage[0] <= dec_llr_q;
-      for (int s = 1; s < DecExtraStages; s++) begin
-        llr_stage[s] <= llr_stage[s-1];
-      end
-    end
-
-    assign dec_col.rsp_valid = valid_stage[DecExtraStages-1];
-    assign dec_col.rsp_llr   = llr_stage[DecExtraStages-1];
+  // Only the three-cycle read is built: a longer COL_READ_LATENCY needs output
+  // stages here, and no build asks for one.
+  if (COL_READ_LATENCY != 3) begin : g_latency_check
+    $error("alm_cb_buffer: COL_READ_LATENCY must be 3");
   end
+
+  assign dec_col.rsp_valid = dec_valid_q;
+  assign dec_col.rsp_llr   = dec_llr_q;
 
   // Write-back lines
   always_ff @(posedge clk) begin

@@ -54,7 +54,7 @@
 module alm_ldpc_tb
   import alm_pkg::*;
 #(
-    parameter  int DEC_COL_LATENCY = 2,
+    parameter  int DEC_COL_LATENCY = COL_READ_LATENCY,
     localparam int PARAM_W         = $bits(job_param_t)
 ) (
     input logic clk,

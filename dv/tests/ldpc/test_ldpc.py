@@ -11,7 +11,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from alm_model import basegraph, crc, ldpc, vectors
 from alm_model.basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS
-from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param, rows_for
+from alm_model.params import (Descriptor, derive, job_param_fields, pack_job_param, package_constants,
+                              rows_for)
 from tb.clock_reset import reset, start_clock
 from tb.seeds import param, rng
 from tb.watchdog import Watchdog
@@ -125,7 +126,7 @@ class Bench:
         self.draw = rng(salt)
         self.np_draw = np.random.default_rng(self.draw.getrandbits(32))
         self.p = len(dut.ro_col_bits)
-        self.latency = param("DEC_COL_LATENCY", 2)
+        self.latency = param("DEC_COL_LATENCY", package_constants(self.p)["COL_READ_LATENCY"])
         self.ready = ready
         self.cycle = 0
         self.errors = []

@@ -1,3 +1,4 @@
++incdir+common
 common/alm_fifo_sva.sv
 common/alm_skid_sva.sv
 common/alm_seq_div_sva.sv

@@ -22,12 +22,7 @@ module alm_top_cover
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so the points take only the edges that follow a
-  // low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   // ---------------------------------------------------------------------------
   // Retired jobs that passed the parameter checks

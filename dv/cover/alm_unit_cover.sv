@@ -17,12 +17,7 @@ module alm_desc_fetch_cover (
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so the points take only the edges that follow a
-  // low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   c_desc_read_error : cover property (read_error);
 
@@ -48,12 +43,7 @@ module alm_harq_mgr_cover (
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so the points take only the edges that follow a
-  // low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   c_harq_read_error  : cover property (prefetch_error);
   c_harq_write_error : cover property (write_back_error);
@@ -85,12 +75,7 @@ module alm_out_dma_cover
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so the points take only the edges that follow a
-  // low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   // verilog_format: off
 
@@ -136,12 +121,7 @@ module alm_ldpc_seq_cover (
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so the points take only the edges that follow a
-  // low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   c_scoreboard_stall : cover property (scoreboard_stall);
 

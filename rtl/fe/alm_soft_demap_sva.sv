@@ -19,15 +19,7 @@ module alm_soft_demap_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so every check takes only the edges that follow
-  // a low clock. Outputs held in reset are checked once one such edge
-  // has reset the registers.
-  bit clock_low   = 1'b0;
-  bit reset_taken = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  always @(posedge clk) if (clock_low && rst_n === 1'b0) reset_taken <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   // Beats inside the unit: nine pipeline stages and a two-entry FIFO
   localparam int InFlight = 11;

@@ -25,10 +25,7 @@ module alm_harq_prefetch_sva
 
   default clocking cb @(posedge clk);
   endclocking
-  // Random start: take only the edges that follow a low clock
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (rst_n !== 1'b1 || !clock_low);
+  `include "alm_checker_guard.svh"
 
   int reads_out;
 

@@ -142,7 +142,7 @@ class _LatencyRead(AxiRamRead):
         for beat in range(length):
             word_address = ((address + beat * size) // self.byte_lanes) * self.byte_lanes
             r = self.r_channel._transaction_obj()
-            r.rid = arid
+            r.rid = arid ^ self.owner.id_flip
             r.rlast = beat == length - 1
             if failed is not None and failed[0] < word_address + self.byte_lanes \
                     and word_address < failed[1]:
@@ -212,7 +212,7 @@ class _LatencyWrite(AxiRamWrite):
             data = b"".join(value.to_bytes(self.byte_lanes, "little") for value, _ in beats)
             self.owner.watched.append((address, data, failed is not None))
         b = self.b_channel._transaction_obj()
-        b.bid = awid
+        b.bid = awid ^ self.owner.id_flip
         b.bresp = AxiResp.OKAY if failed is None else failed[2]
         return b
 
@@ -250,6 +250,7 @@ class AxiMemory:
         self.writes = []
         self.watch = None
         self.watched = []
+        self.id_flip = 0
         self.cycle = 0
         self.mem = SparseMemory(size)
         bus = AxiBus.from_prefix(dut, prefix)
@@ -291,12 +292,95 @@ class AxiMemory:
         self.errors.read.clear()
         self.errors.write.clear()
 
+    def answer_wrong_ids(self, flip=1):
+        """Invert these bits of every R and B ID, for tests of the ID checks."""
+        self.id_flip = flip
+
     # Contents
     def read(self, address, length):
         return bytes(self.mem[address:address + length])
 
     def write(self, address, data):
         self.mem[address:address + len(data)] = bytes(data)
+
+
+# =============================================================================
+# Response IDs
+# =============================================================================
+
+
+class ResponseIds:
+    """Fails the running test on an R or B beat whose ID is not its request's.
+
+    The memory answers reads in AR order and writes in AW order, so every beat
+    belongs to the oldest burst still open on its side. A reset drops the
+    bursts in flight, as it does in the memory. A port with one side only is
+    checked with read or write set to False.
+    """
+
+    def __init__(self, dut, prefix="m_axi", clock=None, reset=None, read=True, write=True):
+        self.clock = clock if clock is not None else dut.clk
+        self.reset = reset if reset is not None else dut.rst_n
+        names = []
+        if read:
+            names += ["arvalid", "arready", "arid", "rvalid", "rready", "rid", "rlast"]
+        if write:
+            names += ["awvalid", "awready", "awid", "bvalid", "bready", "bid"]
+        self.read, self.write = read, write
+        self.signal = {name: getattr(dut, f"{prefix}_{name}") for name in names}
+        self.reads = deque()
+        self.writes = deque()
+        self.beats = 0
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._run())
+        return self
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    def _high(self, *names):
+        return all(int(self.signal[name].value) for name in names)
+
+    def _value(self, name):
+        return int(self.signal[name].value)
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clock)
+            await ReadOnly()
+            if not int(self.reset.value):
+                self.reads.clear()
+                self.writes.clear()
+                continue
+            if self.read:
+                self._check_read()
+            if self.write:
+                self._check_write()
+
+    def _check_read(self):
+        if self._high("arvalid", "arready"):
+            self.reads.append(self._value("arid"))
+        if self._high("rvalid", "rready"):
+            rid = self._value("rid")
+            assert self.reads, f"R beat with ID {rid} and no read burst open"
+            assert rid == self.reads[0], f"R beat with ID {rid} answers a read burst with ID {self.reads[0]}"
+            self.beats += 1
+            if self._value("rlast"):
+                self.reads.popleft()
+
+    def _check_write(self):
+        if self._high("awvalid", "awready"):
+            self.writes.append(self._value("awid"))
+        if self._high("bvalid", "bready"):
+            bid = self._value("bid")
+            assert self.writes, f"B with ID {bid} and no write burst open"
+            assert bid == self.writes[0], f"B with ID {bid} answers a write burst with ID {self.writes[0]}"
+            self.beats += 1
+            self.writes.popleft()
 
 
 # =============================================================================

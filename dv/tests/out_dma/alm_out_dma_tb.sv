@@ -180,6 +180,8 @@ module alm_out_dma_tb
   alm_tb_axi_wr_port #(
       .ID(ID_OUT)
   ) u_axi_wr_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .requester    (out_wr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),

@@ -269,6 +269,8 @@ module alm_rr_tb
   alm_tb_axi_rd_port #(
       .ID(ID_HARQ_RD)
   ) u_axi_rd_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .requester    (harq_rd),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -290,6 +292,8 @@ module alm_rr_tb
   alm_tb_axi_wr_port #(
       .ID(ID_HARQ_WR)
   ) u_axi_wr_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .requester    (harq_wr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),

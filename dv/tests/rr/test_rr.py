@@ -13,7 +13,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from alm_model import params as P
 from alm_model import ratematch as R
 from alm_model.harq import HarqTable
-from tb.axi import AxiMemory
+from tb.axi import AxiMemory, ResponseIds
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import SlotTable, job_tag
@@ -151,6 +151,7 @@ class Bench:
             getattr(dut, name).value = 0
         await reset(dut.clk, dut.rst_n)
         Watchdog(dut.clk, cycles).start()
+        ResponseIds(dut).start()
         self.start_tasks()
 
     def start_tasks(self):

@@ -3,12 +3,15 @@
 // =============================================================================
 
 // Stands in for the read mux when a unit is tested alone. The burst fields are
-// the ones the mux drives, and every burst carries the fixed ID.
+// the ones the mux drives, every burst carries the fixed ID, and an R beat with
+// another ID fails the run.
 module alm_tb_axi_rd_port
   import alm_pkg::*;
 #(
     parameter logic [AXI_ID_W-1:0] ID = '0
 ) (
+    input  logic                         clk,
+    input  logic                         rst_n,
     alm_axi_rd_if.slave                  requester,
     output logic        [  AXI_ID_W-1:0] m_axi_arid,
     output logic        [AXI_ADDR_W-1:0] m_axi_araddr,
@@ -45,8 +48,12 @@ module alm_tb_axi_rd_port
   assign requester.r_last   = m_axi_rlast;
   assign m_axi_rready       = requester.r_ready;
 
-  // Only one ID is issued, so the response ID carries nothing
-  logic unused_rid;
-  assign unused_rid = ^m_axi_rid;
+  // Response ID
+  default clocking cb @(posedge clk);
+  endclocking
+
+  `include "alm_checker_guard.svh"
+
+  a_rid : assert property (m_axi_rvalid |-> m_axi_rid == ID);
 
 endmodule

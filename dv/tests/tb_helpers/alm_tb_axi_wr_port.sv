@@ -3,12 +3,15 @@
 // =============================================================================
 
 // Stands in for the write mux when a unit is tested alone. The burst fields
-// are the ones the mux drives, and every burst carries the fixed ID.
+// are the ones the mux drives, every burst carries the fixed ID, and a B with
+// another ID fails the run.
 module alm_tb_axi_wr_port
   import alm_pkg::*;
 #(
     parameter logic [AXI_ID_W-1:0] ID = '0
 ) (
+    input  logic                         clk,
+    input  logic                         rst_n,
     alm_axi_wr_if.slave                  requester,
     output logic        [  AXI_ID_W-1:0] m_axi_awid,
     output logic        [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -53,8 +56,12 @@ module alm_tb_axi_wr_port
   assign requester.b_resp   = m_axi_bresp;
   assign m_axi_bready       = requester.b_ready;
 
-  // Only one ID is issued, so the response ID carries nothing
-  logic unused_bid;
-  assign unused_bid = ^m_axi_bid;
+  // Response ID
+  default clocking cb @(posedge clk);
+  endclocking
+
+  `include "alm_checker_guard.svh"
+
+  a_bid : assert property (m_axi_bvalid |-> m_axi_bid == ID);
 
 endmodule

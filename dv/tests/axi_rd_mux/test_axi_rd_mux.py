@@ -10,7 +10,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from tb.clock_reset import start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
 
 BEAT            = 32
 MAX_BEATS       = 16
@@ -244,6 +247,8 @@ class Bench:
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         await self.reset(5)
+        channels = handshakes(dut, "desc_ar_", "desc_r_", "harq_ar_", "harq_r_", "m_axi_ar", "m_axi_r")
+        ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
 
     async def reset(self, cycles):
         """Reset the block, the requesters and the memory together."""

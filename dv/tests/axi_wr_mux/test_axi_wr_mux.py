@@ -10,7 +10,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from tb.clock_reset import start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
 
 BEAT           = 32
 MAX_BEATS      = 16
@@ -256,6 +259,9 @@ class Bench:
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         await self.reset(5)
+        channels = handshakes(dut, "harq_aw_", "harq_w_", "harq_b_", "out_aw_", "out_w_", "out_b_",
+                              "m_axi_aw", "m_axi_w", "m_axi_b")
+        ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
 
     async def reset(self, cycles):
         """Reset the block, the requesters and the memory together."""

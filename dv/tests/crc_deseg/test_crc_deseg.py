@@ -14,7 +14,10 @@ from alm_model.basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 5_000
 
 CRC_DELAY = 3
 SLOTS = 8
@@ -143,6 +146,8 @@ class Bench:
         for name in INPUTS:
             getattr(dut, name).value = 0
         await reset(dut.clk, dut.rst_n)
+        channels = handshakes(dut, "col_", "done_", "payload_", "status_") + [dut.crc_valid]
+        ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         cocotb.start_soon(self.clock_counter())
         cocotb.start_soon(self.crc_monitor())
         cocotb.start_soon(self.payload_monitor())

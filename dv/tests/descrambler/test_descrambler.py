@@ -12,7 +12,10 @@ from alm_model.frontend import c_init_of, descramble, gold_sequence
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import FlatSink, FlatSource, SlotTable, job_tag
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
 
 P_BUILD = 384
 LANES = 16
@@ -107,6 +110,8 @@ class Bench:
         self.dut.out_ready.value = 0
         await reset(self.dut.clk, self.dut.rst_n)
         Watchdog(self.dut.clk, cycles).start()
+        ProgressCheck(self.dut.clk, handshakes(self.dut, "in_", "out_"), PROGRESS_LIMIT,
+                      log=self.dut._log).start()
         self.sink.start()
 
     def descriptor(self, **change):

@@ -15,7 +15,10 @@ from tb.axi import StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import FlatSink, SlotTable, job_tag
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
 
 P_BUILD = 384
 LANES = 16
@@ -118,6 +121,8 @@ class Bench:
         self.sink = FlatSink(dut, "cb_valid", "cb_ready", OUT_FIELDS, self.draw, self.stall)
         await reset(dut.clk, dut.rst_n)
         Watchdog(dut.clk, cycles).start()
+        channels = handshakes(dut, "s_axis_t", "cb_") + [dut.flag_valid]
+        ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         self.sink.start()
         cocotb.start_soon(self._flags())
 

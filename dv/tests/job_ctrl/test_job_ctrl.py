@@ -12,7 +12,10 @@ from alm_model import params as P
 from alm_model.harq import HarqTable
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 5_000
 
 # =============================================================================
 # Register map
@@ -119,6 +122,7 @@ class Bench:
         self.axi.r_channel.set_pause_generator(pause_generator(self.draw, 0.3))
         await reset(dut.clk, dut.rst_n)
         Watchdog(dut.clk, watchdog_cycles).start()
+        progress_check(dut)
 
     async def write(self, address, value):
         await self.axil.write_dword(address, value)
@@ -330,6 +334,14 @@ def report(failures):
 # Tests
 # =============================================================================
 
+def progress_check(dut):
+    channels = handshakes(dut, "s_axil_aw", "s_axil_w", "s_axil_b", "s_axil_ar", "s_axil_r",
+                          "m_axi_ar", "m_axi_r")
+    channels += [(dut.harq_fill_req, dut.harq_fill_ack), dut.retire_valid, dut.harq_wb_valid,
+                 dut.fe_flag_valid, dut.harq_flag_valid]
+    return ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
+
+
 @cocotb.test()
 async def access_in_first_cycle_after_reset(dut):
     """A read and a write are accepted in the first cycle after reset."""
@@ -345,6 +357,7 @@ async def access_in_first_cycle_after_reset(dut):
 
     # read of ID
     await reset(dut.clk, dut.rst_n)
+    progress_check(dut)
     dut.s_axil_araddr.value = ID
     dut.s_axil_arvalid.value = 1
     dut.s_axil_rready.value = 1

@@ -15,7 +15,10 @@ from alm_model.params import (Descriptor, derive, job_param_fields, pack_job_par
                               rows_for)
 from tb.clock_reset import reset, start_clock
 from tb.seeds import param, rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 50_000
 
 SLOTS = 8
 TAGS = 16
@@ -175,6 +178,9 @@ class Bench:
             getattr(dut, name).value = 0
         cocotb.start_soon(self.clock_counter())
         await reset(dut.clk, dut.rst_n)
+        channels = handshakes(dut, "token_", "ro_col_", "ro_done_")
+        channels += [dut.col_req, dut.col_rsp_valid, dut.release_valid, dut.ro_crc_valid]
+        ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         cocotb.start_soon(self.column_server())
         cocotb.start_soon(self.readout_monitor())
         cocotb.start_soon(self.done_monitor())

@@ -13,9 +13,13 @@ from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 from alm_model import record
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
+from tb.axi import ResponseIds
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 10_000
 
 SLOTS = 8
 TAGS = 16
@@ -190,6 +194,9 @@ class Bench:
         self.ram.aw_channel.set_pause_generator(pause_generator(self.draw, self.aw_busy))
         self.ram.w_channel.set_pause_generator(pause_generator(self.draw, self.w_busy))
         await reset(dut.clk, dut.rst_n, cycles=5)
+        ResponseIds(dut, read=False).start()
+        channels = handshakes(dut, "payload_", "status_", "m_axi_aw", "m_axi_w", "m_axi_b")
+        ProgressCheck(dut.clk, channels + [dut.retire_valid], PROGRESS_LIMIT, log=dut._log).start()
         cocotb.start_soon(self.axi_monitor())
         cocotb.start_soon(self.retire_monitor())
 

@@ -7,7 +7,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from tb.clock_reset import reset, start_clock
 from tb.seeds import param, rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 1_000
 
 
 def expected(dividend, divisor, dividend_w, divisor_w):
@@ -46,6 +49,7 @@ async def start(dut):
     dut.dividend.value = 0
     dut.divisor.value = 0
     await reset(dut.clk, dut.rst_n)
+    ProgressCheck(dut.clk, [dut.start, dut.done], PROGRESS_LIMIT, log=dut._log).start()
 
 
 @cocotb.test()

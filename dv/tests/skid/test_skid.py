@@ -9,7 +9,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from tb.clock_reset import reset, start_clock
 from tb.seeds import param, rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 1_000
 
 
 async def run_traffic(dut, cycles, in_rate, out_rate, salt):
@@ -61,6 +64,7 @@ async def start(dut):
     dut.in_data.value = 0
     dut.out_ready.value = 0
     await reset(dut.clk, dut.rst_n)
+    ProgressCheck(dut.clk, handshakes(dut, "in_", "out_"), PROGRESS_LIMIT, log=dut._log).start()
 
 
 @cocotb.test()

@@ -3,13 +3,22 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, gather
+import pytest
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, gather
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp, AxiStreamBus, AxiStreamSink
 
-from tb.axi import AxiMemory, StreamSource
+from tb.axi import AxiMemory, ResponseIds, StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
-from tb.watchdog import Watchdog
+from tb.watchdog import ProgressCheck, ProgressStalled, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
+
+
+def progress_check(dut):
+    channels = handshakes(dut, "m_axi_ar", "m_axi_r", "m_axi_aw", "m_axi_w", "m_axi_b", "s_axis_t")
+    return ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
 
 
 async def start(dut, latency=200):
@@ -18,6 +27,8 @@ async def start(dut, latency=200):
     memory = AxiMemory(dut, read_latency=latency, write_latency=latency)
     master = AxiMaster(AxiBus.from_prefix(dut, "tm_axi"), dut.clk, dut.rst_n, reset_active_level=False)
     await reset(dut.clk, dut.rst_n)
+    ResponseIds(dut).start()
+    progress_check(dut)
     return memory, master
 
 
@@ -91,6 +102,74 @@ async def reset_drops_responses(dut):
         assert int(dut.m_axi_rvalid.value) == 0, "read beat offered after reset"
 
 
+async def handshake(dut, valid, ready):
+    """Raise valid at a falling edge and hold it until a rising edge takes it."""
+    await FallingEdge(dut.clk)
+    valid.value = 1
+    while True:
+        await ReadOnly()
+        taken = int(ready.value)
+        await RisingEdge(dut.clk)
+        if taken:
+            break
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    valid.value = 0
+
+
+@cocotb.test()
+async def wrong_response_ids(dut):
+    """A read or write answered with another ID than its request's fails the ID check."""
+    start_clock(dut.clk, reset_n=dut.rst_n)
+    Watchdog(dut.clk, 10_000).start()
+    memory = AxiMemory(dut, read_latency=20, write_latency=20)
+    for name in ("arvalid", "awvalid", "wvalid", "arburst", "awburst", "arsize", "awsize",
+                 "arlen", "awlen", "wlast", "wstrb", "wdata"):
+        getattr(dut, f"tm_axi_{name}").value = 0
+    dut.tm_axi_rready.value = 1
+    dut.tm_axi_bready.value = 1
+    await reset(dut.clk, dut.rst_n)
+    progress_check(dut)
+
+    # Right IDs pass, with the check counting their beats
+    check = ResponseIds(dut).start()
+    for name, value in (("arid", 2), ("araddr", 0x6000), ("arlen", 1), ("arsize", 5), ("arburst", 1),
+                        ("awid", 5), ("awaddr", 0x7000), ("awlen", 0), ("awsize", 5), ("awburst", 1),
+                        ("wstrb", (1 << 32) - 1), ("wlast", 1)):
+        getattr(dut, f"tm_axi_{name}").value = value
+    await handshake(dut, dut.tm_axi_arvalid, dut.tm_axi_arready)
+    await handshake(dut, dut.tm_axi_awvalid, dut.tm_axi_awready)
+    await handshake(dut, dut.tm_axi_wvalid, dut.tm_axi_wready)
+    await ClockCycles(dut.clk, 40)
+    assert check.beats == 3, f"the check saw {check.beats} response beats, not 3"
+
+    # A wrong R ID
+    memory.answer_wrong_ids(1)
+    await handshake(dut, dut.tm_axi_arvalid, dut.tm_axi_arready)
+    with pytest.raises(AssertionError, match="R beat with ID 3 answers a read burst with ID 2"):
+        await check.task
+
+    # A wrong B ID
+    await ClockCycles(dut.clk, 40)
+    check = ResponseIds(dut, read=False).start()
+    await handshake(dut, dut.tm_axi_awvalid, dut.tm_axi_awready)
+    await handshake(dut, dut.tm_axi_wvalid, dut.tm_axi_wready)
+    with pytest.raises(AssertionError, match="B with ID 4 answers a write burst with ID 5"):
+        await check.task
+
+
+@cocotb.test()
+async def progress_check_stops_a_hang(dut):
+    """The progress check fails a run whose channels stop moving, at its cycle limit."""
+    memory, master = await start(dut, latency=20)
+    check = ProgressCheck(dut.clk, handshakes(dut, "m_axi_ar", "m_axi_r"), 100).start()
+    assert (await master.read(0x8000, 64)).resp == AxiResp.OKAY
+    begin = memory.cycle
+    with pytest.raises(ProgressStalled, match="no handshake on any channel for 100 cycles"):
+        await check.task
+    assert 95 <= memory.cycle - begin <= 105, f"stopped {memory.cycle - begin} cycles after the read"
+
+
 @cocotb.test()
 async def stream_pace_and_user(dut):
     """The stream source paces beats and carries one TUSER value per beat."""
@@ -99,6 +178,7 @@ async def stream_pace_and_user(dut):
     source = StreamSource(dut)
     sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "ts_axis"), dut.clk, dut.rst_n, reset_active_level=False)
     await reset(dut.clk, dut.rst_n)
+    progress_check(dut)
     draw = rng(3)
     beats = [draw.getrandbits(64) for _ in range(70)]
     users = [draw.getrandbits(16) for _ in range(70)]

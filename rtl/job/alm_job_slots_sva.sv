@@ -29,11 +29,7 @@ module alm_job_slots_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: only the edges that follow a low clock are checked, as in
-  // the job control checker.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   // Results are formed as signals so that the assertions see sampled values
   logic retire_live;

@@ -110,6 +110,21 @@ Python tests write and read through the same handles as before. Each wrapper
 answers the read ports of its units from the whole table that the shared
 slot table shows, with the projections of the design's package.
 
+The shared AXI ports issue one fixed ID each, and their assertions fail the
+run on an R beat or a B response with any other ID. In ``rr``, ``out_dma``
+and ``tb_helpers`` a monitor of the memory port (``ResponseIds`` in
+``dv/tb/axi.py``) also checks that every R beat and B response carries the ID
+of the burst it answers, taking the bursts in the order in which the memory
+model answers them. ``tb_helpers`` checks that monitor against a memory that
+answers with a wrong ID, and the progress check of section 8.2 against a
+stalled port.
+
+The RAM tests ``ram_1rw`` and ``ram_1r1w`` run every build of their wrapper.
+``CONTROL_STAGE`` in the folder's ``PARAMS`` sets the cycle by which the
+write data trails the controls (zero, or one with registered controls), and
+the ``_macro``, ``_stage`` and ``_stage_flops`` folders run the same module
+on other builds.
+
 3. Directed cases
 =================
 
@@ -450,6 +465,9 @@ are checked only by the order assertions of their checkers in simulation.
 8. Run time
 ===========
 
+8.1 CI steps
+------------
+
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each simulation model is built once and shared by the
@@ -479,3 +497,80 @@ but above the 70-minute aim. Most of the CPU time of the top-level runs is
 spent in the Python model and vector generation, and the coverage step
 repeats every run of the test step under Verilator. The apt and pip
 installs took under ten seconds with the packages already present.
+
+8.2 Hangs
+---------
+
+Every unit testbench fails a case when none of its channels accepts a
+transfer for a stated number of cycles, so a hang ends the run at that limit
+and not at the cycle watchdog or the wall-clock limit of the run. A channel
+is a valid and ready pair or, where the unit has no ready, a strobe (a RAM
+enable, the divider's start and done, the decoder's column reads and
+responses). The check counts rising edges and logs the longest quiet
+stretch of every case. The limits are given in the next table with the
+longest quiet stretch of the passing cases in ``make test``.
+
+======================  =============================================  ========  =========
+Testbench               Channels                                       Limit     Longest
+======================  =============================================  ========  =========
+axi_rd_mux              AR and R of both requesters and of the memory  2,000     165
+axi_wr_mux              AW, W and B of both requesters and of the      2,000     23
+                        memory
+crc_deseg               columns, CRC results, decisions, payload,      5,000     419
+                        status
+descrambler             input and output                               2,000     29
+fe                      AXI4-Stream input, CB beats, flags             2,000     53
+fifo, skid              input and output                               1,000     21
+job_ctrl                AXI4-Lite, descriptor AR and R, HARQ fill      5,000     501
+                        request, flags, write-back reports, retire
+ldpc, ldpc_full         tokens, column reads and responses, releases,  50,000    9,718
+                        readout columns, CRC results, decisions
+out_dma                 payload, status, AW, W, B, retire              10,000    1,259
+ram_1rw, ram_1r1w       enables                                        100       5
+and their builds
+rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000    202
+                        channels, column responses
+seq_div                 start, done                                    1,000     17
+tb_helpers              memory port channels, stream                   2,000     201
+======================  =============================================  ========  =========
+
+The decoder's limit covers a CB decoded to the iteration limit, during
+which no channel moves. The top-level tests have no progress check and end
+a hang at their cycle watchdog.
+
+8.3 Test folders
+----------------
+
+The whole CI run is held within 45 minutes on eight cores as test folders
+are added. On eight cores the test and coverage steps take at least their
+CPU time over eight and at least their longest single run. The coverage step
+repeats every run under Verilator at about 1.8 times the CPU time (section
+8.1), so every CPU-minute added to ``make test`` costs nearly three in CI. The longest folders of one ``make test`` run
+of the whole suite with two jobs, on the shared eight-core machine, are
+given in the next table. CPU seconds are summed over a folder's seeds. The
+machine was loaded by other runs, so wall times are inflated by about half
+and only the CPU times compare with section 8.1. All 47 runs passed, in
+2,708 s of CPU.
+
+======================  =====  ======  ==================================
+Folder                  Runs   CPU s   Longest case
+======================  =====  ======  ==================================
+top_recovery_multi_cb   1      362     ``abort_of_three_cb_jobs``
+top_harq_random         3      273     ``random_harq_traffic``
+ldpc                    1      269     ``codewords_across_lifting_sizes``
+top_e2e_random          4      219     ``random_first_transmissions``
+top_abort               1      196     ``abort_one_job_at_random_cycles``
+top_e2e_large           1      166     ``multi_cb_noisy``
+top_axi_errors          1      143     ``prefetch_read_error``
+top_e2e_small           1      137     ``noiseless_eight_iterations``
+top_e2e_random_p96      2      134     ``random_first_transmissions``
+rr                      1      127     ``every_lifting_size``
+descrambler             1      111     ``long_job_far_offsets``
+other 26 folders        30     570
+======================  =====  ======  ==================================
+
+The unit folders take 782 s of this. In an earlier run without the
+progress checks of section 8.2 and the response-ID monitor, on a less
+loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
+``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
+differ in load as well, so the share of the checks is not measured apart.

@@ -556,8 +556,9 @@ a hang at their cycle watchdog.
 The whole CI run is held within 45 minutes on eight cores as test folders
 are added. On eight cores the test and coverage steps take at least their
 CPU time over eight and at least their longest single run. The coverage step
-repeats every run under Verilator at about 1.8 times the CPU time (section
-8.1), so every CPU-minute added to ``make test`` costs nearly three in CI. The longest folders of one ``make test`` run
+repeats every run under Verilator at about 1.8 times the CPU time, as
+section 8.1 shows, so every CPU-minute added to ``make test`` costs nearly
+three in CI. The longest folders of one ``make test`` run
 of the whole suite with two jobs, on the shared eight-core machine, are
 given in the next table. CPU seconds are summed over a folder's seeds. The
 machine was loaded by other runs, so wall times are inflated by about half

@@ -34,18 +34,21 @@ Test                        Scope
 ==========================  =========================================================
 fifo, skid,                 common blocks
 seq_div, ram
-job_ctrl                    registers, ring fetch, derived parameters, parameter
-                            errors, HARQ classification, retirement, descriptor read
-                            errors with RESUME and SKIP
+job_ctrl                    registers, ring fetch, derived parameters on one to four
+                            layers, parameter errors, the 160-CB limit, HARQ
+                            classification, retirement, descriptor read errors with
+                            RESUME and SKIP
 descrambler                 descrambler alone, jump-ahead across the offset range
-fe                          layer demapper to CB splitter: every modulation, one and
-                            two layers, zero scale, clip levels, short and long
-                            packets, backpressure
+fe                          layer demapper to CB splitter: every modulation on one
+                            to four layers, zero scale, clip levels, short and long
+                            packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
+                            four layers), mixed layer counts, backpressure
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
 crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
-out_dma                     payload bursts, strobes, 4 KB splits, records, errors
+out_dma                     payload bursts, strobes, 4 KB splits, records of up to
+                            160 CBs, errors
 top_regs                    register access through the top, first cycle after reset
 top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             every modulation, RV and layer count, noisy TBs, jobs
@@ -55,8 +58,27 @@ top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
 top_e2e_large               top level at P = 384: TBs of two and three CBs with two
                             E sizes, noisy multi-CB TBs, segmentation rejections
 top_e2e_random              top level at P = 64 and 96 (``top_e2e_random_p96``):
-                            random TB shapes, noise, decoder settings, ring sizes,
-                            memory latency and backpressure, on fixed seeds
+                            random TB shapes, one to four layers, noise, decoder
+                            settings, ring sizes, memory latency and backpressure,
+                            on fixed seeds
+top_four_layer              top level at P = 64 on three and four layers: noiseless
+                            TBs at every modulation and RV, noisy TBs, all four RVs
+                            combined with the layer count and the modulation
+                            changing between transmissions, one layer at zero
+                            scale, packets of 2 N_RE - 1, 2 N_RE - 2, 2 N_RE + 1
+                            and 2 N_RE + 3 beats, jobs of one to four layers back
+                            to back under AXI and stream backpressure, parameter
+                            errors whose two-beat REs are dropped
+top_four_layer_multicb      top level at P = 288: TBs of two and three CBs with two
+                            E sizes on three and four layers, noisy, one beat short,
+                            and retransmitted on four, three and two layers with
+                            each write-back compared with the model
+top_four_layer_largest      top level at P = 384 (perf suite): the four-layer TB of
+                            152 CBs (TBS 1,277,992) decoded with its TB CRC passing,
+                            and a TB of 161 CBs rejected
+top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
+                            and four layers at rate 0.9 against the target, and the
+                            four-layer latency at carrier pace
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -199,6 +221,11 @@ Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
+One of four layers at zero SINR (scale 0)          fe, top_four_layer
+Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
+Retransmission changing the layer count            job_ctrl, top_four_layer,
+                                                   top_four_layer_multicb, top_harq_random
+Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 =================================================  ==============================================
 
 4. Coverage
@@ -251,8 +278,8 @@ are given in the next table.
 ==============================  ===============================================
 Point (module)                  Hit when
 ==============================  ===============================================
-``c_<mod>_<n>_layer(s)``        a job of each modulation on one and on two
-(top)                           layers retires (8 points)
+``c_<mod>_<n>_layer(s)``        a job of each modulation on each layer count
+(top)                           from one to four retires (16 points)
 ``c_bg1_zc_2``,                 a job of each base graph at its smallest
 ``c_bg2_zc_3``,                 usable lifting size and at Zc = 384 retires
 ``c_bg<g>_zc_384`` (top)
@@ -348,6 +375,40 @@ arrives, not three. The full-rate figure of about 15,000 cycles given in
 Architecture, section 12 assumes the full queue of three CBs, which would
 need a longer TB or 256-QAM input. Neither case was run. The latency run
 takes about 10 minutes.
+
+Three and four layers are measured by ``make perf`` in the same build
+(``top_four_layer_perf``). The payload rate uses the conditions of the
+two-layer run above, with 256-QAM on three layers at E = 9,384 (782 beats
+per CB) and on four layers at E = 9,408 (588 beats per CB), so that E is a
+multiple of NL * Qm. The four-layer latency is measured as above for four
+CBs at rate 1/3 (E = 25,344) in 64-QAM on four layers, with the input at the
+carrier's RE rate, which is two beats every 3.5 cycles. It is reported
+beside the target, which stays defined by the two-layer 16-QAM case. The
+results are given in the next table.
+
+=================================  ============  =============
+Case                               Result        Target
+=================================  ============  =============
+Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Latency, four layers, 64-QAM       4,297 cycles  reported only
+=================================  ============  =============
+
+The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
+CRC in the model. In the latency run the input took 14,857 cycles and all
+four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
+the latency is close to that of the two-layer case and well below the
+8,700 cycles estimated in Architecture, section 14. The three-layer rate is
+not measured, because the rate recovery still takes one symbol count per
+job and its checker stops the run on the first beat of one symbol.
+
+The largest four-layer TB is decoded by ``make perf`` in
+``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
+Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
+noiseless, at most three iterations with early termination. The record,
+payload and soft buffers match the model and the TB CRC passes. A TB of 161
+CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
+takes about 23 minutes, most of it in encoding the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN

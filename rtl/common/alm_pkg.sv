@@ -20,7 +20,7 @@ package alm_pkg;
   localparam int C2V_W     = 7;
   localparam int JOB_SLOTS = 8;
   localparam int HARQ_CTX  = 64;
-  localparam int CB_MAX    = 128;
+  localparam int CB_MAX    = 160;
   localparam int CB_BUFS   = 3;
 
   // ---------------------------------------------------------------------------
@@ -75,6 +75,11 @@ package alm_pkg;
   localparam int AXIS_USER_W = 16;
   localparam int MAX_READS   = 16;
   localparam int BURST_BEATS = 16;
+
+  // Record: CB counts of one byte in the header line, then one byte per CB
+  localparam int RECORD_COUNT_W = 8;
+  localparam int RECORD_LINES   = (CB_MAX + AXI_STRB_W - 1) / AXI_STRB_W;
+  localparam int RECORD_LINE_W  = $clog2(RECORD_LINES);
 
   localparam int SAMPLE_W = 16;
   localparam int SCALE_W  = 8;
@@ -204,7 +209,6 @@ package alm_pkg;
 
   // CB splitter
   typedef struct packed {
-    logic [1:0]          layers_minus_1;
     logic [E_W-1:0]      e0;
     logic [E_W-1:0]      e1;
     logic [CB_CNT_W-1:0] first_e1;
@@ -337,10 +341,9 @@ package alm_pkg;
 
   function automatic cb_split_slot_t cb_split_slot(job_param_t param);
     cb_split_slot_t fields;
-    fields.layers_minus_1 = param.layers_minus_1;
-    fields.e0             = param.e0;
-    fields.e1             = param.e1;
-    fields.first_e1       = param.first_e1;
+    fields.e0       = param.e0;
+    fields.e1       = param.e1;
+    fields.first_e1 = param.first_e1;
     return fields;
   endfunction
 
@@ -457,7 +460,7 @@ package alm_pkg;
   // Stream beats between units
   // ---------------------------------------------------------------------------
 
-  // layer demapper to soft demapper: one RE, symbols in codeword order
+  // layer demapper to soft demapper: one or two symbols in codeword order
   typedef struct packed {
     job_tag_t                           job;
     logic [1:0]                         count;
@@ -470,6 +473,7 @@ package alm_pkg;
   // soft demapper to descrambler to CB splitter: LLRs in codeword order
   typedef struct packed {
     job_tag_t                           job;
+    logic [1:0]                         symbols;
     logic [FE_CNT_W-1:0]                count;
     logic [FE_LLRS-1:0][LLR_W-1:0]      llr;
     logic                               last;

@@ -20,12 +20,7 @@ module alm_job_setup_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  // Random start: the simulator may show a rising edge at time zero, before
-  // any register was reset, so every check takes only the edges that follow
-  // a low clock.
-  bit clock_low = 1'b0;
-  always @(negedge clk) clock_low <= 1'b1;
-  default disable iff (!rst_n || !clock_low);
+  `include "alm_checker_guard.svh"
 
   // ---------------------------------------------------------------------------
   // Sizes of the written job

@@ -331,17 +331,18 @@ results are given in the next table.
 Case                               Result        Target
 =================================  ============  =============
 Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
-Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
 Latency, four layers, 64-QAM       4,297 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
-CRC in the model. In the latency run the input took 14,857 cycles and all
-four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
-the latency is close to that of the two-layer case and well below the
-8,700 cycles estimated in Architecture, section 14. The three-layer rate is
-not measured, because the rate recovery still takes one symbol count per
-job and its checker stops the run on the first beat of one symbol.
+The four-layer rate run took 34,200 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,394 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,199 cycles, so
+the decoder, not the input, sets the rate on every layer count. In the
+latency run the input took 14,857 cycles and all four CBs pass. The latency
+is close to the two-layer case's 4,289 cycles and well below the 8,700
+cycles estimated in Architecture, section 14, so the decoder kept pace with
+input of 3,696 cycles per CB. The run takes about 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at

@@ -6,7 +6,7 @@ import cocotb
 
 from alm_model import record, vectors
 from alm_model.basegraph import LIFTING_SIZES
-from alm_model.params import derive
+from alm_model.params import Descriptor, derive
 from alm_model.scenario import Job
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
@@ -59,6 +59,13 @@ class Process:
         self.step = 0
         self.new_ctx = first
 
+    def rejected(self, n_re, mod, layers):
+        """More layers or a higher order raise E, which can break the E1 limit."""
+        tb = self.tb
+        desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, layers_minus_1=layers - 1, mod=mod,
+                          zc=tb.zc, iter_max=1, tbs_lbrm=self.tbs_lbrm)
+        return bool(derive(desc, p=P).param_err)
+
     def next_job(self, number):
         """The next transmission, and a new TB now and then."""
         draw = self.draw
@@ -76,6 +83,8 @@ class Process:
         mod = self.mod if draw.random() < 0.8 else draw.randint(1, 4)
         layers = self.layers if draw.random() < 0.8 else draw.randint(1, 4)
         n_re = vectors.n_re_for_rate(self.tb, self.rate, self.mod, self.layers)
+        if self.rejected(n_re, mod, layers):
+            mod, layers = self.mod, self.layers
         tx = vectors.transmit(self.tb, n_re, mod, layers, rv, rnti=self.rnti, n_id=self.n_id,
                               snr_db=self.snr, seed=draw.getrandbits(24),
                               tbs_lbrm=self.tbs_lbrm, ndi=self.ndi, new_ctx=int(self.new_ctx),

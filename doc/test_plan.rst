@@ -342,7 +342,7 @@ the decoder, not the input, sets the rate on every layer count. In the
 latency run the input took 14,857 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,289 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
-input of 3,696 cycles per CB. The run takes about 14 minutes.
+input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
@@ -350,7 +350,8 @@ Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
 noiseless, at most three iterations with early termination. The record,
 payload and soft buffers match the model and the TB CRC passes. A TB of 161
 CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
-takes about 23 minutes, most of it in encoding the 152 CBs.
+takes 11 to 23 minutes with the machine quiet or busy, most of it in encoding
+the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN

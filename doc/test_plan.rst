@@ -133,10 +133,11 @@ top_harq_combine            top level at P = 64: TBs that fail their TB CRC at R
                             that the retransmissions wrap, each job's soft-buffer
                             write-back compared with the model
 top_harq_random             top level at P = 64: random HARQ traffic on 18 contexts
-                            with random RV orders, NDI toggles, NEW_CTX reuse,
-                            limited buffer on and off, eight jobs in flight and
-                            random memory latency and backpressure, each job's
-                            soft-buffer write-back compared with the model
+                            on one to four layers, with the layer count changing
+                            between transmissions, random RV orders, NDI toggles,
+                            NEW_CTX reuse, limited buffer on and off, eight jobs in
+                            flight and random memory latency and backpressure, each
+                            job's soft-buffer write-back compared with the model
 top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
                             graphs that fail their TB CRC at RV0 and pass after
                             combining, over all four RVs with a modulation change
@@ -390,17 +391,18 @@ results are given in the next table.
 Case                               Result        Target
 =================================  ============  =============
 Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
-Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
 Latency, four layers, 64-QAM       4,297 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
-CRC in the model. In the latency run the input took 14,857 cycles and all
-four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
-the latency is close to that of the two-layer case and well below the
-8,700 cycles estimated in Architecture, section 14. The three-layer rate is
-not measured, because the rate recovery still takes one symbol count per
-job and its checker stops the run on the first beat of one symbol.
+The four-layer rate run took 34,200 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,394 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,199 cycles, so
+the decoder, not the input, sets the rate on every layer count. In the
+latency run the input took 14,857 cycles and all four CBs pass. The latency
+is close to the two-layer case's 4,289 cycles and well below the 8,700
+cycles estimated in Architecture, section 14, so the decoder kept pace with
+input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
@@ -408,7 +410,8 @@ Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
 noiseless, at most three iterations with early termination. The record,
 payload and soft buffers match the model and the TB CRC passes. A TB of 161
 CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
-takes about 23 minutes, most of it in encoding the 152 CBs.
+takes 11 to 23 minutes with the machine quiet or busy, most of it in encoding
+the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN

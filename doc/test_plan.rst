@@ -133,10 +133,11 @@ top_harq_combine            top level at P = 64: TBs that fail their TB CRC at R
                             that the retransmissions wrap, each job's soft-buffer
                             write-back compared with the model
 top_harq_random             top level at P = 64: random HARQ traffic on 18 contexts
-                            with random RV orders, NDI toggles, NEW_CTX reuse,
-                            limited buffer on and off, eight jobs in flight and
-                            random memory latency and backpressure, each job's
-                            soft-buffer write-back compared with the model
+                            on one to four layers, with the layer count changing
+                            between transmissions, random RV orders, NDI toggles,
+                            NEW_CTX reuse, limited buffer on and off, eight jobs in
+                            flight and random memory latency and backpressure, each
+                            job's soft-buffer write-back compared with the model
 top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
                             graphs that fail their TB CRC at RV0 and pass after
                             combining, over all four RVs with a modulation change
@@ -172,6 +173,21 @@ ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
 Python tests write and read through the same handles as before. Each wrapper
 answers the read ports of its units from the whole table that the shared
 slot table shows, with the projections of the design's package.
+
+The shared AXI ports issue one fixed ID each, and their assertions fail the
+run on an R beat or a B response with any other ID. In ``rr``, ``out_dma``
+and ``tb_helpers`` a monitor of the memory port (``ResponseIds`` in
+``dv/tb/axi.py``) also checks that every R beat and B response carries the ID
+of the burst it answers, taking the bursts in the order in which the memory
+model answers them. ``tb_helpers`` checks that monitor against a memory that
+answers with a wrong ID, and the progress check of section 8.2 against a
+stalled port.
+
+The RAM tests ``ram_1rw`` and ``ram_1r1w`` run every build of their wrapper.
+``CONTROL_STAGE`` in the folder's ``PARAMS`` sets the cycle by which the
+write data trails the controls (zero, or one with registered controls), and
+the ``_macro``, ``_stage`` and ``_stage_flops`` folders run the same module
+on other builds.
 
 3. Directed cases
 =================
@@ -375,17 +391,18 @@ results are given in the next table.
 Case                               Result        Target
 =================================  ============  =============
 Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
-Rate 0.9, three layers, E = 9,384  not measured  2.0 Gb/s
+Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
 Latency, four layers, 64-QAM       4,297 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,200 cycles, and 30 of its 32 CBs pass their
-CRC in the model. In the latency run the input took 14,857 cycles and all
-four CBs pass. The decoder kept pace with input of 3,696 cycles per CB, so
-the latency is close to that of the two-layer case and well below the
-8,700 cycles estimated in Architecture, section 14. The three-layer rate is
-not measured, because the rate recovery still takes one symbol count per
-job and its checker stops the run on the first beat of one symbol.
+The four-layer rate run took 34,200 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,394 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,199 cycles, so
+the decoder, not the input, sets the rate on every layer count. In the
+latency run the input took 14,857 cycles and all four CBs pass. The latency
+is close to the two-layer case's 4,289 cycles and well below the 8,700
+cycles estimated in Architecture, section 14, so the decoder kept pace with
+input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at
@@ -393,7 +410,8 @@ Zc = 384, 256-QAM on four layers with N_RE = 42,588 (273 PRBs of 156 REs),
 noiseless, at most three iterations with early termination. The record,
 payload and soft buffers match the model and the TB CRC passes. A TB of 161
 CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
-takes about 23 minutes, most of it in encoding the 152 CBs.
+takes 11 to 23 minutes with the machine quiet or busy, most of it in encoding
+the 152 CBs.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN
@@ -568,6 +586,9 @@ are checked only by the order assertions of their checkers in simulation.
 8. Run time
 ===========
 
+8.1 CI steps
+------------
+
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each simulation model is built once and shared by the
@@ -613,3 +634,82 @@ top_harq_errors_four_cb    356     366
 top_harq_multi_cb          269     283
 top_out_errors_four_cb     229     224
 =========================  ======  =======
+
+8.2 Hangs
+---------
+
+Every unit testbench fails a case when none of its channels accepts a
+transfer for a stated number of cycles, so a hang ends the run at that limit
+and not at the cycle watchdog or the wall-clock limit of the run. A channel
+is a valid and ready pair or, where the unit has no ready, a strobe (a RAM
+enable, the divider's start and done, the decoder's column reads and
+responses). The check counts rising edges and logs the longest quiet
+stretch of every case. The limits are given in the next table with the
+longest quiet stretch of the passing cases in ``make test``.
+
+======================  =============================================  ========  =========
+Testbench               Channels                                       Limit     Longest
+======================  =============================================  ========  =========
+axi_rd_mux              AR and R of both requesters and of the memory  2,000     165
+axi_wr_mux              AW, W and B of both requesters and of the      2,000     23
+                        memory
+crc_deseg               columns, CRC results, decisions, payload,      5,000     419
+                        status
+descrambler             input and output                               2,000     29
+fe                      AXI4-Stream input, CB beats, flags             2,000     53
+fifo, skid              input and output                               1,000     21
+job_ctrl                AXI4-Lite, descriptor AR and R, HARQ fill      5,000     501
+                        request, flags, write-back reports, retire
+ldpc, ldpc_full         tokens, column reads and responses, releases,  50,000    9,718
+                        readout columns, CRC results, decisions
+out_dma                 payload, status, AW, W, B, retire              10,000    1,259
+ram_1rw, ram_1r1w       enables                                        100       5
+and their builds
+rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000    202
+                        channels, column responses
+seq_div                 start, done                                    1,000     17
+tb_helpers              memory port channels, stream                   2,000     201
+======================  =============================================  ========  =========
+
+The decoder's limit covers a CB decoded to the iteration limit, during
+which no channel moves. The top-level tests have no progress check and end
+a hang at their cycle watchdog.
+
+8.3 Test folders
+----------------
+
+The whole CI run is held within 45 minutes on eight cores as test folders
+are added. On eight cores the test and coverage steps take at least their
+CPU time over eight and at least their longest single run. The coverage step
+repeats every run under Verilator at about 1.8 times the CPU time, as
+section 8.1 shows, so every CPU-minute added to ``make test`` costs nearly
+three in CI. The longest folders of one ``make test`` run
+of the whole suite with two jobs, on the shared eight-core machine, are
+given in the next table. CPU seconds are summed over a folder's seeds. The
+machine was loaded by other runs, so wall times are inflated by about half
+and only the CPU times compare with section 8.1. All 47 runs passed, in
+2,708 s of CPU. The four-CB folders of section 8.1 were added later and
+were not part of that run.
+
+======================  =====  ======  ==================================
+Folder                  Runs   CPU s   Longest case
+======================  =====  ======  ==================================
+top_recovery_multi_cb   1      362     ``abort_of_three_cb_jobs``
+top_harq_random         3      273     ``random_harq_traffic``
+ldpc                    1      269     ``codewords_across_lifting_sizes``
+top_e2e_random          4      219     ``random_first_transmissions``
+top_abort               1      196     ``abort_one_job_at_random_cycles``
+top_e2e_large           1      166     ``multi_cb_noisy``
+top_axi_errors          1      143     ``prefetch_read_error``
+top_e2e_small           1      137     ``noiseless_eight_iterations``
+top_e2e_random_p96      2      134     ``random_first_transmissions``
+rr                      1      127     ``every_lifting_size``
+descrambler             1      111     ``long_job_far_offsets``
+other 26 folders        30     570
+======================  =====  ======  ==================================
+
+The unit folders take 782 s of this. In an earlier run without the
+progress checks of section 8.2 and the response-ID monitor, on a less
+loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
+``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
+differ in load as well, so the share of the checks is not measured apart.

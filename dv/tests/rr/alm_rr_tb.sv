@@ -224,9 +224,19 @@ module alm_rr_tb
   );
 
   // Read ports answered from the table
-  assign rr_rd.fields            = rr_slot(slot_view.param[rr_rd.slot]);
-  assign prefetch_rd.fields      = prefetch_slot(slot_view.param[prefetch_rd.slot]);
-  assign writeback_rd.fields     = writeback_slot(slot_view.param[writeback_rd.slot]);
+  assign rr_rd.fields        = rr_slot(slot_view.param[rr_rd.slot]);
+  assign writeback_rd.fields = writeback_slot(slot_view.param[writeback_rd.slot]);
+
+  // The prefetch port is registered as in job control, with a write to its
+  // slot passed through
+  job_param_t prefetch_next;
+
+  assign prefetch_next = (param_we && (param_slot == prefetch_rd.slot)) ? job_param_t'(param_data)
+                       : slot_view.param[prefetch_rd.slot];
+
+  always_ff @(posedge clk) begin
+    prefetch_rd.fields <= prefetch_slot(prefetch_next);
+  end
 
   // ---------------------------------------------------------------------------
   // Streams and handshakes
@@ -279,6 +289,8 @@ module alm_rr_tb
   alm_tb_axi_rd_port #(
       .ID(ID_HARQ_RD)
   ) u_axi_rd_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .requester    (harq_rd),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
@@ -300,6 +312,8 @@ module alm_rr_tb
   alm_tb_axi_wr_port #(
       .ID(ID_HARQ_WR)
   ) u_axi_wr_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .requester    (harq_wr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),

@@ -405,6 +405,7 @@ module alm_harq_writeback
   logic            w_fire;
   logic            burst_ready;
   logic            burst_killed;
+  logic            error_waiting;
 
   logic            resp_push;
   logic            resp_ready;
@@ -419,6 +420,11 @@ module alm_harq_writeback
                      && ((COUNT_W + 1)'(data_count) > (COUNT_W + 1)'(burst.len));
   assign burst_killed = kill_armed && (kill_seq == burst.seq) && !burst.marker;
 
+  // No new AW is raised while an error response waits at B, even before it is
+  // taken. The response may be for this burst's CB, and AWVALID cannot be
+  // withdrawn once raised.
+  assign error_waiting = harq_wr.b_valid && (harq_wr.b_resp != RESP_OKAY);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_state <= AW_IDLE;
@@ -427,7 +433,7 @@ module alm_harq_writeback
         AW_IDLE: begin
           if (burst_ready && burst_killed) begin
             aw_state <= AW_DROP;
-          end else if (burst_ready && resp_ready) begin
+          end else if (burst_ready && resp_ready && !error_waiting) begin
             aw_state <= AW_ADDR;
           end
         end
@@ -453,7 +459,7 @@ module alm_harq_writeback
   // Markers pass straight to the response queue
   assign burst_pop = (aw_state == AW_IDLE)
                   && ((burst_valid && burst.marker && resp_ready)
-                      || (burst_ready && (burst_killed || resp_ready)));
+                      || (burst_ready && (burst_killed || (resp_ready && !error_waiting))));
 
   always_ff @(posedge clk) begin
     if (aw_state == AW_IDLE) begin

@@ -4,7 +4,9 @@
 
 module alm_harq_writeback_sva
   import alm_pkg::*;
-(
+#(
+    parameter int SEQ_W = 6
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       aw_valid,
@@ -16,6 +18,10 @@ module alm_harq_writeback_sva
     input logic                       w_last,
     input logic                       b_valid,
     input logic                       b_ready,
+    input logic      [           1:0] b_resp,
+    input logic                       aw_idle,
+    input logic      [     SEQ_W-1:0] burst_seq,
+    input logic      [     SEQ_W-1:0] resp_seq,
     input logic                       wb_valid,
     input job_tag_t                   wb_job,
     input logic                       enter,
@@ -41,6 +47,13 @@ module alm_harq_writeback_sva
   always @(negedge clk) clock_low <= 1'b1;
   default disable iff (rst_n !== 1'b1 || !clock_low);
 
+  logic               aw_valid_q;
+  logic               aw_rise;
+  logic               b_error;
+  logic               b_error_q;
+  logic [    SEQ_W-1:0] aw_seq;
+  logic               stopped;
+  logic [    SEQ_W-1:0] stop_seq;
   logic [AXI_LEN_W:0] w_count;
   logic [AXI_LEN_W:0] w_expected;
   logic               w_open;
@@ -66,6 +79,33 @@ module alm_harq_writeback_sva
     end
   end
 
+  // CB of the raised AW, and the CB stopped by an error response
+  assign b_error = b_valid && (b_resp != RESP_OKAY);
+  assign aw_rise = aw_valid && !aw_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (aw_idle) begin
+      aw_seq <= burst_seq;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      b_error_q  <= 1'b0;
+      stopped    <= 1'b0;
+    end else begin
+      aw_valid_q <= aw_valid;
+      b_error_q  <= b_error;
+      if (b_error && b_ready) begin
+        stopped  <= 1'b1;
+        stop_seq <= resp_seq;
+      end else if (aw_rise && aw_seq != stop_seq) begin
+        stopped <= 1'b0;
+      end
+    end
+  end
+
   // verilog_format: off
 
   // Address channel holds until taken, and bursts stay inside 4 KB
@@ -86,6 +126,10 @@ module alm_harq_writeback_sva
   a_w_data       : assert property (w_valid |-> data_valid);
   a_b_expected   : assert property (b_valid && b_ready |-> writes_out > 0);
   a_writes_cap   : assert property (writes_out <= 16);
+
+  // A CB raises no AW after its error response is shown at B
+  a_aw_error_hold : assert property (aw_rise |-> !b_error_q);
+  a_aw_error_stop : assert property (aw_rise |-> !(stopped && aw_seq == stop_seq));
 
   // Context table handshake
   a_wb_pulse     : assert property (wb_valid |=> !wb_valid || wb_job != $past(wb_job));

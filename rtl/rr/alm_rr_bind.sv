@@ -111,7 +111,9 @@ bind alm_harq_prefetch alm_harq_prefetch_sva u_alm_harq_prefetch_sva (
     .flag_ready(fill_flag_ready)
 );
 
-bind alm_harq_writeback alm_harq_writeback_sva u_alm_harq_writeback_sva (
+bind alm_harq_writeback alm_harq_writeback_sva #(
+    .SEQ_W(WB_SEQ_W)
+) u_alm_harq_writeback_sva (
     .clk        (clk),
     .rst_n      (rst_n),
     .aw_valid   (harq_wr.aw_valid),
@@ -123,6 +125,10 @@ bind alm_harq_writeback alm_harq_writeback_sva u_alm_harq_writeback_sva (
     .w_last     (harq_wr.w_last),
     .b_valid    (harq_wr.b_valid),
     .b_ready    (harq_wr.b_ready),
+    .b_resp     (harq_wr.b_resp),
+    .aw_idle    (aw_state == AW_IDLE),
+    .burst_seq  (burst.seq),
+    .resp_seq   (resp.seq),
     .wb_valid   (harq.wb_valid),
     .wb_job     (harq.wb_job),
     .enter      (drain.enter),

@@ -3,7 +3,6 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiResp
 
 from alm_model import record
@@ -15,7 +14,7 @@ from alm_model.scenario import tb_job
 from .driver import (IRQ_DESC_ERR, IRQ_DONE, IRQ_RECORD_ERR, IRQ_STATUS, PAYLOAD_GUARD,
                      RECORD_GUARD, RING_HEAD)
 from .recovery import (ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RECORD_ERR, RESUME,
-                       SKIP, STATUS, Harness)
+                       SKIP, STATUS, AwRaised, Harness, late_writebacks)
 
 # Segmentation depends on Kcb only, so four CBs need K' above 2,886 on graph
 # 2 and above 6,342 on graph 1, which no lifting size below 320 holds.
@@ -87,36 +86,6 @@ def again(job, rv):
 def positions(c):
     """The first, a middle and the last CB."""
     return (0, c // 2, c - 1)
-
-
-class AwRaised:
-    """Port-log cycle at which AWVALID rose for each AW handshake, by (cycle, id, address).
-
-    A burst counts as issued when AWVALID rises, because it cannot be taken
-    back, so a handshake delayed by AWREADY may follow an error response.
-    """
-
-    def __init__(self, dut, log):
-        self.dut = dut
-        self.log = log
-        self.raised = {}
-        self.pending = None
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if not int(dut.rst_n.value) or not int(dut.m_axi_awvalid.value):
-                self.pending = None
-                continue
-            if self.pending is None:
-                self.pending = self.log.cycle
-            if int(dut.m_axi_awready.value):
-                key = (self.log.cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value))
-                self.raised[key] = self.pending
-                self.pending = None
 
 
 async def start(dut, salt, watchdog=400_000):
@@ -450,15 +419,15 @@ async def write_back_errors(harness, contexts, seed, shapes):
         if offsets != whole[:len(offsets)] or failed_offset not in offsets:
             errors.append(f"job {job.number}: CB {cb} bursts at {offsets}, expected a leading "
                           f"run of {whole} through {failed_offset}")
-        raised = harness.aw_raised.raised
-        late = [(raised.get((cycle, WRITEBACK_ID, low + offset), cycle), cycle, offset)
-                for cycle, offset, _ in own if offset > failed_offset]
-        cocotb.log.info("job %d CB %d: error response at cycle %d, later bursts (AWVALID, "
-                        "handshake, offset) %s", job.number, cb, answered, late)
-        late = [entry for entry in late if entry[0] > answered]
+        later = [(cycle, offset) for cycle, offset, _ in own if offset > failed_offset]
+        late, waited = late_writebacks(harness, answered, low, later)
+        cocotb.log.info("job %d CB %d: error response at cycle %d, later bursts %s, "
+                        "not judged after an output AW %s", job.number, cb, answered,
+                        later, waited)
         if late:
             errors.append(f"job {job.number}: CB {cb} bursts (AWVALID, handshake, offset) "
-                          f"{late} issued after the error response at cycle {answered}")
+                          f"{late} raised more than the stop bound after the error response "
+                          f"at cycle {answered}")
         if not job.result.status & record.HARQ_WR_ERR:
             errors.append(f"job {job.number}: model sets no HARQ_WR_ERR")
     for job in queued:

@@ -4,7 +4,8 @@
 
 import copy
 
-from cocotb.triggers import RisingEdge
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from alm_model import record
 from alm_model.ratematch import cb_address, writeback_length
@@ -28,6 +29,66 @@ SEEDED_BYTES = 3 * 4608
 # Cycles either side of the abort's write response in which a job's fetch or
 # retirement may fall on either side of the mark
 MARGIN = 4
+
+# Cycles after an error write response at the port in which AWVALID of a later
+# write-back burst of the same CB can still rise, when the response reaches the
+# write-back at once and no other AW holds the address channel (Interface
+# specification, section 6.5)
+WRITEBACK_STOP_CYCLES = 2
+
+
+class AwRaised:
+    """Port-log cycle at which AWVALID rose for each AW handshake, by (cycle, id, address).
+
+    A burst counts as issued when AWVALID rises, because it cannot be taken
+    back, so a handshake delayed by AWREADY may follow an error response.
+    """
+
+    def __init__(self, dut, log):
+        self.dut = dut
+        self.log = log
+        self.raised = {}
+        self.pending = None
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value) or not int(dut.m_axi_awvalid.value):
+                self.pending = None
+                continue
+            if self.pending is None:
+                self.pending = self.log.cycle
+            if int(dut.m_axi_awready.value):
+                key = (self.log.cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value))
+                self.raised[key] = self.pending
+                self.pending = None
+
+
+def late_writebacks(harness, answered, low, bursts):
+    """Write-back bursts of one CB raised past the stop bound after its error response.
+
+    bursts holds (handshake cycle, offset) of the CB's bursts after the failed
+    one, low is the CB's address and answered the port cycle of the error
+    response. Returns (late, waited) as (AWVALID, handshake, offset). A burst
+    whose AWVALID rose after an output AW was taken past the response may have
+    waited for the shared address channel, so the port cannot judge it and it
+    goes to waited. The write-back checker judges it at the unit's own ports.
+    """
+    raised = harness.aw_raised.raised
+    outputs = [entry[0] for entry in harness.log.aw if entry[1] == OUTPUT_ID]
+    late, waited = [], []
+    for cycle, offset in bursts:
+        rose = raised.get((cycle, WRITEBACK_ID, low + offset), cycle)
+        if rose <= answered + WRITEBACK_STOP_CYCLES:
+            continue
+        if any(answered < taken < rose for taken in outputs):
+            waited.append((rose, cycle, offset))
+        else:
+            late.append((rose, cycle, offset))
+    return late, waited
 
 
 class Harness:

@@ -10,7 +10,7 @@ from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 from tb.driver import PAYLOAD_GUARD
-from tb.recovery import MARGIN, Harness
+from tb.recovery import MARGIN, AwRaised, Harness, late_writebacks
 from tb.seeds import rng
 
 P = 288
@@ -69,6 +69,7 @@ def again(job, rv):
 async def start(dut, salt):
     harness = Harness(dut, P, seeded=SEEDED, ring_size=6, read_latency=40, write_latency=60)
     await harness.start(3_000_000, salt=salt)
+    harness.aw_raised = AwRaised(dut, harness.log)
     harness.memory.backpressure(0.3, salt=salt)
     harness.block.stream.stall(0.3, salt=salt + 7)
     return harness
@@ -314,10 +315,14 @@ async def write_back_error_on_middle_cb(dut):
         if cb == 1:
             if offsets[:2] != whole[:2] or offsets != whole[:len(offsets)] or not mine[1][2]:
                 errors.append(f"CB 1 bursts at {offsets}, the second must fail")
-            late = [(cycle, offset) for cycle, offset, _ in issued[1][:len(mine)]
-                    if offset > BURST_BYTES and cycle > failed_b]
+            later = [(cycle, offset) for cycle, offset, _ in issued[1][:len(mine)]
+                     if offset > BURST_BYTES]
+            late, waited = late_writebacks(harness, failed_b, address, later)
+            cocotb.log.info("CB 1: error response at cycle %d, later bursts %s, not judged "
+                            "after an output AW %s", failed_b, later, waited)
             if late:
-                errors.append(f"CB 1 bursts {late} issued after the error response at {failed_b}")
+                errors.append(f"CB 1 bursts (AWVALID, handshake, offset) {late} raised more "
+                              f"than the stop bound after the error response at {failed_b}")
         elif offsets != whole:
             errors.append(f"CB {cb} bursts at {offsets}, expected all of {whole}")
         for offset, data, bad in mine:

@@ -306,7 +306,13 @@ The write-back unit reads a drained buffer line by line and writes it to the
 context's soft buffer in bursts of up to 16 beats. The lines wait in a
 32-line 1R1W RAM behind a four-line register queue, which is refilled ahead
 of the W channel. A burst's address is issued only once every line of the
-burst is held, so its W beats then follow at one per cycle.
+burst is held, so its W beats then follow at one per cycle. While an error
+response is shown at the unit's B input, no new address is raised, and once
+the response is taken the CB's remaining bursts are dropped. The unit's last
+address request for the CB therefore rises no later than the first cycle the
+response is shown at its B input. That is one cycle after the response at the
+port when the write-response register is free, and the shared AW register adds
+one more cycle before AWVALID rises at the port.
 
 A retransmission's first fill waits until every earlier job on its HARQ
 context has its write-back responses. The context's readable state is then

@@ -437,9 +437,13 @@ above Ncb in the last column never receive an LLR and are written as zero. CB_ST
 is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
 multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
 in address order, in bursts of 16 beats and a shorter last burst. After a
-write-back error response the CB's later bursts are not issued, bursts issued
-before the response complete, and the job's later CBs are still written
-back. A prefetch error affects only its own CB. A
+write-back error response the CB's later bursts are stopped, and the job's
+later CBs are still written back. A burst of the CB whose AWVALID rises more
+than 2 cycles after the error response is never issued, and bursts raised
+before that complete normally and write only the failing job's own context.
+The bound grows by one for every cycle the response waits behind an earlier
+write response and every cycle the burst's address waits behind another
+address on the AW channel. A prefetch error affects only its own CB. A
 retransmission reads columns 2 to hw_old.
 
 6.6 LDPC decoding

@@ -117,7 +117,8 @@ top_harq_errors_four_cb     top level at P = 320 with TBs of four and five CBs:
                             write-back burst in the first, a middle and the last
                             CB, on both graphs, with the other CBs read and
                             written in full, the failing CB's later bursts held
-                            back after the error response, queued
+                            back past the stop bound after the error response,
+                            queued
                             retransmissions becoming HARQ_LOST, later
                             retransmissions combining, and every soft-buffer
                             region checked against the model

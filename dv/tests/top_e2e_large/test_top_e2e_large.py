@@ -40,7 +40,7 @@ async def multi_cb_noiseless(dut):
 
 @cocotb.test()
 async def segmentation_errors(dut):
-    """N_RE < C, C > 128 and B not divisible into C CBs are each rejected, and a job decodes."""
+    """N_RE < C, C > 160 and B not divisible into C CBs are each rejected, and a job decodes."""
     block = Block(dut, P)
     await block.start(400_000)
     await block.configure()
@@ -49,11 +49,11 @@ async def segmentation_errors(dut):
     short = copy.deepcopy(good.desc)
     short.n_re = 2
     many = copy.deepcopy(good.desc)
-    many.bg2, many.zc, many.tbs, many.n_re = 0, 384, 1_095_136, 200
+    many.bg2, many.zc, many.tbs, many.n_re = 0, 384, 1_349_800, 200
     uneven = copy.deepcopy(good.desc)
     uneven.bg2, uneven.zc, uneven.tbs, uneven.n_re = 0, 384, 20_000, 3000
     bad = [raw_job(short, beats=good.beats[:2], name="N_RE 2 with C = 3"),
-           raw_job(many, name="C = 131"), raw_job(uneven, name="B = 20,024 with C = 3")]
+           raw_job(many, name="C = 161"), raw_job(uneven, name="B = 20,024 with C = 3")]
     await block.run(bad + [good])
     for job, rule in zip(bad, ("N_RE_LT_C", "C", "B_DIV_C")):
         assert job.result.params.errors == (rule,), f"{job.name}: {job.result.params.errors}"

@@ -67,7 +67,7 @@ it. A test named "not yet written" does not exist in the repository.
        last job that passed its first fill.
      - job_ctrl: harq_classes; rr: prefetch_and_write_back_errors and
        abort_mid_job; top_axi_errors: write_back_error; top_abort:
-       retransmission on every aborted context; top_recovery_multi_cb;
+       retransmission on every aborted context; top_recovery_multi_cb (perf);
        top_abort_four_cb; top_harq_errors_four_cb
    * - 6
      - Units sampling an abort at different CB boundaries shift one CB's LLRs
@@ -77,7 +77,7 @@ it. A test named "not yet written" does not exist in the repository.
        abort at its own boundary.
      - rr: abort_mid_job; out_dma: aborted_before_first_cb; top_abort:
        abort_one_job_at_random_cycles and abort_all_at_random_cycles;
-       top_recovery_multi_cb (abort of three-CB jobs); top_abort_four_cb
+       top_recovery_multi_cb (abort of three-CB jobs, perf); top_abort_four_cb
        (abort of four- and five-CB jobs on both graphs)
    * - 7
      - Chaining fixed powers of the CRC matrix gives A^(a + 2^j), so the CB

@@ -57,7 +57,8 @@ top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             writes in flight, reset in mid-traffic
 top_e2e_large               top level at P = 384: TBs of two and three CBs with two
                             E sizes, noisy multi-CB TBs, segmentation rejections
-top_e2e_random              top level at P = 64 and 96 (``top_e2e_random_p96``):
+top_e2e_random              top level at P = 64, and at 96 under ``make perf``
+                            (``top_e2e_random_p96``):
                             random TB shapes, one to four layers, noise, decoder
                             settings, ring sizes, memory latency and backpressure,
                             on fixed seeds
@@ -94,7 +95,8 @@ top_axi_errors              top level at P = 64: SLVERR and DECERR on descriptor
                             traffic on other contexts, with records, STATUS, the
                             interrupt, queued retransmissions and every soft-buffer
                             region checked against the model
-top_recovery_multi_cb       top level at P = 288 with TBs of three CBs: ABORT
+top_recovery_multi_cb       under ``make perf``, top level at P = 288 with TBs of
+                            three CBs: ABORT
                             while the CBs are streaming, combining, being written
                             back and being written out, with the per-CB record
                             status, whole-CB write-back and the context's
@@ -234,11 +236,13 @@ Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_larg
 ===========
 
 ``make coverage`` runs every test folder of the regular suite under Verilator
-with line, branch and user coverage and merges the runs that pass. The two
-perf folders are left out because each is allowed an hour, and ``ldpc_full``
-because the ``ldpc`` run and the full-size top-level runs reach the same
-lines and cover points while it costs a tenth of the step (the list with
-reasons is ``dv/coverage_skips.txt``). Every run starts
+with line, branch and user coverage and merges the runs that pass. The
+perf folders are left out because of their length. The regular folders at
+P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb`` and
+``top_four_layer_multicb``) are left out for CI time, because each needs a
+build of its own and nearly twice its simulator time under Verilator, so the
+coverage figures do not include them. The list with reasons is
+``dv/coverage_skips.txt``. Every run starts
 from a random state (``+verilator+rand+reset+2``), as the simulator runs of
 ``make test`` do. Each distinct build is compiled once and shared by the runs
 that use it. The step fails when line or branch coverage of the shipped RTL

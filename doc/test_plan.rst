@@ -322,16 +322,16 @@ A point that no test reaches is listed with its reason in
 4.3 Results
 -----------
 
-The figures of the last full ``make coverage`` run, on the released RTL
-within the CI run of section 8, are given in the next table. The run merged
-49 passing runs and no run failed.
+The figures of the last full ``make coverage`` run, on release 1.1 within
+the CI run of section 8, are given in the next table. The run merged 44
+passing runs and no run failed.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.0 % (3207/3274)  90 %        make coverage
-Branch coverage        97.2 % (1992/2050)  90 %        make coverage
-Cover points           69 of 69 hit        all         make coverage
+Line coverage          97.9 % (3375/3447)  90 %        make coverage
+Branch coverage        96.9 % (2028/2093)  90 %        make coverage
+Cover points           87 of 87 hit        all         make coverage
 =====================  ==================  ==========  ==============
 
 5. Measurements
@@ -598,47 +598,33 @@ A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each simulation model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
-step. The figures below come from one whole run of ``.ci/run`` from a clean
-clone with an empty home folder on the eight-core machine. Another CI run
-shared the machine for its first half, so both wall and CPU times are
-inflated there. A step's time on two cores is estimated as its CPU time
-over two.
+step. The figures below come from one whole run of ``.ci/run`` on release
+1.1 from a clean clone with an empty home folder on the eight-core machine.
+Another CI run shared the machine for the first ten minutes and a layout
+run on three cores for the first half hour, so the wall times of the test
+and coverage steps are inflated. A step's time on two cores is estimated as
+its CPU time over two.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       22        21       0.2 min
-test       2,351     668      20 min
-elab       3         2        0.1 min
-model      74        58       0.6 min
-coverage   4,231     752      35 min
-formal     264       267      2 min
-mutants    3,438     751      29 min
-total      10,390    2,531    87 min
+lint       24        28       0.2 min
+test       3,709     903      31 min
+elab       2         2        0.0 min
+model      90        67       0.8 min
+coverage   4,184     671      35 min
+formal     248       246      2 min
+mutants    1,999     572      17 min
+total      10,264    2,506    86 min
 =========  ========  =======  ========
 
 Every step passed, and the whole run took 42 minutes on eight cores. The
-estimate for two cores, about 87 minutes, is inside the 120-minute limit
-but above the 70-minute aim. Most of the CPU time of the top-level runs is
-spent in the Python model and vector generation, and the coverage step
-repeats every run of the test step under Verilator. The apt and pip
-installs took under ten seconds with the packages already present.
-
-The four-CB folders at P = 320 were added after that run. Their times from
-``make test`` with one job at a time, on the machine shared with other work,
-are given in the next table. Together they add about 17 CPU minutes to the
-test step. The coverage step repeats them under Verilator, which was not
-measured, so the two-core estimate above grows by an estimated 15 to 20
-minutes.
-
-=========================  ======  =======
-Folder                     CPU s   Wall s
-=========================  ======  =======
-top_abort_four_cb          191     190
-top_harq_errors_four_cb    356     366
-top_harq_multi_cb          269     283
-top_out_errors_four_cb     229     224
-=========================  ======  =======
+estimate for two cores, about 86 minutes, is inside the 120-minute limit
+but above the 70-minute aim. The folders at P = 288 and P = 320 run in the
+test step only (section 4), and the three-CB recovery runs, the random runs
+at P = 96 and the full-size decoder unit run are in the perf suite. The
+mutant step is shorter than in release 1.0 because the unit benches' progress
+checks (section 8.2) end a hanging mutant early.
 
 8.2 Hangs
 ---------

@@ -10,7 +10,8 @@ from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 from tb.driver import PAYLOAD_GUARD
-from tb.recovery import MARGIN, AwRaised, Harness, late_writebacks
+from tb.multi_cb import finish, hits, judge, run
+from tb.recovery import AwRaised, Harness, late_writebacks
 from tb.seeds import rng
 
 P = 288
@@ -75,53 +76,9 @@ async def start(dut, salt):
     return harness
 
 
-async def run(harness, jobs, faults=None):
-    block = harness.block
-    base = block.retired
-    await harness.submit(jobs, faults)
-    await block.wait_completed(base + len(jobs))
-    for job in jobs:
-        job.extra["retired"] = True
-
-
-def hits(harness, kind, start, end):
-    return [hit for hit in harness.memory.errors.hits
-            if hit[0] == kind and start <= hit[1] < end]
-
-
-async def finish(harness, jobs, exact=None):
-    """Records, payloads, every context's region and the idle state."""
-    failures = []
-    for job in jobs:
-        job.extra["retired"] = True
-        check = exact(job) if exact else None
-        errors = harness.check_exact(job) if check is None else check
-        failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    assert not failures, "\n".join(failures)
-
-
 # =============================================================================
 # Abort
 # =============================================================================
-
-
-def judge(harness, job, mark):
-    """'unmarked', 'marked' or 'either' for a job whose index an abort at mark named."""
-    events = harness.events(job)
-    retired = events.get("record_b")
-    if retired is not None and retired < mark - MARGIN:
-        return "unmarked"
-    if "ar" not in events or events["ar"] > mark + MARGIN:
-        return "unmarked"
-    if events.get("r") is None or events["r"] >= mark - MARGIN:
-        return "either"
-    if retired is not None and retired <= mark + MARGIN:
-        return "either"
-    if events.get("record_aw") is not None and events["record_aw"] < mark + MARGIN:
-        return "either"
-    return "marked"
 
 
 async def reach(harness, job, trigger, draw, limit=40_000):

@@ -16,6 +16,7 @@ from alm_model.top import DecoderModel
 
 from .axi import AxiMemory, RegisterMaster, StreamSource
 from .clock_reset import start_clock
+from .seeds import rng
 from .watchdog import Watchdog
 
 # =============================================================================
@@ -45,6 +46,7 @@ ID_VALUE = 0x414C4D01
 RECORD_GUARD = 0xEE
 PAYLOAD_GUARD = 0xC5
 SOFTBUF_STALE = 0x5A
+IGNORED_SALT = 0x1F11
 
 
 def idle_inputs(dut):
@@ -56,6 +58,30 @@ def idle_inputs(dut):
     for name in ("awready", "wready", "bvalid", "arready", "rvalid", "rlast", "rdata", "rresp",
                  "rid", "bid", "bresp"):
         getattr(dut, f"m_axi_{name}").value = 0
+
+
+# =============================================================================
+# Stream beats
+# =============================================================================
+
+
+def bus_beats(beats, layers, draw=None):
+    """TDATA and TUSER of one packet, with the fields the block ignores drawn from draw.
+
+    Bits 63:32 and TUSER 15:8 are ignored on every beat with one layer and on
+    the second beat of every RE with three. The model reads only the other
+    fields, so its result holds for any value here. Without draw they keep the
+    beats' own values.
+    """
+    tdata = [beat.tdata() for beat in beats]
+    tuser = [beat.tuser() for beat in beats]
+    if draw is None or layers not in (1, 3):
+        return tdata, tuser
+    for position in range(len(beats)):
+        if layers == 1 or position % 2 == 1:
+            tdata[position] = tdata[position] & 0xFFFF_FFFF | draw.getrandbits(32) << 32
+            tuser[position] = tuser[position] & 0xFF | draw.getrandbits(8) << 8
+    return tdata, tuser
 
 
 # =============================================================================
@@ -121,9 +147,12 @@ class Block:
 
     Every job submitted is also run through the model in job order, with the
     LLR_CLIP and MS_OFFSET values the block holds when the job is posted.
+    With fill_ignored set, the stream fields that the job's layer count leaves
+    unused carry seeded random data instead of the model's zeros.
     """
 
-    def __init__(self, dut, p, layout=None, ring_size=16, read_latency=40, write_latency=40):
+    def __init__(self, dut, p, layout=None, ring_size=16, read_latency=40, write_latency=40,
+                 fill_ignored=True):
         self.dut = dut
         self.p = p
         self.layout = layout or Layout()
@@ -137,6 +166,7 @@ class Block:
         self.retired = 0
         self.llr_clip = 127
         self.ms_offset = 1
+        self.ignored_draw = rng(IGNORED_SALT) if fill_ignored else None
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -274,7 +304,8 @@ class Block:
         await self.regs.write_ok(RING_TAIL, self.tail)
 
     async def send(self, job):
-        await self.stream.send(job.tdata, job.tuser)
+        tdata, tuser = bus_beats(job.beats, job.desc.layers, self.ignored_draw)
+        await self.stream.send(tdata, tuser)
 
     async def submit(self, jobs, send=True):
         """Place jobs, advance the tail once and queue their packets in order."""
@@ -403,4 +434,4 @@ class Block:
             self.check_all(jobs)
 
 
-__all__ = ["Block", "Descriptor", "PortMonitor"]
+__all__ = ["Block", "Descriptor", "PortMonitor", "bus_beats"]

@@ -10,6 +10,7 @@ from alm_model import record, top, vectors
 from alm_model.ratematch import cb_address
 from tb.axi import AxiMemory, RegisterMaster, StreamSource
 from tb.clock_reset import reset, start_clock
+from tb.driver import IGNORED_SALT, bus_beats
 from tb.seeds import rng
 from tb.watchdog import Watchdog
 
@@ -28,6 +29,7 @@ class Bench:
     def __init__(self, dut, salt, latency=200, busy=0.2):
         self.dut = dut
         self.draw = rng(salt)
+        self.ignored_draw = rng(IGNORED_SALT + salt)
         self.latency = latency
         self.busy = busy
 
@@ -83,7 +85,7 @@ class Bench:
         await regs.write_ok(CTRL, 1)
         await regs.write_ok(RING_TAIL, len(transmissions) % ring_size)
         for tx in transmissions:
-            await self.stream.send([b.tdata() for b in tx.beats], [b.tuser() for b in tx.beats])
+            await self.stream.send(*bus_beats(tx.beats, tx.desc.layers, self.ignored_draw))
 
         for _ in range(100_000):
             if await regs.read_ok(COMPLETED_COUNT) >= len(transmissions):

@@ -424,7 +424,7 @@ def struct_layout(name="job_param_t", p=DEFAULT_P, path=PKG_PATH):
     typedefs = {}
     for match in re.finditer(r"typedef\s+(logic[^;{]*?)\s+(\w+)\s*;", text):
         typedefs[match.group(2)] = _type_width(match.group(1), env, typedefs)
-    match = re.search(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*" + name + r"\s*;", text, re.S)
+    match = re.search(r"typedef\s+struct\s+packed\s*\{([^{}]*)\}\s*" + name + r"\s*;", text, re.S)
     if not match:
         raise ValueError(f"struct {name} not found in the package")
     members = []

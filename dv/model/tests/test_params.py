@@ -227,6 +227,22 @@ def test_job_param_layout_follows_package():
             top = lsb
 
 
+def test_read_port_layouts_follow_package():
+    ports = ("layer_demap", "soft_demap", "descrambler", "cb_split", "rr", "prefetch", "writeback",
+             "ldpc", "crc", "unpack", "pack", "out_front", "out_burst", "out_record")
+    for p in (64, 384):
+        param, _ = P.struct_layout("job_param_t", p)
+        widths = {name: width for name, _, width in param}
+        order = [name for name, _, _ in param]
+        for port in ports:
+            layout, total = P.struct_layout(f"{port}_slot_t", p)
+            names = [name for name, _, _ in layout]
+            assert names and set(names) <= set(widths), port
+            assert names == sorted(names, key=order.index), port
+            assert all(width == widths[name] for name, _, width in layout), port
+            assert total == sum(width for _, _, width in layout) and layout[-1][1] == 0, port
+
+
 def test_job_param_pack_round_trip():
     job = P.derive(descriptor(tbs=25344, bg2=0, zc=384, n_re=6000, rnti=0x4601, n_id=77),
                    desc_index=9, llr_clip=100, ms_offset=3)

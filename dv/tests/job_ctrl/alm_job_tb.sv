@@ -32,6 +32,10 @@
 //   slot_param         out  PARAM_BITS     job_param_t of that slot, packed
 //                                          (first field of alm_pkg at the top)
 //   slot_status        out  16             status flags of that slot
+//   <port>_slot        in   3              slot index of read port <port>_rd,
+//                                          for each of the 14 parameter ports
+//   <port>_fields      out  $bits(T)       fields that <port>_rd returns,
+//                                          packed as its struct T
 //   slots_ready        out  8              slot s holds a set-up job
 //   slots_lap          out  8              top bit of the job tag in slot s
 //   slots_abort        out  8              abort mark of slot s
@@ -93,7 +97,21 @@
 module alm_job_tb
   import alm_pkg::*;
 #(
-    localparam int ParamBits = $bits(job_param_t)
+    localparam int ParamBits       = $bits(job_param_t),
+    localparam int LayerDemapBits  = $bits(layer_demap_slot_t),
+    localparam int SoftDemapBits   = $bits(soft_demap_slot_t),
+    localparam int DescramblerBits = $bits(descrambler_slot_t),
+    localparam int CbSplitBits     = $bits(cb_split_slot_t),
+    localparam int RrBits          = $bits(rr_slot_t),
+    localparam int PrefetchBits    = $bits(prefetch_slot_t),
+    localparam int WritebackBits   = $bits(writeback_slot_t),
+    localparam int LdpcBits        = $bits(ldpc_slot_t),
+    localparam int CrcBits         = $bits(crc_slot_t),
+    localparam int UnpackBits      = $bits(unpack_slot_t),
+    localparam int PackBits        = $bits(pack_slot_t),
+    localparam int FrontBits       = $bits(out_front_slot_t),
+    localparam int BurstBits       = $bits(out_burst_slot_t),
+    localparam int RecordBits      = $bits(out_record_slot_t)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -142,6 +160,35 @@ module alm_job_tb
     output logic [         JOB_SLOTS-1:0] slots_abort,
     output logic [         JOB_SLOTS-1:0] slots_wb_done,
     output logic [JOB_SLOTS*STATUS_W-1:0] slots_status,
+    // read ports, each on its own index
+    input  logic [            SLOT_W-1:0] layer_demap_slot,
+    input  logic [            SLOT_W-1:0] soft_demap_slot,
+    input  logic [            SLOT_W-1:0] descrambler_slot,
+    input  logic [            SLOT_W-1:0] cb_split_slot,
+    input  logic [            SLOT_W-1:0] rr_slot,
+    input  logic [            SLOT_W-1:0] prefetch_slot,
+    input  logic [            SLOT_W-1:0] writeback_slot,
+    input  logic [            SLOT_W-1:0] ldpc_slot,
+    input  logic [            SLOT_W-1:0] crc_slot,
+    input  logic [            SLOT_W-1:0] unpack_slot,
+    input  logic [            SLOT_W-1:0] pack_slot,
+    input  logic [            SLOT_W-1:0] front_slot,
+    input  logic [            SLOT_W-1:0] burst_slot,
+    input  logic [            SLOT_W-1:0] record_slot,
+    output logic [    LayerDemapBits-1:0] layer_demap_fields,
+    output logic [     SoftDemapBits-1:0] soft_demap_fields,
+    output logic [   DescramblerBits-1:0] descrambler_fields,
+    output logic [       CbSplitBits-1:0] cb_split_fields,
+    output logic [            RrBits-1:0] rr_fields,
+    output logic [      PrefetchBits-1:0] prefetch_fields,
+    output logic [     WritebackBits-1:0] writeback_fields,
+    output logic [          LdpcBits-1:0] ldpc_fields,
+    output logic [           CrcBits-1:0] crc_fields,
+    output logic [        UnpackBits-1:0] unpack_fields,
+    output logic [          PackBits-1:0] pack_fields,
+    output logic [         FrontBits-1:0] front_fields,
+    output logic [         BurstBits-1:0] burst_fields,
+    output logic [        RecordBits-1:0] record_fields,
     // flag reports
     input  logic                          fe_flag_valid,
     input  logic [             SEQ_W-1:0] fe_flag_job,
@@ -302,21 +349,37 @@ module alm_job_tb
   // Slot view
   // ---------------------------------------------------------------------------
 
-  // Every read port follows slot_index, and the status port answers slot_status
-  assign layer_demap_rd.slot = slot_index;
-  assign soft_demap_rd.slot  = slot_index;
-  assign descrambler_rd.slot = slot_index;
-  assign cb_split_rd.slot    = slot_index;
-  assign rr_rd.slot          = slot_index;
-  assign prefetch_rd.slot    = slot_index;
-  assign writeback_rd.slot   = slot_index;
-  assign ldpc_rd.slot        = slot_index;
-  assign crc_rd.slot         = slot_index;
-  assign unpack_rd.slot      = slot_index;
-  assign pack_rd.slot        = slot_index;
-  assign front_rd.slot       = slot_index;
-  assign burst_rd.slot       = slot_index;
-  assign record_rd.slot      = slot_index;
+  // Each parameter port has its own index, and the status port answers slot_status
+  assign layer_demap_rd.slot = layer_demap_slot;
+  assign soft_demap_rd.slot  = soft_demap_slot;
+  assign descrambler_rd.slot = descrambler_slot;
+  assign cb_split_rd.slot    = cb_split_slot;
+  assign rr_rd.slot          = rr_slot;
+  assign prefetch_rd.slot    = prefetch_slot;
+  assign writeback_rd.slot   = writeback_slot;
+  assign ldpc_rd.slot        = ldpc_slot;
+  assign crc_rd.slot         = crc_slot;
+  assign unpack_rd.slot      = unpack_slot;
+  assign pack_rd.slot        = pack_slot;
+  assign front_rd.slot       = front_slot;
+  assign burst_rd.slot       = burst_slot;
+  assign record_rd.slot      = record_slot;
+
+  assign layer_demap_fields  = layer_demap_rd.fields;
+  assign soft_demap_fields   = soft_demap_rd.fields;
+  assign descrambler_fields  = descrambler_rd.fields;
+  assign cb_split_fields     = cb_split_rd.fields;
+  assign rr_fields           = rr_rd.fields;
+  assign prefetch_fields     = prefetch_rd.fields;
+  assign writeback_fields    = writeback_rd.fields;
+  assign ldpc_fields         = ldpc_rd.fields;
+  assign crc_fields          = crc_rd.fields;
+  assign unpack_fields       = unpack_rd.fields;
+  assign pack_fields         = pack_rd.fields;
+  assign front_fields        = front_rd.fields;
+  assign burst_fields        = burst_rd.fields;
+  assign record_fields       = record_rd.fields;
+
   assign status_rd.slot      = slot_index;
 
   assign slot_param          = slot_view.param[slot_index];

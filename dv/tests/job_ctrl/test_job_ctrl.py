@@ -38,6 +38,15 @@ DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv",
                      "softbuf_addr", "out_addr", "record_addr", "user_tag", "llr_clip",
                      "ms_offset", "param_err", "no_record")
 
+# Parameter read ports of the wrapper and their structs in the package
+READ_PORTS = (("layer_demap", "layer_demap_slot_t"), ("soft_demap", "soft_demap_slot_t"),
+              ("descrambler", "descrambler_slot_t"), ("cb_split", "cb_split_slot_t"),
+              ("rr", "rr_slot_t"), ("prefetch", "prefetch_slot_t"),
+              ("writeback", "writeback_slot_t"), ("ldpc", "ldpc_slot_t"), ("crc", "crc_slot_t"),
+              ("unpack", "unpack_slot_t"), ("pack", "pack_slot_t"), ("front", "out_front_slot_t"),
+              ("burst", "out_burst_slot_t"), ("record", "out_record_slot_t"))
+READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS)
+
 
 # =============================================================================
 # Descriptor memory with error injection
@@ -106,7 +115,7 @@ class Bench:
                      "retire_job", "retire_record_err", "harq_fill_req", "harq_fill_job",
                      "harq_wb_valid", "harq_wb_job", "harq_wb_failed", "m_axi_rid",
                      "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "m_axi_arready",
-                     "s_axil_awprot", "s_axil_arprot"):
+                     "s_axil_awprot", "s_axil_arprot") + READ_PORT_SLOTS:
             getattr(dut, name).value = 0
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
@@ -357,7 +366,7 @@ async def access_in_first_cycle_after_reset(dut):
     for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
                  "s_axil_rready", "slot_index", "retire_valid", "harq_fill_req",
                  "harq_wb_valid", "fe_flag_valid", "harq_flag_valid", "m_axi_arready",
-                 "m_axi_rvalid"):
+                 "m_axi_rvalid") + READ_PORT_SLOTS:
         getattr(dut, name).value = 0
     dut.s_axil_awprot.value = 0
     dut.s_axil_arprot.value = 0
@@ -1009,3 +1018,198 @@ async def layer_count_changes_between_transmissions(dut):
     assert not failures, report(failures)
     classes = [(j.harq_retx, j.harq_lost) for j in bench.jobs]
     assert classes == [(0, 0), (1, 0), (1, 0), (1, 0)] * 3, classes
+
+
+# =============================================================================
+# Read ports
+# =============================================================================
+
+def port_layouts(dut):
+    """Field layout of every read port, checked against the wrapper's port width."""
+    layouts = {}
+    for port, struct in READ_PORTS:
+        layout, width = P.struct_layout(struct, P_BUILD)
+        seen = len(getattr(dut, f"{port}_fields"))
+        assert seen == width, f"{port}_fields has {seen} bits, {struct} {width}"
+        layouts[port] = layout
+    return layouts
+
+
+def port_mismatches(port, layout, word, params):
+    """Fields of one read port's word that differ from the model's job.
+
+    A rejected job's derived fields are not compared, as in the slot checks.
+    """
+    values = expected_fields(params)
+    wrong = []
+    for field, lsb, width in layout:
+        if field not in values:
+            assert params.param_err, f"{port}_rd.{field} has no model value"
+            continue
+        mask = (1 << width) - 1
+        want = int(values[field]) & mask
+        seen = word >> lsb & mask
+        if seen != want:
+            wrong.append(f"{port}_rd.{field}: expected {want:#x}, seen {seen:#x}")
+    return wrong
+
+
+async def set_port_slots(dut, chosen):
+    await FallingEdge(dut.clk)
+    for port, slot in chosen.items():
+        getattr(dut, f"{port}_slot").value = slot
+
+
+async def check_ports_across_slots(bench, by_slot, layouts):
+    """Every port reads every slot once, with the ports on different slots in each pass.
+
+    The registered ports answer one cycle after their index, so each pass
+    samples one full cycle after the indices change.
+    """
+    dut = bench.dut
+    wrong = []
+    for shift in range(SLOTS):
+        chosen = {port: (number * 3 + shift) % SLOTS for number, (port, _) in enumerate(READ_PORTS)}
+        await set_port_slots(dut, chosen)
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        for port, slot in chosen.items():
+            word = int(getattr(dut, f"{port}_fields").value)
+            for text in port_mismatches(port, layouts[port], word, by_slot[slot]):
+                wrong.append(f"slot {slot} (index {by_slot[slot].desc_index}): {text}")
+    return wrong
+
+
+def retransmission(desc, rv):
+    again = P.Descriptor(**desc.__dict__)
+    again.rv, again.new_ctx = rv, 0
+    return again
+
+
+@cocotb.test()
+async def read_ports_return_their_own_slot(dut):
+    """Each of the 14 parameter ports returns the model's fields of the slot it indexes.
+
+    Three batches fill all eight slots with jobs of one to four layers on both
+    graphs, LLR_CLIP and MS_OFFSET changed between batches, retransmissions of
+    earlier jobs, two rejected jobs and a TB of 160 CBs.
+    """
+    bench = Bench(dut, 17)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    layouts = port_layouts(dut)
+
+    def fresh(count):
+        out = []
+        while len(out) < count:
+            desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                     layers=draw.randint(1, 4))
+            if desc is not None:
+                desc.scr_offset = draw.getrandbits(24)
+                out.append(desc)
+        return out
+
+    first = fresh(8)
+    errors = error_descriptors(draw)
+    at_limit = four_layer_descriptor(tbs=160 * 8424 - 24, n_re=47120, bg2=0, mod=4, zc=384,
+                                     ctx=40, new_ctx=1)
+    batches = [
+        first,
+        [retransmission(d, rv) for d, rv in zip(first[:4], (2, 3, 1, 2))] + fresh(2)
+        + [errors[0], errors[-1]],
+        fresh(7) + [at_limit],
+    ]
+    failures = []
+    for number, batch in enumerate(batches):
+        bench.llr_clip, bench.ms_offset = draw.randint(0, 127), draw.randint(0, 15)
+        await bench.write(LLR_CLIP, bench.llr_clip)
+        await bench.write(MS_OFFSET, bench.ms_offset)
+        draw.shuffle(batch)
+        base = len(bench.jobs)
+        placed = await bench.post(batch)
+        for params in placed:
+            bench.harq.setup(params, params.desc_index)
+        await bench.wait_slots(len(placed))
+        by_slot = {(base + n) % SLOTS: params for n, params in enumerate(placed)}
+        failures += [f"batch {number}, {text}"
+                     for text in await check_ports_across_slots(bench, by_slot, layouts)]
+        for n, params in enumerate(placed):
+            await bench.finish((base + n) % (2 * SLOTS), {"param_err": params.param_err,
+                                                          "no_record": 0})
+        await bench.wait_slots(0)
+    classes = [(j.harq_retx, j.param_err, j.c) for j in bench.jobs]
+    assert sum(c[0] for c in classes) >= 3 and sum(c[1] for c in classes) == 2, classes
+    assert max(c[2] for c in classes) == P.CB_MAX, classes
+    assert not failures, f"{len(failures)} fields differ:\n" + "\n".join(failures[:20])
+
+
+@cocotb.test()
+async def read_ports_follow_a_slot_freed_and_set_up_again(dut):
+    """Ports held on one slot show the old job, then the job set up in its place.
+
+    The fields are compared in every cycle in which the slot is ready, for the
+    job its lap bit names, so the first cycle of the new job counts as well,
+    where a registered port must pass the setup write through.
+    """
+    bench = Bench(dut, 18)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    layouts = port_layouts(dut)
+
+    def one():
+        while True:
+            desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                     layers=draw.randint(1, 4))
+            if desc is not None:
+                desc.new_ctx = 1
+                return desc
+
+    by_tag = {}
+    placed = await bench.post([one() for _ in range(SLOTS)])
+    for n, params in enumerate(placed):
+        bench.harq.setup(params, params.desc_index)
+        by_tag[n] = params
+    await bench.wait_slots(SLOTS)
+
+    failures = []
+    for victim in range(3):
+        chosen = {port: victim for port, _ in READ_PORTS}
+        await set_port_slots(dut, chosen)
+        await FallingEdge(dut.clk)
+        seen_tags = {}
+        freed = False
+        stop = False
+
+        async def watch():
+            nonlocal freed
+            while not stop:
+                await FallingEdge(dut.clk)
+                await ReadOnly()
+                if not int(dut.slots_ready.value) >> victim & 1:
+                    freed = True
+                    continue
+                tag = victim | (int(dut.slots_lap.value) >> victim & 1) << 3
+                seen_tags[tag] = seen_tags.get(tag, 0) + 1
+                if tag not in by_tag:
+                    failures.append(f"slot {victim} ready with tag {tag}, which was never posted")
+                    continue
+                for port, _ in READ_PORTS:
+                    word = int(getattr(dut, f"{port}_fields").value)
+                    for text in port_mismatches(port, layouts[port], word, by_tag[tag]):
+                        failures.append(f"slot {victim}, tag {tag}, cycle {seen_tags[tag]}: {text}")
+
+        watcher = cocotb.start_soon(watch())
+        await ClockCycles(dut.clk, 5)
+        await bench.finish(victim, {"param_err": 0, "no_record": 0})
+        replacement = (await bench.post([one()]))[0]
+        bench.harq.setup(replacement, replacement.desc_index)
+        by_tag[victim + SLOTS] = replacement
+        await bench.wait_slots(SLOTS)
+        await ClockCycles(dut.clk, 5)
+        stop = True
+        await watcher
+        assert freed, f"slot {victim} never left ready after its job retired"
+        assert seen_tags.get(victim, 0) >= 5 and seen_tags.get(victim + SLOTS, 0) >= 5, seen_tags
+    assert not failures, f"{len(failures)} fields differ:\n" + "\n".join(failures[:20])

@@ -1038,9 +1038,12 @@ def port_layouts(dut):
 def port_mismatches(port, layout, word, params):
     """Fields of one read port's word that differ from the model's job.
 
-    A rejected job's derived fields are not compared, as in the slot checks.
+    A rejected job has no CBs, so its C must read 0. Its other derived fields
+    are not compared, as in the slot checks.
     """
     values = expected_fields(params)
+    if params.param_err:
+        values["c"] = 0
     wrong = []
     for field, lsb, width in layout:
         if field not in values:

@@ -37,7 +37,9 @@ seq_div, ram
 job_ctrl                    registers, ring fetch, derived parameters on one to four
                             layers, parameter errors, the 160-CB limit, HARQ
                             classification, retirement, descriptor read errors with
-                            RESUME and SKIP
+                            RESUME and SKIP, every parameter read port on its own
+                            slot index against the model, and across a slot that is
+                            freed and set up again
 descrambler                 descrambler alone, jump-ahead across the offset range
 fe                          layer demapper to CB splitter: every modulation on one
                             to four layers, zero scale, clip levels, short and long
@@ -77,6 +79,9 @@ top_four_layer_multicb      top level at P = 288: TBs of two and three CBs with 
 top_four_layer_largest      top level at P = 384 (perf suite): the four-layer TB of
                             152 CBs (TBS 1,277,992) decoded with its TB CRC passing,
                             and a TB of 161 CBs rejected
+top_cb_max                  top level at P = 384 (perf suite): a four-layer TB of
+                            exactly 160 CBs (TBS 1,347,816, K' = Kcb) with two E
+                            sizes, decoded with its TB CRC passing
 top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
                             and four layers at rate 0.9 against the target, and the
                             four-layer latency at carrier pace
@@ -168,6 +173,11 @@ Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
 K' above 2,886 on graph 2 and above 6,342 on graph 1, which Zc = 320 is the
 first lifting size to hold, so the four-CB tests run at P = 320.
 
+Every top-level test that streams TBs drives the stream fields that the
+layer count leaves unused (Interface specification, section 5) with seeded random data, so each
+top-level run checks that they are ignored. The model reads only the other
+fields.
+
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
 
@@ -175,7 +185,11 @@ The unit testbench wrappers take their job-slot table and their flat AXI
 ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
 Python tests write and read through the same handles as before. Each wrapper
 answers the read ports of its units from the whole table that the shared
-slot table shows, with the projections of the design's package.
+slot table shows, with the projections of the design's package. The
+``job_ctrl`` wrapper brings out the 14 parameter read ports of job control
+instead, each with its own slot index, and the test compares every field with
+the model's value for the job in that slot. The registered ports are sampled
+one cycle after their index.
 
 The shared AXI ports issue one fixed ID each, and their assertions fail the
 run on an R beat or a B response with any other ID. In ``rr``, ``out_dma``
@@ -230,6 +244,9 @@ Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
+TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
+Ignored stream fields carrying random data         every top-level test that streams TBs
+Read port on a slot freed and set up again         job_ctrl
 =================================================  ==============================================
 
 4. Coverage
@@ -417,6 +434,16 @@ payload and soft buffers match the model and the TB CRC passes. A TB of 161
 CBs is rejected with PARAM_ERR alone, and the job after it decodes. The run
 takes 11 to 23 minutes with the machine quiet or busy, most of it in encoding
 the 152 CBs.
+
+A TB of exactly 160 CBs, the limit, is decoded by ``make perf`` in
+``top_cb_max``: TBS 1,347,816 on base graph 1 at Zc = 384, so K' equals Kcb
+and no CB holds fillers, 256-QAM on four layers, noiseless, at most three
+iterations with early termination. N_RE is 47,120, more than the 42,588 REs
+of 273 PRBs, to keep the code rate near 0.9, and it gives 80 CBs of
+E0 = 9,408 and 80 of E1 = 9,440. The record, payload and soft buffers match
+the model and the TB CRC passes, with two iterations on every CB in the
+model. The run took 17 minutes on a busy machine, about 6 of them in
+encoding.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each
 block is one TB of one CB in 16-QAM on one layer at Zc = 64, sent over AWGN

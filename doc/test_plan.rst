@@ -83,6 +83,10 @@ top_four_layer_perf         top level at P = 384 (perf suite): payload rate on t
 top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
                             packets come 5,000 cycles after the descriptors, then a
                             good job (a known issue, section 5 of the README)
+top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
+                            row starts whose step q + E/Qm stays below 2^15, and
+                            reaches it at RV0 and RV3 on four layers (a known
+                            issue, section 5 of the README)
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -234,6 +238,7 @@ Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 Rejected jobs retiring before their late packets   top_rejected_ahead
+Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
 =================================================  ==============================================
 
 4. Coverage

@@ -81,8 +81,10 @@ top_four_layer_perf         top level at P = 384 (perf suite): payload rate on t
                             and four layers at rate 0.9 against the target, and the
                             four-layer latency at carrier pace
 top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
-                            packets come 5,000 cycles after the descriptors, then a
-                            good job (a known issue, section 5 of the README)
+                            packets come 5,000 cycles after the descriptors, and a
+                            rejected packet of 8,000 REs before nine more rejected
+                            jobs, each followed by a good job (a known issue,
+                            section 5 of the README)
 top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
                             row starts whose step q + E/Qm stays below 2^15, and
                             reaches it at RV0 and RV3 on four layers (a known

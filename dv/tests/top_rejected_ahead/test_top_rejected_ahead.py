@@ -18,7 +18,7 @@ def rejected(number):
                               ctx=number), name=f"rejected {number}")
 
 
-async def settle(block, count, beats, retired_early, cycles=40_000):
+async def settle(block, count, beats, retired_early=None, cycles=40_000):
     """Wait for count retirements, and name what is missing when they stop."""
     for _ in range(cycles // 100):
         done = await block.regs.read_ok(COMPLETED_COUNT)
@@ -26,8 +26,9 @@ async def settle(block, count, beats, retired_early, cycles=40_000):
             block.retired = done
             return
         await ClockCycles(block.dut.clk, 100)
-    raise AssertionError(f"{done} of {count} jobs retired ({retired_early} before the packets "
-                         f"came), {block.monitor.beats} of {beats} beats taken")
+    early = "" if retired_early is None else f" ({retired_early} before the packets came)"
+    raise AssertionError(f"{done} of {count} jobs retired{early}, "
+                         f"{block.monitor.beats} of {beats} beats taken")
 
 
 @cocotb.test()
@@ -83,6 +84,33 @@ async def seven_rejected_jobs_before_their_packets(dut):
     for job in jobs:
         await block.send(job)
     await settle(block, len(jobs), sum(len(job.beats) for job in jobs), retired_early)
+    for job in jobs:
+        job.extra["retired"] = True
+    block.check_all(jobs)
+    await block.check_idle()
+
+
+@cocotb.test()
+async def long_rejected_packet_then_nine_rejected(dut):
+    """A rejected job of 8,000 REs, nine more rejected jobs and a good job, sent at once.
+
+    The packets are queued straight after the descriptors. Dropping the first
+    packet takes longer than the next nine rejected jobs take to retire, so the
+    slot of the first is taken again while its packet is still being dropped.
+    """
+    block = Block(dut, P)
+    await block.start(200_000)
+    await block.configure()
+    first = raw_job(Descriptor(tbs=400, n_re=8000, bg2=1, mod=0, iter_max=4, zc=48, ctx=0),
+                    name="rejected 0 of 8,000 REs")
+    jobs = [first] + [rejected(number) for number in range(1, 10)]
+    jobs.append(tb_job(400, bg2=1, zc=48, mod=2, rate=0.4, iter_max=4, ctx=20, seed=90))
+    for job in jobs:
+        block.place(job)
+    await block.post()
+    for job in jobs:
+        await block.send(job)
+    await settle(block, len(jobs), sum(len(job.beats) for job in jobs), cycles=60_000)
     for job in jobs:
         job.extra["retired"] = True
     block.check_all(jobs)

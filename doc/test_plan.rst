@@ -407,7 +407,15 @@ the decoder, not the input, sets the rate on every layer count. In the
 latency run the input took 14,857 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,289 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
-input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
+input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per
+CB, where the schedule computed from the generated tables gives 446 cycles
+per iteration at 46 rows of base graph 1 (``rtl/ldpc/ldpc_schedule_cycles.py``,
+checked against the decoder by ``make test T=ldpc``), or 3,569 cycles for
+eight iterations. With the copy-in of 68 columns, the readout and the wait
+for the CRC result, a CB takes about 3,760 cycles, which is below the input
+time of a four-layer 64-QAM CB. The column order hides most of the layer
+pipeline's latency (130 stall cycles per iteration over 316 edges), which
+the estimate counts in full. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at

@@ -412,8 +412,8 @@ CB, where the schedule computed from the generated tables gives 446 cycles
 per iteration at 46 rows of base graph 1 (``rtl/ldpc/ldpc_schedule_cycles.py``,
 checked against the decoder by ``make test T=ldpc``), or 3,569 cycles for
 eight iterations. With the copy-in of 68 columns, the readout and the wait
-for the CRC result, a CB takes about 3,760 cycles, which is below the input
-time of a four-layer 64-QAM CB. The column order hides most of the layer
+for the CRC result, a CB takes about 3,760 cycles, within 2 % of the input
+time of a four-layer 64-QAM CB, so only about 64 cycles queue per CB. The column order hides most of the layer
 pipeline's latency (130 stall cycles per iteration over 316 edges), which
 the estimate counts in full. The run takes 9 to 14 minutes.
 

@@ -30,6 +30,7 @@ module alm_rr_row_start
 
   logic [  ROW_INDEX_W:0] gen_count;
   logic [      NCB_W-1:0] gen_q;
+  logic [        NCB_W:0] gen_sum;
   logic [            4:0] setup_count;
   logic                   stage_valid   [SETUP_DEPTH];
   logic [ROW_INDEX_W-1:0] stage_row     [SETUP_DEPTH];
@@ -57,12 +58,15 @@ module alm_rr_row_start
     end
   end
 
+  // Both terms reach 25,344 at Zc = 384, so the sum takes one bit more
+  assign gen_sum = {1'b0, gen_q} + {1'b0, row_offset};
+
   always_ff @(posedge clk) begin
     if (idle) begin
       gen_q <= start_q;
     end else if (setup) begin
-      gen_q <= ((gen_q + row_offset) >= ncb_free) ? gen_q + row_offset - ncb_free
-                                                  : gen_q + row_offset;
+      gen_q <= (gen_sum >= {1'b0, ncb_free}) ? NCB_W'(gen_sum - {1'b0, ncb_free})
+                                             : NCB_W'(gen_sum);
     end
   end
 

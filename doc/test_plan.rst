@@ -87,8 +87,7 @@ top_rejected_ahead          top level at P = 64: seven and ten rejected jobs who
                             section 5 of the README)
 top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
                             row starts whose step q + E/Qm stays below 2^15, and
-                            reaches it at RV0 and RV3 on four layers (a known
-                            issue, section 5 of the README)
+                            reaches it at RV0 and RV3 on four layers
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -418,7 +417,15 @@ the decoder, not the input, sets the rate on every layer count. In the
 latency run the input took 14,857 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,289 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
-input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
+input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per
+CB, where the schedule computed from the generated tables gives 446 cycles
+per iteration at 46 rows of base graph 1 (``rtl/ldpc/ldpc_schedule_cycles.py``,
+checked against the decoder by ``make test T=ldpc``), or 3,569 cycles for
+eight iterations. With the copy-in of 68 columns, the readout and the wait
+for the CRC result, a CB takes about 3,760 cycles, within 2 % of the input
+time of a four-layer 64-QAM CB, so only about 64 cycles queue per CB. The column order hides most of the layer
+pipeline's latency (130 stall cycles per iteration over 316 edges), which
+the estimate counts in full. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at

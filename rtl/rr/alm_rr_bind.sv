@@ -65,9 +65,11 @@ bind alm_rate_recover alm_rate_recover_sva #(
 bind alm_rr_row_start alm_rr_row_start_sva u_alm_rr_row_start_sva (
     .clk        (clk),
     .rst_n      (rst_n),
+    .setup      (setup),
     .setup_first(setup && setup_count == '0),
     .skip       (skip),
     .gen_q      (gen_q),
+    .row_offset (row_offset),
     .ncb_free   (ncb_free),
     .load_valid (load_valid),
     .load_word  (load_pos.word),

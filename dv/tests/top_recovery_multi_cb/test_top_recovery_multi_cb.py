@@ -10,7 +10,7 @@ from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 from tb.driver import PAYLOAD_GUARD
-from tb.multi_cb import finish, hits, judge, run
+from tb.multi_cb import Contexts, finish, hits, judge, run, writeback_rules
 from tb.recovery import AwRaised, Harness, late_writebacks
 from tb.seeds import rng
 
@@ -39,17 +39,6 @@ SIDE = [
 # =============================================================================
 # Jobs
 # =============================================================================
-
-
-class Contexts:
-    def __init__(self, first=1):
-        self.next = first
-
-    def take(self):
-        ctx = self.next
-        self.next += 1
-        assert ctx < 64, "the test ran out of HARQ contexts"
-        return ctx
 
 
 def transmission(shape, ctx, seed, rv=0, new_ctx=1, n_re=None):
@@ -93,30 +82,6 @@ async def reach(harness, job, trigger, draw, limit=40_000):
             return await harness.wait_cycles(draw.randrange(0, 20))
         await harness.wait_cycles(1)
     raise AssertionError(f"job {job.number} never reached {trigger}")
-
-
-def writeback_rules(harness, job):
-    """Errors of the job's write-back against the per-CB rules, and the CBs written.
-
-    The mark is sampled at CB boundaries, so each CB is written back in full
-    in address order or not at all, and the written CBs come first.
-    """
-    params = job.result.params
-    length = writeback_length(params, params.hw_new)
-    errors = []
-    written = []
-    for cb, bursts in harness.writeback_bursts(job).items():
-        offsets = [offset for _, offset, _ in bursts]
-        if not bursts:
-            continue
-        if offsets != list(range(0, length, BURST_BYTES)) or \
-                sum(beats for _, _, beats in bursts) * 32 != length:
-            errors.append(f"CB {cb} write-back bursts at {offsets}, expected all of "
-                          f"{list(range(0, length, BURST_BYTES))}")
-        written.append(cb)
-    if written != list(range(len(written))):
-        errors.append(f"CBs {written} written back, not a leading run")
-    return errors, written
 
 
 async def abort_trial(harness, contexts, draw, seed, trigger, retransmit=False):

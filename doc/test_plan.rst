@@ -460,7 +460,7 @@ iterations with early termination. N_RE is 47,120, more than the 42,588 REs
 of 273 PRBs, to keep the code rate near 0.9, and it gives 80 CBs of
 E0 = 9,408 and 80 of E1 = 9,440. The record, payload and soft buffers match
 the model and the TB CRC passes, with two iterations on every CB in the
-model. The run took 17 minutes on a busy machine, about 6 of them in
+model. The run took 12 to 17 minutes on a busy machine, about 6 of them in
 encoding.
 
 The decoder gap is measured by ``make decoder-gap`` in the model alone. Each

@@ -88,6 +88,10 @@ top_rejected_ahead          top level at P = 64: seven and ten rejected jobs who
 top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
                             row starts whose step q + E/Qm stays below 2^15, and
                             reaches it at RV0 and RV3 on four layers
+top_clip_boundary           top level at P = 64: LLR_CLIP written from three cycles
+                            before to three cycles after the descriptor's last read
+                            beat, each job compared with the model at both clip
+                            values (a known issue, section 5 of the README)
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -240,6 +244,7 @@ Retransmission changing the layer count            job_ctrl, top_four_layer,
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
 Rejected jobs retiring before their late packets   top_rejected_ahead
 Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
+LLR_CLIP written next to a descriptor fetch        top_clip_boundary
 =================================================  ==============================================
 
 4. Coverage

@@ -80,6 +80,9 @@ top_four_layer_largest      top level at P = 384 (perf suite): the four-layer TB
 top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
                             and four layers at rate 0.9 against the target, and the
                             four-layer latency at carrier pace
+top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
+                            packets come 5,000 cycles after the descriptors, then a
+                            good job (a known issue, section 5 of the README)
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -230,6 +233,7 @@ Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
+Rejected jobs retiring before their late packets   top_rejected_ahead
 =================================================  ==============================================
 
 4. Coverage

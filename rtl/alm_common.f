@@ -8,6 +8,7 @@ common/alm_slot_rd_if.sv
 common/alm_slot_view_if.sv
 common/alm_flag_if.sv
 common/alm_retire_if.sv
+common/alm_packet_done_if.sv
 common/alm_harq_if.sv
 common/alm_cbb_col_if.sv
 common/alm_readout_if.sv

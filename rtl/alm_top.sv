@@ -90,6 +90,7 @@ module alm_top
   alm_flag_if harq_flag ();
   alm_harq_if harq ();
   alm_retire_if retire ();
+  alm_packet_done_if packet_done ();
   alm_axi_rd_if desc_rd ();
   alm_axi_rd_if harq_rd ();
   alm_axi_wr_if harq_wr ();
@@ -191,6 +192,7 @@ module alm_top
       .harq_flag     (harq_flag),
       .harq          (harq),
       .retire        (retire),
+      .packet_done   (packet_done),
       .irq           (irq)
   );
 
@@ -257,6 +259,7 @@ module alm_top
       .slot_rd      (layer_demap_rd),
       .slot_view    (slot_view),
       .flag         (fe_flag),
+      .packet_done  (packet_done),
       .sym_out      (sym)
   );
 

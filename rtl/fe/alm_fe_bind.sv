@@ -18,8 +18,8 @@ bind alm_layer_demap alm_layer_demap_sva u_alm_layer_demap_sva (
     .flag_valid   (flag.valid),
     .flag_job     (flag.job),
     .flag_flags   (flag.flags),
-    .seen         (seen),
-    .window_lap   (window_lap),
+    .done_valid   (packet_done.valid),
+    .done_job     (packet_done.job),
     .second_beat  (second_beat)
 );
 

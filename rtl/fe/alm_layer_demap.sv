@@ -5,18 +5,19 @@
 module alm_layer_demap
   import alm_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                    [AXIS_DATA_W-1:0] s_axis_tdata,
-    input  logic                    [AXIS_USER_W-1:0] s_axis_tuser,
-    input  logic                                      s_axis_tlast,
-    input  logic                                      s_axis_tvalid,
-    output logic                                      s_axis_tready,
-           alm_slot_if.reader                         slots,
-           alm_slot_rd_if.reader                      slot_rd,
-           alm_slot_view_if.monitor                   slot_view,
-           alm_flag_if.source                         flag,
-           alm_stream_if.source                       sym_out
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                     [AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic                     [AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                                       s_axis_tlast,
+    input  logic                                       s_axis_tvalid,
+    output logic                                       s_axis_tready,
+           alm_slot_if.reader                          slots,
+           alm_slot_rd_if.reader                       slot_rd,
+           alm_slot_view_if.monitor                    slot_view,
+           alm_flag_if.source                          flag,
+           alm_packet_done_if.source                   packet_done,
+           alm_stream_if.source                        sym_out
 );
 
   typedef enum logic [2:0] {
@@ -57,8 +58,6 @@ module alm_layer_demap
   sym_beat_t                 re_beat;
   sym_beat_t                 held_beat;
   job_tag_t                  flag_job;
-  logic      [JOB_SLOTS-1:0] seen;
-  logic      [JOB_SLOTS-1:0] window_lap;
   logic                      job_done;
   logic      [OutCountW-1:0] out_count;
 
@@ -81,35 +80,6 @@ module alm_layer_demap
   assign re_end             = !two_beats || second_beat;
   assign at_last_re         = (re_count == last_re);
   assign at_last_beat       = at_last_re && re_end;
-
-  // ---------------------------------------------------------------------------
-  // Jobs seen ahead
-  // ---------------------------------------------------------------------------
-
-  // A rejected job has no data to wait for, so it can retire, and its slot be
-  // freed, before its packet comes up. Every tag of the next eight is marked
-  // when it is seen live, and a marked tag that is no longer live is dropped.
-  // Only a rejected job can retire ahead of its packet.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seen <= '0;
-    end else begin
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        if (job_done && (job_slot == SLOT_W'(s))) begin
-          seen[s] <= 1'b0;
-        end else if (slots.ready[s] && (slots.lap[s] == window_lap[s])) begin
-          seen[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Lap bit of the tag that slot s holds next, from the current tag on
-  always_comb begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      window_lap[s] = (SLOT_W'(s) >= job_slot) ? job[SLOT_W] : !job[SLOT_W];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -155,8 +125,6 @@ module alm_layer_demap
         S_WAIT: begin
           if (tag_live(job, slots.ready, slots.lap)) begin
             state <= job_rejected ? S_DROP : S_PASS;
-          end else if (seen[job_slot]) begin
-            state <= S_DROP;
           end
         end
         S_PASS: begin
@@ -299,5 +267,24 @@ module alm_layer_demap
 
   assign flag.valid = flag_short || flag_long;
   assign flag.job   = flag_job;
+
+  // ---------------------------------------------------------------------------
+  // Packet end
+  // ---------------------------------------------------------------------------
+
+  // The slot table holds a job's slot until this report, so a rejected job
+  // that retires early is still live when its packet comes up. The report is
+  // registered to keep the stream inputs off the table's free logic.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_done.valid <= 1'b0;
+    end else begin
+      packet_done.valid <= job_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    packet_done.job <= job;
+  end
 
 endmodule

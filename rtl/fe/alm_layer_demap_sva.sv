@@ -5,24 +5,24 @@
 module alm_layer_demap_sva
   import alm_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic              [AXIS_DATA_W-1:0] s_axis_tdata,
-    input logic              [AXIS_USER_W-1:0] s_axis_tuser,
-    input logic                                s_axis_tlast,
-    input logic                                s_axis_tvalid,
-    input logic                                s_axis_tready,
-          alm_slot_if.reader                   slots,
-          alm_slot_view_if.monitor                 slot_view,
-    input logic                                out_valid,
-    input logic                                out_ready,
-    input sym_beat_t                           out_data,
-    input logic                                flag_valid,
-    input job_tag_t                            flag_job,
-    input status_t                             flag_flags,
-    input logic              [  JOB_SLOTS-1:0] seen,
-    input logic              [  JOB_SLOTS-1:0] window_lap,
-    input logic                                second_beat
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                    [AXIS_DATA_W-1:0] s_axis_tdata,
+    input logic                    [AXIS_USER_W-1:0] s_axis_tuser,
+    input logic                                      s_axis_tlast,
+    input logic                                      s_axis_tvalid,
+    input logic                                      s_axis_tready,
+          alm_slot_if.reader                         slots,
+          alm_slot_view_if.monitor                   slot_view,
+    input logic                                      out_valid,
+    input logic                                      out_ready,
+    input sym_beat_t                                 out_data,
+    input logic                                      flag_valid,
+    input job_tag_t                                  flag_job,
+    input status_t                                   flag_flags,
+    input logic                                      done_valid,
+    input job_tag_t                                  done_job,
+    input logic                                      second_beat
 );
 
   default clocking cb @(posedge clk);
@@ -97,23 +97,30 @@ module alm_layer_demap_sva
     end
   end
 
-  // Whether the job of each slot ahead was rejected, while it was live
-  logic [JOB_SLOTS-1:0] window_live;
-  logic [JOB_SLOTS-1:0] window_rejected;
-
-  always_comb begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      window_live[s] = slots.ready[s] && (slots.lap[s] == window_lap[s]);
-    end
-  end
+  // Tag of the next packet end
+  job_tag_t              done_next;
+  logic     [SLOT_W-1:0] done_slot;
+  logic                  done_rejected;
+  job_tag_t              done_ahead;
+  logic                  out_job_done;
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      if (window_live[s]) begin
-        window_rejected[s] <= slot_view.param[s].param_err || slot_view.param[s].no_record;
-      end
+    if (!rst_n) begin
+      done_next <= '0;
+    end else if (done_valid) begin
+      done_next <= tag_next(done_job);
     end
   end
+
+  assign done_slot = tag_slot(done_job);
+  assign done_rejected = slot_view.param[done_slot].param_err
+                         || slot_view.param[done_slot].no_record;
+
+  // The packet end of the output job is reported now or was reported earlier,
+  // when done_next is one to eight tags past it.
+  assign done_ahead = done_next - out_data.job;
+  assign out_job_done  = (done_valid && (done_job == out_data.job))
+                         || ((done_ahead != '0) && (done_ahead <= job_tag_t'(JOB_SLOTS)));
 
   // Flags raised so far for the job of the last flag pulse
   always_ff @(posedge clk) begin
@@ -159,11 +166,15 @@ module alm_layer_demap_sva
   a_out_job_order  : assert property (out_valid && (out_res == '0) && !out_second
                                       |-> order_ok[out_data.job]);
 
-  // Only a rejected job may retire before its packet has been taken
-  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_window
-    a_retired_rejected : assert property (seen[s] && !window_live[s] |-> window_rejected[s]);
-    c_retired_early    : cover property (seen[s] && !window_live[s]);
-  end
+  // ---------------------------------------------------------------------------
+  // Packet end
+  // ---------------------------------------------------------------------------
+
+  // The slot stays set up until its packet end, so the tag is still live
+  a_done_live      : assert property (done_valid |-> tag_live(done_job, slots.ready, slots.lap));
+  a_done_order     : assert property (done_valid |-> done_job == done_next);
+  a_done_before_out: assert property (out_take && out_data.last |-> out_job_done);
+  c_done_rejected  : cover property (done_valid && done_rejected);
 
   // ---------------------------------------------------------------------------
   // Flags

@@ -50,6 +50,7 @@ module alm_job_ctrl
            alm_flag_if.sink                          harq_flag,
            alm_harq_if.contexts                      harq,
            alm_retire_if.sink                        retire,
+           alm_packet_done_if.sink                   packet_done,
     output logic                                     irq
 );
 
@@ -302,6 +303,7 @@ module alm_job_ctrl
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .retire        (retire),
+      .packet_done   (packet_done),
       .slots         (slots),
       .slot_view     (slot_view),
       .layer_demap_rd(layer_demap_rd),

@@ -29,6 +29,7 @@ module alm_job_slots
            alm_flag_if.sink                        fe_flag,
            alm_flag_if.sink                        harq_flag,
            alm_retire_if.sink                      retire,
+           alm_packet_done_if.sink                 packet_done,
     // slot state and read ports
            alm_slot_if.owner                       slots,
            alm_slot_view_if.owner                  slot_view,
@@ -53,12 +54,21 @@ module alm_job_slots
   // Tags
   // ---------------------------------------------------------------------------
 
-  // Tags are allocated at fetch completion and retired by the output DMA,
-  // both in order, so the slots in use form a ring from retire_tag.
+  // Tags are allocated at fetch completion, retired by the output DMA and
+  // freed, all in order, so the slots in use form a ring from free_tag. A slot
+  // is freed once its job has retired and its packet has been taken, which
+  // holds a rejected or written-off job's slot after it retires until the
+  // layer demapper has dropped its packet.
   job_tag_t                   alloc_tag;
   job_tag_t                   retire_tag;
+  job_tag_t                   free_tag;
   job_tag_t                   setup_tag;
   logic       [JOB_SLOTS-1:0] occupied;
+  logic       [JOB_SLOTS-1:0] retired;
+  logic       [JOB_SLOTS-1:0] input_done;
+  logic       [JOB_SLOTS-1:0] retire_hit;
+  logic       [JOB_SLOTS-1:0] done_hit;
+  logic       [JOB_SLOTS-1:0] freeing;
   logic       [         15:0] slot_index [JOB_SLOTS];
   logic       [JOB_SLOTS-1:0] ready;
   logic       [JOB_SLOTS-1:0] lap;
@@ -67,7 +77,7 @@ module alm_job_slots
   job_param_t                 param      [JOB_SLOTS];
   status_t                    status     [JOB_SLOTS];
 
-  assign in_use      = alloc_tag - retire_tag;
+  assign in_use      = alloc_tag - free_tag;
   assign slot_free   = (in_use != job_tag_t'(JOB_SLOTS));
   assign oldest_slot = tag_slot(retire_tag);
 
@@ -75,6 +85,7 @@ module alm_job_slots
     if (!rst_n) begin
       alloc_tag  <= '0;
       retire_tag <= '0;
+      free_tag   <= '0;
       setup_tag  <= '0;
     end else begin
       if (alloc) begin
@@ -82,6 +93,9 @@ module alm_job_slots
       end
       if (retire.valid) begin
         retire_tag <= tag_next(retire_tag);
+      end
+      if (freeing != '0) begin
+        free_tag <= tag_next(free_tag);
       end
       if (setup_write) begin
         setup_tag <= tag_next(setup_tag);
@@ -96,6 +110,7 @@ module alm_job_slots
   logic    [SLOT_W-1:0] alloc_slot;
   logic    [SLOT_W-1:0] setup_slot;
   logic    [SLOT_W-1:0] retire_slot;
+  logic    [SLOT_W-1:0] done_slot;
   logic    [SLOT_W-1:0] fe_slot;
   logic    [SLOT_W-1:0] harq_slot;
   status_t              setup_flags;
@@ -104,6 +119,7 @@ module alm_job_slots
   assign alloc_slot    = tag_slot(alloc_tag);
   assign setup_slot    = tag_slot(setup_tag);
   assign retire_slot   = tag_slot(retire.job);
+  assign done_slot     = tag_slot(packet_done.job);
   assign fe_slot       = tag_slot(fe_flag.job);
   assign harq_slot     = tag_slot(harq_flag.job);
   assign setup_wb_done = (setup_param.c == '0);
@@ -114,20 +130,34 @@ module alm_job_slots
     setup_flags[FLAG_HARQ_LOST] = setup_param.harq_lost;
   end
 
+  // Retirement and packet end both come in tag order, so the slot that frees
+  // is always the one at free_tag, and at most one frees in a cycle.
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      retire_hit[s] = retire.valid && (retire_slot == SLOT_W'(s));
+      done_hit[s]   = packet_done.valid && (done_slot == SLOT_W'(s));
+      freeing[s]    = (retired[s] || retire_hit[s]) && (input_done[s] || done_hit[s]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      occupied <= '0;
-      ready    <= '0;
-      lap      <= '0;
-      abort    <= '0;
-      wb_done  <= '0;
+      occupied   <= '0;
+      ready      <= '0;
+      lap        <= '0;
+      abort      <= '0;
+      wb_done    <= '0;
+      retired    <= '0;
+      input_done <= '0;
       for (int s = 0; s < JOB_SLOTS; s++) begin
         status[s] <= '0;
       end
     end else begin
       for (int s = 0; s < JOB_SLOTS; s++) begin
-        // Abort by descriptor index, only for jobs in slots
-        if (abort_valid && occupied[s] && (abort_all || (slot_index[s] == abort_index))) begin
+        // Abort by descriptor index, only for jobs in slots that have not
+        // retired. A held slot's job has retired already.
+        if (abort_valid && occupied[s] && !retired[s]
+            && (abort_all || (slot_index[s] == abort_index))) begin
           abort[s] <= 1'b1;
         end
 
@@ -141,15 +171,25 @@ module alm_job_slots
         end
 
         if (setup_write && (setup_slot == SLOT_W'(s))) begin
-          ready[s]   <= 1'b1;
-          lap[s]     <= setup_tag[SLOT_W];
-          wb_done[s] <= setup_wb_done;
-          status[s]  <= setup_flags;
+          ready[s]      <= 1'b1;
+          lap[s]        <= setup_tag[SLOT_W];
+          wb_done[s]    <= setup_wb_done;
+          status[s]     <= setup_flags;
+          input_done[s] <= 1'b0;
         end
 
-        if (retire.valid && (retire_slot == SLOT_W'(s))) begin
+        if (retire_hit[s]) begin
+          retired[s] <= 1'b1;
+        end
+
+        if (done_hit[s]) begin
+          input_done[s] <= 1'b1;
+        end
+
+        if (freeing[s]) begin
           occupied[s] <= 1'b0;
           ready[s]    <= 1'b0;
+          retired[s]  <= 1'b0;
         end
 
         if (alloc && (alloc_slot == SLOT_W'(s))) begin

@@ -49,6 +49,7 @@ module alm_pnr_job_ctrl
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
     `ALM_PNR_HARQ_CONTEXTS_PORTS(harq),
     `ALM_PNR_RETIRE_SINK_PORTS(retire),
+    `ALM_PNR_PACKET_DONE_SINK_PORTS(packet_done),
     output logic                   irq
 );
 
@@ -74,6 +75,7 @@ module alm_pnr_job_ctrl
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
   `ALM_PNR_HARQ_CONTEXTS_WIRES(harq)
   `ALM_PNR_RETIRE_SINK_WIRES(retire)
+  `ALM_PNR_PACKET_DONE_SINK_WIRES(packet_done)
 
   alm_job_ctrl u_job_ctrl (
       .clk           (clk),
@@ -119,6 +121,7 @@ module alm_pnr_job_ctrl
       .harq_flag     (harq_flag),
       .harq          (harq),
       .retire        (retire),
+      .packet_done   (packet_done),
       .irq           (irq)
   );
 

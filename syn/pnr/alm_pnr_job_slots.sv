@@ -31,6 +31,7 @@ module alm_pnr_job_slots
     `ALM_PNR_FLAG_SINK_PORTS(fe_flag),
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
     `ALM_PNR_RETIRE_SINK_PORTS(retire),
+    `ALM_PNR_PACKET_DONE_SINK_PORTS(packet_done),
     // slot state and read ports
     `ALM_PNR_SLOTS_OWNER_PORTS(slots),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(layer_demap_rd, layer_demap_slot_t),
@@ -53,6 +54,7 @@ module alm_pnr_job_slots
   `ALM_PNR_FLAG_SINK_WIRES(fe_flag)
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
   `ALM_PNR_RETIRE_SINK_WIRES(retire)
+  `ALM_PNR_PACKET_DONE_SINK_WIRES(packet_done)
   `ALM_PNR_SLOTS_OWNER_WIRES(slots)
   `ALM_PNR_SLOT_VIEW_OWNER_WIRES(slot_view)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(layer_demap_rd, layer_demap_slot_t)

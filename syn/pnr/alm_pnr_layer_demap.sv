@@ -17,6 +17,7 @@ module alm_pnr_layer_demap
     `ALM_PNR_SLOTS_READER_PORTS(slots),
     `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, layer_demap_slot_t),
     `ALM_PNR_FLAG_SOURCE_PORTS(flag),
+    `ALM_PNR_PACKET_DONE_SOURCE_PORTS(packet_done),
     `ALM_PNR_STREAM_SOURCE_PORTS(sym_out, sym_beat_t)
 );
 
@@ -24,6 +25,7 @@ module alm_pnr_layer_demap
   `ALM_PNR_SLOT_RD_READER_WIRES(slot_rd, layer_demap_slot_t)
   `ALM_PNR_SLOT_VIEW_MONITOR_WIRES(slot_view)
   `ALM_PNR_FLAG_SOURCE_WIRES(flag)
+  `ALM_PNR_PACKET_DONE_SOURCE_WIRES(packet_done)
   `ALM_PNR_STREAM_SOURCE_WIRES(sym_out, sym_beat_t)
 
   alm_layer_demap u_layer_demap (
@@ -38,6 +40,7 @@ module alm_pnr_layer_demap
       .slot_rd      (slot_rd),
       .slot_view    (slot_view),
       .flag         (flag),
+      .packet_done  (packet_done),
       .sym_out      (sym_out)
   );
 

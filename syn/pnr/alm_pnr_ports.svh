@@ -97,7 +97,7 @@
   `ALM_PNR_IN(n, ready)
 
 // -----------------------------------------------------------------------------
-// Flags and retirement
+// Flags, retirement and packet end
 // -----------------------------------------------------------------------------
 
 `define ALM_PNR_FLAG_SOURCE_PORTS(n) \
@@ -143,6 +143,24 @@
   `ALM_PNR_IN(n, valid) \
   `ALM_PNR_IN(n, job) \
   `ALM_PNR_IN(n, record_err)
+
+`define ALM_PNR_PACKET_DONE_SOURCE_PORTS(n) \
+    output logic     n``_valid, \
+    output job_tag_t n``_job
+
+`define ALM_PNR_PACKET_DONE_SOURCE_WIRES(n) \
+  alm_packet_done_if n (); \
+  `ALM_PNR_OUT(n, valid) \
+  `ALM_PNR_OUT(n, job)
+
+`define ALM_PNR_PACKET_DONE_SINK_PORTS(n) \
+    input  logic     n``_valid, \
+    input  job_tag_t n``_job
+
+`define ALM_PNR_PACKET_DONE_SINK_WIRES(n) \
+  alm_packet_done_if n (); \
+  `ALM_PNR_IN(n, valid) \
+  `ALM_PNR_IN(n, job)
 
 // -----------------------------------------------------------------------------
 // HARQ contexts

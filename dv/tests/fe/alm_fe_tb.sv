@@ -38,6 +38,9 @@
 //   flag_valid       out  1                 one-cycle pulse: flags raised for a job
 //   flag_job         out  4                 job tag of the flags
 //   flag_flags       out  16                status bits (INPUT_SHORT 2, INPUT_LONG 3)
+//   done_valid       out  1                 one-cycle pulse: a job's packet has
+//                                           been taken, padded or dropped to TLAST
+//   done_job         out  4                 job tag of that packet
 //
 // JOB_PARAM_W is $bits(alm_pkg::job_param_t) and CB_BEAT_W is
 // $bits(alm_pkg::cb_beat_t). JOB_PARAM_W depends on P through the groups field.
@@ -74,7 +77,9 @@ module alm_fe_tb
     output logic                     cb_skip,
     output logic                     flag_valid,
     output logic [        SEQ_W-1:0] flag_job,
-    output logic [     STATUS_W-1:0] flag_flags
+    output logic [     STATUS_W-1:0] flag_flags,
+    output logic                     done_valid,
+    output logic [        SEQ_W-1:0] done_job
 );
 
   alm_slot_if slots ();
@@ -84,6 +89,7 @@ module alm_fe_tb
   alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_slot_rd_if #(.T(cb_split_slot_t)) cb_split_rd ();
   alm_flag_if flag ();
+  alm_packet_done_if packet_done ();
   alm_stream_if #(
       .T(sym_beat_t)
   ) sym (
@@ -153,6 +159,7 @@ module alm_fe_tb
       .slot_rd      (layer_demap_rd),
       .slot_view    (slot_view),
       .flag         (flag),
+      .packet_done  (packet_done),
       .sym_out      (sym)
   );
 
@@ -204,5 +211,7 @@ module alm_fe_tb
   assign flag_valid      = flag.valid;
   assign flag_job        = flag.job;
   assign flag_flags      = flag.flags;
+  assign done_valid      = packet_done.valid;
+  assign done_job        = packet_done.job;
 
 endmodule

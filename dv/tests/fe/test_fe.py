@@ -120,6 +120,7 @@ class Bench:
         self.slots = SlotTable(dut)
         self.number = 0
         self.jobs = {}
+        self.ends = []
 
     async def start(self, cycles=2_000_000):
         dut = self.dut
@@ -137,6 +138,7 @@ class Bench:
         ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         self.sink.start()
         cocotb.start_soon(self._flags())
+        cocotb.start_soon(self._packet_ends())
 
     async def _flags(self):
         dut = self.dut
@@ -148,6 +150,24 @@ class Bench:
                 assert job is not None, f"flags for unknown job {int(dut.flag_job.value)}"
                 job.flags |= int(dut.flag_flags.value)
 
+    async def _packet_ends(self):
+        """Record every packet end, which must name a job whose slot is still set up."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.done_valid.value):
+                tag = int(dut.done_job.value)
+                job = self.jobs.get(tag)
+                assert job is not None, f"packet end for unknown job {tag}"
+                assert self.slots.busy(job.number), f"packet end for job {job.number} after its slot was freed"
+                job.ended = getattr(job, "ended", 0) + 1
+                self.ends.append(tag)
+
+    async def _wait_packet_end(self, job):
+        while not getattr(job, "ended", 0):
+            await FallingEdge(self.dut.clk)
+
     def job(self, desc, **options):
         job = Job(self.number, desc, self.draw, **options)
         self.jobs[job.tag] = job
@@ -157,10 +177,12 @@ class Bench:
     async def run(self, jobs, skipped=()):
         """Load each job's slot, send its packet, and check every CB beat."""
         feeder = cocotb.start_soon(self._feed(jobs, skipped))
+        ends_before = len(self.ends)
         errors = []
         for job in jobs:
+            # job control frees a rejected job's slot only at its packet end
             if job.rejected:
-                await self._wait_packet_taken(job)
+                await self._wait_packet_end(job)
                 self.slots.free(job.number)
                 continue
             expected = job.expected_beats()
@@ -176,11 +198,15 @@ class Bench:
             want = (FLAG_SHORT if job.short else 0) | (FLAG_LONG if job.long else 0)
             if job.flags & (FLAG_SHORT | FLAG_LONG) != want:
                 errors.append(f"job {job.number}: flags {job.flags:#x}, expected {want:#x}")
+            if getattr(job, "ended", 0) != 1:
+                errors.append(f"job {job.number}: {getattr(job, 'ended', 0)} packet ends reported")
             self.slots.free(job.number)
             assert not errors, "\n".join(errors[:10])
         await feeder
         await ClockCycles(self.dut.clk, 20)
         assert not self.sink.beats, f"{len(self.sink.beats)} beats more than expected"
+        ends = self.ends[ends_before:]
+        assert ends == [job.tag for job in jobs], f"packet ends {ends}, expected {[j.tag for j in jobs]}"
 
     async def _wait_packet_taken(self, job):
         while not getattr(job, "taken", False):
@@ -306,8 +332,12 @@ async def rejected_skipped_and_aborted_jobs(dut):
 
 
 @cocotb.test()
-async def rejected_job_retired_before_its_packet(dut):
-    """A rejected job that retires while the packet ahead is still coming has its packet dropped."""
+async def rejected_job_set_up_long_before_its_packet(dut):
+    """A rejected job set up while a long packet ahead still comes is ended only when its own packet has been dropped.
+
+    Job control may retire such a job at once, but holds its slot until this
+    packet end, so the slot stays set up here until then.
+    """
     bench = Bench(dut, 10)
     await bench.start()
     draw = bench.draw
@@ -325,10 +355,12 @@ async def rejected_job_retired_before_its_packet(dut):
             await bench.source.wait()
             job.taken = True
 
-    # job control may retire a rejected job as soon as it is set up
     feeder = cocotb.start_soon(feed())
     await ClockCycles(dut.clk, 40)
     assert not getattr(first, "taken", False)
+    assert not getattr(rejected, "ended", 0), "rejected job ended before its packet came"
+    await bench._wait_packet_end(rejected)
+    assert getattr(first, "ended", 0) == 1, "rejected job ended before the packet ahead"
     bench.slots.free(rejected.number)
 
     expected = first.expected_beats() + last.expected_beats()
@@ -336,7 +368,7 @@ async def rejected_job_retired_before_its_packet(dut):
         if len(bench.sink.beats) >= len(expected) and getattr(last, "taken", False):
             break
         await FallingEdge(dut.clk)
-    assert getattr(rejected, "taken", False), "packet of the retired job not dropped"
+    assert getattr(rejected, "taken", False), "packet of the rejected job not dropped"
     assert len(bench.sink.beats) >= len(expected), \
         f"{len(bench.sink.beats)} of {len(expected)} beats within 20,000 cycles"
     await ClockCycles(dut.clk, 20)
@@ -347,6 +379,7 @@ async def rejected_job_retired_before_its_packet(dut):
     assert len(seen) == len(expected), f"{len(seen)} beats, expected {len(expected)}"
     assert not errors, "\n".join(errors[:10])
     assert first.flags == 0 and last.flags == 0, "flags on full-length packets"
+    assert bench.ends == [job.tag for job in jobs], f"packet ends {bench.ends}"
     await feeder
 
 
@@ -408,6 +441,7 @@ async def reset_in_traffic(dut):
     sender.cancel()
     bench.number = 0
     bench.jobs.clear()
+    bench.ends.clear()
     bench.sink.beats.clear()
     bench.sink.start()
     await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(small_descriptor(bench.draw))])

@@ -46,6 +46,8 @@
 //   retire_valid       in   1              output DMA retires the oldest job
 //   retire_job         in   4              its job tag
 //   retire_record_err  in   1              its record write failed
+//   done_valid         in   1              layer demapper finished a packet
+//   done_job           in   4              its job tag
 //   harq_fill_req      in   1              HARQ manager asks for a first fill,
 //                                          held with harq_fill_job until
 //                                          harq_fill_ack
@@ -153,6 +155,9 @@ module alm_job_tb
     input  logic                          retire_valid,
     input  logic [             SEQ_W-1:0] retire_job,
     input  logic                          retire_record_err,
+    // packet end
+    input  logic                          done_valid,
+    input  logic [             SEQ_W-1:0] done_job,
     // HARQ manager handshakes
     input  logic                          harq_fill_req,
     input  logic [             SEQ_W-1:0] harq_fill_job,
@@ -192,6 +197,7 @@ module alm_job_tb
   alm_flag_if harq_flag ();
   alm_harq_if harq ();
   alm_retire_if retire ();
+  alm_packet_done_if packet_done ();
 
   assign fe_flag.valid     = fe_flag_valid;
   assign fe_flag.job       = fe_flag_job;
@@ -202,6 +208,8 @@ module alm_job_tb
   assign retire.valid      = retire_valid;
   assign retire.job        = retire_job;
   assign retire.record_err = retire_record_err;
+  assign packet_done.valid = done_valid;
+  assign packet_done.job   = done_job;
   assign harq.fill_req     = harq_fill_req;
   assign harq.fill_job     = harq_fill_job;
   assign harq.wb_valid     = harq_wb_valid;
@@ -273,6 +281,7 @@ module alm_job_tb
       .harq_flag     (harq_flag),
       .harq          (harq),
       .retire        (retire),
+      .packet_done   (packet_done),
       .irq           (irq)
   );
 

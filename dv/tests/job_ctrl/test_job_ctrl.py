@@ -106,7 +106,7 @@ class Bench:
                      "retire_job", "retire_record_err", "harq_fill_req", "harq_fill_job",
                      "harq_wb_valid", "harq_wb_job", "harq_wb_failed", "m_axi_rid",
                      "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "m_axi_arready",
-                     "s_axil_awprot", "s_axil_arprot"):
+                     "s_axil_awprot", "s_axil_arprot", "done_valid", "done_job"):
             getattr(dut, name).value = 0
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
@@ -192,6 +192,8 @@ class Bench:
             getattr(self.dut, name).value = 0
 
     async def retire(self, tag, record_err=0):
+        """End the job's packet, then retire it, so its slot frees at retirement."""
+        await self.pulse({"done_valid": 1, "done_job": tag})
         await self.pulse({"retire_valid": 1, "retire_job": tag, "retire_record_err": record_err})
         self.completed += 1
 
@@ -357,7 +359,7 @@ async def access_in_first_cycle_after_reset(dut):
     for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
                  "s_axil_rready", "slot_index", "retire_valid", "harq_fill_req",
                  "harq_wb_valid", "fe_flag_valid", "harq_flag_valid", "m_axi_arready",
-                 "m_axi_rvalid"):
+                 "m_axi_rvalid", "done_valid"):
         getattr(dut, name).value = 0
     dut.s_axil_awprot.value = 0
     dut.s_axil_arprot.value = 0
@@ -693,6 +695,64 @@ async def retirement_flags_and_interrupt(dut):
     assert await bench.read(COMPLETED_COUNT) == 8
     assert await bench.read(STATUS) & 0xF0F == 0
     assert await bench.read(RING_HEAD) == 0
+
+
+@cocotb.test()
+async def retired_slot_held_until_its_packet_end(dut):
+    """A rejected job that retires before its packet keeps its slot until the packet end.
+
+    Eight rejected jobs fill the slots and retire with no packet end, then the
+    ends come one by one. A ninth job waits for a slot, takes the first one
+    freed, and frees it at retirement when its packet ended first.
+    """
+    bench = Bench(dut, 18)
+    await bench.start()
+    await bench.open_ring(16)
+    errors = error_descriptors(bench.draw)[:SLOTS]
+    good = random_descriptor(bench.draw, 1, 26)
+    placed = await bench.post(errors + [good])
+    await bench.wait_slots(SLOTS)
+    slots = await bench.ready_slots()
+    held = [slots[p.desc_index] for p in placed[:SLOTS]]
+    for slot, tag, _, _ in held:
+        await bench.pulse({"retire_valid": 1, "retire_job": tag})
+    await ClockCycles(dut.clk, 200)
+    await bench.sample()
+    assert int(dut.slots_ready.value) == 0xFF, f"ready {int(dut.slots_ready.value):08b}"
+    assert await bench.read(COMPLETED_COUNT) == SLOTS
+    status = await bench.read(STATUS)
+    assert status & BUSY and status >> 8 & 0xF == SLOTS, f"STATUS {status:#x}"
+    assert await bench.read(RING_HEAD) == SLOTS, "ninth descriptor fetched into a held slot"
+
+    # an abort of a retired job has no effect, also while its slot is held
+    await bench.write(ABORT, placed[3].desc_index)
+    await bench.write(ABORT, 1 << 31)
+    await bench.sample()
+    assert int(dut.slots_abort.value) == 0, f"abort {int(dut.slots_abort.value):08b}"
+
+    # the first packet end frees slot 0, where the ninth job is set up
+    await bench.pulse({"done_valid": 1, "done_job": held[0][1]})
+    await bench.sample()
+    assert int(dut.slots_ready.value) == 0xFF & ~(1 << held[0][0]), "slot 0 not freed"
+    await bench.wait_slots(SLOTS)
+    assert await bench.read(RING_HEAD) == SLOTS + 1
+    fields, _ = await bench.slot(held[0][0])
+    assert fields["desc_index"] == placed[SLOTS].desc_index
+    assert int(dut.slots_lap.value) >> held[0][0] & 1 == 1 - (held[0][1] >> 3)
+    for _, tag, _, _ in held[1:]:
+        await bench.pulse({"done_valid": 1, "done_job": tag})
+    await bench.wait_slots(1)
+
+    # packet end ahead of retirement, the order of a job with CBs
+    tag = held[0][0] | (int(dut.slots_lap.value) >> held[0][0] & 1) << 3
+    await bench.pulse({"done_valid": 1, "done_job": tag})
+    await bench.write_back(tag, False)
+    await bench.sample()
+    assert int(dut.slots_ready.value) == 1 << held[0][0]
+    await bench.pulse({"retire_valid": 1, "retire_job": tag})
+    await bench.wait_slots(0)
+    assert await bench.read(COMPLETED_COUNT) == SLOTS + 1
+    assert await bench.read(STATUS) & 0xF0F == 0
 
 
 @cocotb.test()

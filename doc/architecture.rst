@@ -104,8 +104,9 @@ Jobs receive tags 0, 1, 2 and so on in descriptor order. The slot of a job is
 its tag modulo eight, and the next bit of the tag is a lap bit, so a unit that
 has finished a job never mistakes the same slot for its next job. A slot is
 written once at setup and read by the units through their read ports
-(section 3.1) until the output DMA retires the job. Each unit walks the tags
-in order by itself.
+(section 3.1) until it is freed, after the output DMA has retired the job
+and the layer demapper has finished its packet. Each unit walks the tags in
+order by itself.
 
 Every CB of every set-up job is one token that passes every unit exactly once
 and in order. Abort, parameter errors and AXI errors set flags on tokens and
@@ -122,7 +123,23 @@ The table sits in ``alm_job_slots`` inside job control, together with the
 tag counters and the retirement of jobs. Job control allocates a slot when a
 descriptor fetch completes, job setup writes the slot's parameters
 (``job_param_t``) and its initial status, and the output DMA retires the
-oldest job. A descriptor-index abort marks the slots that hold the job.
+oldest job. A descriptor-index abort marks the slots that hold the job, if
+it has not retired.
+
+A slot is freed when its job has retired and the layer demapper has
+reported the end of its packet on ``alm_packet_done_if``. The report comes
+when the packet's last beat is taken, its padding is complete or its tail
+has been dropped to TLAST, and it is registered once in the demapper. A job
+with CBs always has its packet finished before it can retire. A rejected or
+written-off job has no CBs, so the output DMA can retire it before its
+packet arrives. Its slot then stays ready, with its lap and fields, until
+the packet has been dropped. Both events come in tag order, so slots are
+freed in order from a free tag counter, one per cycle at most, and the
+descriptor fetch sees a slot free only when that counter lets it. The
+demapper therefore never meets the tag of a retired job whose slot has
+been reused, and it waits on ``tag_live`` alone. The HARQ table still ages
+slots from the oldest unretired job, because a held job has no write-back
+to wait for.
 
 Four vectors of one bit per slot go to every unit on ``alm_slot_if``:
 ``ready`` (the slot holds a set-up job), ``lap``, ``abort`` and ``wb_done``.
@@ -172,7 +189,8 @@ pins.
 4. Front end
 ============
 
-The layer demapper accepts a packet only when the next job has been set up.
+The layer demapper accepts a packet only when the next job has been set up,
+and reports the end of every packet to the slot table (section 3.1).
 Input beats are already in codeword symbol order, layer by layer within each
 RE, so the demapper only frames them. It turns each input beat into a beat of
 one or two symbols, pads a short packet and drops the tail of a long one. The

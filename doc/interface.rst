@@ -148,7 +148,8 @@ The fields behave as follows:
 * An event that sets a ``STATUS`` or ``IRQ_STATUS`` bit in the same cycle as
   a write of 1 that clears it leaves the bit set.
 * ``STATUS.BUSY`` is set while any job holds a slot or a descriptor read is
-  outstanding. ``STATUS.JOBS`` counts the slots in use.
+  outstanding. ``STATUS.JOBS`` counts the slots in use, including the slots
+  of retired jobs that are held for their packets (section 4.2).
 * ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot in the cycle
   after the descriptor's last read beat, so a write affects only jobs fetched after it.
   ``LLR_CLIP`` = 0 gives all-zero LLRs.
@@ -167,8 +168,10 @@ complete normally. Software then writes one of two commands to ``CTRL``:
   enters a job without parameters in the next slot. That job drops its
   packet from the stream up to TLAST, writes no payload and no record (its
   record address is unknown), and when it retires ``COMPLETED_COUNT``
-  increments and ``IRQ_STATUS.DONE`` is set as for any job. ``RING_HEAD``
-  advances past the failed index.
+  increments and ``IRQ_STATUS.DONE`` is set as for any job. Like a rejected
+  job, it can retire before its packet arrives and then holds its slot
+  until the packet has been dropped (section 4.2). ``RING_HEAD`` advances
+  past the failed index.
 
 Because the stream carries one packet per descriptor in ring order, the
 packet of a skipped descriptor is always consumed, and later jobs keep their
@@ -177,11 +180,12 @@ own packets. RESUME or SKIP while ``HALTED`` is clear has no effect.
 3.2 Abort
 ---------
 
-A write to ``ABORT`` marks the jobs that hold slots when its write response
-is given and whose descriptor index equals ``INDEX`` (or every job in a slot when
-``ALL`` is set). A descriptor index that is not in a slot at that time, for
-example a job that has already retired or has not been fetched, is not
-affected. An aborted job still consumes its packet up to TLAST. Each unit
+A write to ``ABORT`` marks the jobs that hold slots and have not retired when
+its write response is given and whose descriptor index equals ``INDEX`` (or
+every such job when ``ALL`` is set). A descriptor index that is not in a slot
+at that time, for example a job that has not been fetched, is not affected,
+and neither is a job that has already retired, even while its slot is held
+for its packet. An aborted job still consumes its packet up to TLAST. Each unit
 samples the mark at its own CB boundaries and treats the job's later CBs as
 skipped: no HARQ prefetch or write-back burst and no payload burst is issued
 for them, bursts already issued complete, and when the mark stops any of
@@ -286,6 +290,15 @@ ignored, so a record never crosses 4 KB.
 
 A rejected job has no CBs. Its packet is dropped up to TLAST, nothing is
 written but its record, and its HARQ context is not touched.
+
+Because it waits for no data, a rejected job can have its record written and
+retire before its packet arrives, with ``COMPLETED_COUNT`` and
+``IRQ_STATUS.DONE`` updated in its turn. Its slot is then held until the
+packet has been dropped up to TLAST, and only then freed. Descriptors
+fetched later wait for a free slot as usual, so at most eight jobs, retired
+or not, are ahead of the packet that the block waits for. A job written off
+by ``SKIP`` (section 3.1) is held in the same way. A job with CBs always has
+its packet taken before it retires.
 
 5. Input stream
 ===============
@@ -537,9 +550,11 @@ Bit  Flag          Set when
 9    NEW_DATA      the job was combined as new data
 ===  ============  ==================================================
 
-After the record's write response the slot is freed, ``COMPLETED_COUNT``
-increments and ``IRQ_STATUS.DONE`` is set. Records therefore retire in job
-order. A record write error also sets ``STATUS.RECORD_ERR`` and
+After the record's write response the job retires: ``COMPLETED_COUNT``
+increments and ``IRQ_STATUS.DONE`` is set. A written-off job retires in its
+turn without a record. Jobs therefore retire in job order. The slot is freed
+at retirement if the job's packet has been taken, and otherwise when the
+packet has been dropped (section 4.2). A record write error also sets ``STATUS.RECORD_ERR`` and
 ``IRQ_STATUS.RECORD_ERR``, and the next job continues.
 
 7. Ordering rules

@@ -219,3 +219,38 @@ the first table.
        9,384 and 9,408.
      - top_four_layer_perf (perf): three_layers_rate_090_target and
        four_layers_rate_090_target
+
+3. RTL reading after release 1.1
+================================
+
+The RTL of release 1.1 was read against the interface specification, and a
+failing case was confirmed by a top-level test. The finding is listed in the
+next table, numbered on from the second table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - A rejected or written-off job has no CBs, so it can retire, and its
+       slot be reused, before its packet reaches the layer demapper. The
+       demapper marked the next eight tags as it saw them live, but a job
+       that took a reused slot while the demapper still waited on an
+       earlier tag was never marked. With ten rejected jobs posted at once
+       and their packets sent 5,000 cycles later, the demapper waited on
+       the ninth forever, TREADY stayed low and the block hung.
+     - serious
+     - A slot is freed only when its job has retired and the layer
+       demapper has finished its packet. Slots held in this way keep the
+       jobs ahead of the stream to eight. The record, COMPLETED_COUNT and
+       IRQ_STATUS.DONE of such a job are unchanged, and the demapper waits
+       on a live tag alone.
+     - top_rejected_ahead: ten_rejected_jobs_before_their_packets and
+       seven_rejected_jobs_before_their_packets; job_ctrl:
+       retired_slot_held_until_its_packet_end; fe:
+       rejected_job_set_up_long_before_its_packet

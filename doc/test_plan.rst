@@ -36,13 +36,15 @@ fifo, skid,                 common blocks
 seq_div, ram
 job_ctrl                    registers, ring fetch, derived parameters on one to four
                             layers, parameter errors, the 160-CB limit, HARQ
-                            classification, retirement, descriptor read errors with
+                            classification, retirement, slots held after retirement
+                            until the packet end, descriptor read errors with
                             RESUME and SKIP
 descrambler                 descrambler alone, jump-ahead across the offset range
 fe                          layer demapper to CB splitter: every modulation on one
                             to four layers, zero scale, clip levels, short and long
                             packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
-                            four layers), mixed layer counts, backpressure
+                            four layers), mixed layer counts, backpressure, packet
+                            ends reported once and in order
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
@@ -82,7 +84,7 @@ top_four_layer_perf         top level at P = 384 (perf suite): payload rate on t
                             four-layer latency at carrier pace
 top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
                             packets come 5,000 cycles after the descriptors, then a
-                            good job (a known issue, section 5 of the README)
+                            good job
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -233,7 +235,7 @@ Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
-Rejected jobs retiring before their late packets   top_rejected_ahead
+Rejected jobs retiring before their late packets   job_ctrl, fe, top_rejected_ahead
 =================================================  ==============================================
 
 4. Coverage
@@ -461,9 +463,9 @@ figures.
 6. Planted faults
 =================
 
-Thirty one-line faults, drawn once across the units, are kept in
-``dv/mutants/mutants.tsv`` as old text, new text and the test that should
-catch each. They are deliberate test bugs. ``make mutants`` plants each one
+Thirty one-line faults were drawn once across the units, and the 29 whose
+lines remain are kept in ``dv/mutants/mutants.tsv`` as old text, new text
+and the test that should catch each. They are deliberate test bugs. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
 runs its unit test there after the unmutated copy has passed. A fault is
 killed when a test case fails, a bound checker's assertion fails or the
@@ -482,9 +484,9 @@ their outcome now.
 =====  ===========================  ==========================================
 Fault  Change                       Outcome
 =====  ===========================  ==========================================
-m06    seen flags of the layer      killed by fe
-       demapper cleared every       (rejected_job_retired_before_its_packet)
-       cycle
+m06    seen flags of the layer      removed from the table: the flags and
+       demapper cleared every       their reset line are gone, because a
+       cycle                        held slot now stands for them
 m09    a zero fold value marked     waived: the LLR of a zero fold is 0 with
        negative                     either sign
 m14    classification request       killed by job_ctrl
@@ -564,7 +566,11 @@ The sizes and environment of the new jobs are as follows.
   retired in order, a job retires only after its write-back, and the HARQ
   manager asks for one job with CBs at a time and reports each job's
   write-back once, after its fill. The wait logic lives in the context
-  table, so the HARQ manager is not part of the proof.
+  table, so the HARQ manager is not part of the proof. The harness frees a
+  slot when its job retires and sets up the next job in any later cycle. In
+  the block, a retired job without CBs can keep its slot until its packet
+  ends, and the table sees that slot as not pending, as it sees a free one,
+  so the block's sequences are among those of the harness.
 * ``alm_out_dma`` uses eight slots, transport blocks of at most 2,048 bits
   and at most two CBs per job. A rejected or written-off job has no CBs. The
   memory answers only bursts whose data it has taken. The depth of 18 cycles

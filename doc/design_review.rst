@@ -250,7 +250,8 @@ next table, numbered on from the second table.
        jobs ahead of the stream to eight. The record, COMPLETED_COUNT and
        IRQ_STATUS.DONE of such a job are unchanged, and the demapper waits
        on a live tag alone.
-     - top_rejected_ahead: ten_rejected_jobs_before_their_packets and
-       seven_rejected_jobs_before_their_packets; job_ctrl:
+     - top_rejected_ahead: ten_rejected_jobs_before_their_packets,
+       seven_rejected_jobs_before_their_packets and
+       long_rejected_packet_then_nine_rejected; job_ctrl:
        retired_slot_held_until_its_packet_end; fe:
        rejected_job_set_up_long_before_its_packet

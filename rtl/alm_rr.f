@@ -5,6 +5,7 @@ rr/alm_rr_pkg.sv
 rr/alm_rr_row_start.sv
 rr/alm_rr_row.sv
 rr/alm_rr_bank.sv
+rr/alm_rr_input.sv
 rr/alm_rate_recover.sv
 rr/alm_cb_buffer.sv
 rr/alm_harq_prefetch.sv

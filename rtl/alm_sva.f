@@ -17,6 +17,7 @@ out/alm_out_dma_sva.sv
 out/alm_out_bind.sv
 rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv
+rr/alm_rr_input_sva.sv
 rr/alm_rr_row_start_sva.sv
 rr/alm_rr_row_sva.sv
 rr/alm_rr_bank_sva.sv

@@ -33,20 +33,29 @@ bind alm_cb_buffer alm_cb_buffer_sva u_alm_cb_buffer_sva (
     .wb_buffer     (drain.wb_buffer)
 );
 
+bind alm_rr_input alm_rr_input_sva u_alm_rr_input_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_beat  (in_data),
+    .beat_fire(beat_fire),
+    .beat     (beat),
+    .streaming(streaming),
+    .skip     (skip),
+    .rmw_ready(rmw_ready),
+    .rmw_token(rmw_token)
+);
+
+// The streaming state is read from the input part, because the flush counts
+// it is checked against are seen only at the unit level.
 bind alm_rate_recover alm_rate_recover_sva #(
     .MAX_ROWS(MAX_ROWS)
 ) u_alm_rate_recover_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(cb_in.valid),
-    .in_ready(cb_in.ready),
-    .in_beat(cb_in.data),
-    .beat_fire(beat_fire),
-    .beat(beat),
-    .streaming(state == ST_STREAM),
+    .streaming(u_input.streaming),
     .skip(skip),
-    .rmw_ready(rmw.ready),
-    .rmw_token(rmw.token),
     .rmw_rd(rmw.rd),
     .rmw_wr(rmw.wr),
     .rmw_done(rmw.done),

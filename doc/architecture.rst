@@ -53,9 +53,10 @@ Soft demapper               alm_soft_demap                     max-log LLRs, sca
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_rr_row_start, alm_rr_row,      CB buffers, soft-buffer traffic
-                            alm_rr_bank, alm_cb_buffer,
-                            alm_harq_mgr, alm_harq_prefetch,
+                            alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic
+                            alm_rr_row, alm_rr_bank,
+                            alm_cb_buffer, alm_harq_mgr,
+                            alm_harq_prefetch,
                             alm_harq_writeback
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
                             alm_ldpc_dp
@@ -293,13 +294,15 @@ flush order. Each beat holds one or two symbols, and its own count sets how
 far the rows step. The beats of one CB may therefore mix the two counts, as
 they do with three layers, and the rate recovery never reads the layer count.
 
-``alm_rate_recover`` holds the input queue, the CB sequencing and the per-CB
-configuration read from the job slot, and instantiates its parts, which are
-listed in the next table.
+``alm_rate_recover`` holds no logic of its own. It instantiates and wires
+its parts, which are listed in the next table.
 
 ====================  ==========  ==================================================
 Module                Instances   Contents
 ====================  ==========  ==================================================
+alm_rr_input          1           two-beat input queue, CB sequencing, per-CB
+                                  configuration read from the job slot, LLR
+                                  selection of the rows and pop of the row queues
 alm_rr_row_start      1           row start positions, filler mapping and the
                                   one-bit-per-stage division into word and lane
 alm_rr_row            8           address walk, write-combining register and a

@@ -84,7 +84,7 @@ module alm_rr_input
       .WIDTH       ($bits(cb_beat_t)),
       .DEPTH       (2),
       .FALL_THROUGH(1'b0)
-  ) u_input (
+  ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),

@@ -206,14 +206,14 @@ module alm_axi_rd_mux_formal
 
   // The slice holds exactly these beats
   a_r_slice_count  : assert property (@(posedge clk) !rst_n
-                                      || ({dut.u_r_slice.out_valid, dut.u_r_slice.skid_valid}
+                                      || ({dut.u_r_slice.out_valid, dut.u_r_slice.u_skid.skid_valid}
                                           == {held_beats != '0, held_beats == 2'd2}));
   a_r_slice_data   : assert property (@(posedge clk) !rst_n
                                       || ((held_beats == '0
                                            || watched(beat_t'(dut.u_r_slice.out_data))
                                            == watched(held[0]))
                                           && (held_beats != 2'd2
-                                              || watched(beat_t'(dut.u_r_slice.skid_data))
+                                              || watched(beat_t'(dut.u_r_slice.u_skid.skid_data))
                                               == watched(held[1]))));
 
   // RREADY is low in the cycle after reset, then refuses a beat only with

@@ -15,42 +15,34 @@ module alm_axi_resp_slice #(
     output logic [WIDTH-1:0] out_data
 );
 
-  logic             skid_valid;
-  logic [WIDTH-1:0] skid_data;
-  logic             in_fire;
+  logic opened;
+  logic skid_valid_in;
+  logic skid_ready;
 
-  assign in_fire = in_valid && in_ready;
-
-  // Ready is a register of its own, not the inverse of skid_valid, so that it
-  // is low in reset without a path from rst_n to the port.
+  // Ready is held low until the first edge after reset, so that no transfer
+  // is taken in reset and ready has no path from rst_n.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      skid_valid <= 1'b0;
-      in_ready   <= 1'b0;
+      opened <= 1'b0;
     end else begin
-      if (!out_valid || out_ready) begin
-        out_valid  <= in_fire || skid_valid;
-        skid_valid <= 1'b0;
-        in_ready   <= 1'b1;
-      end else if (in_fire) begin
-        skid_valid <= 1'b1;
-        in_ready   <= 1'b0;
-      end
+      opened <= 1'b1;
     end
   end
 
-  // Data: the skid word always leaves before a new input word
-  always_ff @(posedge clk) begin
-    if (!out_valid || out_ready) begin
-      if (skid_valid) begin
-        out_data <= skid_data;
-      end else if (in_fire) begin
-        out_data <= in_data;
-      end
-    end else if (in_fire) begin
-      skid_data <= in_data;
-    end
-  end
+  assign skid_valid_in = in_valid && opened;
+  assign in_ready      = skid_ready && opened;
+
+  alm_skid #(
+      .WIDTH(WIDTH)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (skid_valid_in),
+      .in_ready (skid_ready),
+      .in_data  (in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data)
+  );
 
 endmodule

@@ -13,8 +13,7 @@ module alm_axi_resp_slice_sva #(
     input logic             out_valid,
     input logic             out_ready,
     input logic [WIDTH-1:0] out_data,
-    input logic             skid_valid,
-    input logic [WIDTH-1:0] skid_data
+    input logic             skid_ready
 );
 
   default clocking cb @(posedge clk);
@@ -27,14 +26,11 @@ module alm_axi_resp_slice_sva #(
   // Output held under backpressure
   a_out_stable    : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
-  // The skid register is only used behind a stalled output, and ready falls
-  // only when it fills
-  a_skid_behind   : assert property (skid_valid |-> out_valid);
-  a_skid_refuses  : assert property (skid_valid |-> !in_ready);
-  a_ready_empty   : assert property (!skid_valid && $past(rst_n) === 1'b1 |-> in_ready);
-
-  // Input arriving while the skid word drains is refused, never dropped
-  a_skid_held     : assert property (skid_valid && !out_ready |=> skid_valid && $stable(skid_data));
+  // Ready follows the skid register once the port has opened, and falls only
+  // when a word arrives behind a stalled output
+  a_ready_skid    : assert property ($past(rst_n) === 1'b1 |-> in_ready == skid_ready);
+  a_ready_falls   : assert property (in_ready && !(in_valid && out_valid && !out_ready) |=> in_ready);
+  a_refuse_held   : assert property (!in_ready && out_valid && !out_ready |=> !in_ready);
 
   // Full rate: an accepted word with the output free leaves at the next edge
   a_full_rate     : assert property (in_valid && in_ready && (!out_valid || out_ready)
@@ -42,7 +38,9 @@ module alm_axi_resp_slice_sva #(
 
   // Reset state, and ready back one edge after reset ends
   a_reset_idle    : assert property (disable iff (1'b0) clock_low && rst_n === 1'b0
-                                     |=> !out_valid && !skid_valid && !in_ready);
+                                     |=> !out_valid && !in_ready);
+  a_ready_back    : assert property (disable iff (1'b0) clock_low && rst_n === 1'b0 ##1 rst_n === 1'b1
+                                     |=> in_ready);
 
   // verilog_format: on
 

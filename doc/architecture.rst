@@ -83,19 +83,22 @@ and W is taken from the requester at its head until WLAST.
 
 Responses are routed by ID. R and B first pass a two-entry register slice
 (``alm_axi_resp_slice``), and the ID of the beat held in the slice selects
-the requester. RREADY and BREADY are therefore registers, and a requester's
-ready acts on the port one cycle later. The slice takes a beat in every
-cycle while its output drains and lowers its ready only when both entries
-are full, so R keeps its rate of one beat per cycle. Each response gains
-one cycle of latency. A beat or response of an unknown ID is taken and
-dropped.
+the requester. The slice is the skid buffer ``alm_skid`` with one more
+register, which reset clears and the first edge after reset sets. RREADY and
+BREADY are the AND of that register and the skid buffer's ready, so they
+depend on registers only, and a requester's ready acts on the port one cycle
+later. The slice takes a beat in every cycle while its output drains and
+lowers its ready only when both entries are full, so R keeps its rate of
+one beat per cycle. Each response gains one cycle of latency. A beat or
+response of an unknown ID is taken and dropped.
 
 No output port depends combinationally on an input port, ``rst_n``
-included. A ready output that must be low in reset comes from a register
-that reset clears, so it is low from the first rising edge in reset and
-rises one cycle after reset ends. This holds for RREADY, BREADY and the
-three ready outputs of the register port. Synthesis lists every path from
-an input port to an output port, and ``make synth`` fails if there is one.
+included. A ready output that must be low in reset comes from, or is gated
+by, a register that reset clears. It is low from the first rising edge in
+reset and rises one cycle after reset ends. This holds for RREADY, BREADY
+and the three ready outputs of the register port. Synthesis lists every
+path from an input port to an output port, and ``make synth`` fails if
+there is one.
 
 3. Jobs and tokens
 ==================

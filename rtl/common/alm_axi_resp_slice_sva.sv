@@ -32,6 +32,9 @@ module alm_axi_resp_slice_sva #(
   a_ready_falls   : assert property (in_ready && !(in_valid && out_valid && !out_ready) |=> in_ready);
   a_refuse_held   : assert property (!in_ready && out_valid && !out_ready |=> !in_ready);
 
+  // Nothing is taken without a handshake at the port
+  a_no_handshake  : assert property (!out_valid && !(in_valid && in_ready) |=> !out_valid);
+
   // Full rate: an accepted word with the output free leaves at the next edge
   a_full_rate     : assert property (in_valid && in_ready && (!out_valid || out_ready)
                                      |=> out_valid && (out_data == $past(in_data)));

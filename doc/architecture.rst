@@ -53,9 +53,10 @@ Soft demapper               alm_soft_demap                     max-log LLRs, sca
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_rr_row_start, alm_rr_row,      CB buffers, soft-buffer traffic
-                            alm_rr_bank, alm_cb_buffer,
-                            alm_harq_mgr, alm_harq_prefetch,
+                            alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic
+                            alm_rr_row, alm_rr_bank,
+                            alm_cb_buffer, alm_harq_mgr,
+                            alm_harq_prefetch,
                             alm_harq_writeback
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
                             alm_ldpc_dp
@@ -83,19 +84,22 @@ and W is taken from the requester at its head until WLAST.
 
 Responses are routed by ID. R and B first pass a two-entry register slice
 (``alm_axi_resp_slice``), and the ID of the beat held in the slice selects
-the requester. RREADY and BREADY are therefore registers, and a requester's
-ready acts on the port one cycle later. The slice takes a beat in every
-cycle while its output drains and lowers its ready only when both entries
-are full, so R keeps its rate of one beat per cycle. Each response gains
-one cycle of latency. A beat or response of an unknown ID is taken and
-dropped.
+the requester. The slice is the skid buffer ``alm_skid`` with one more
+register, which reset clears and the first edge after reset sets. RREADY and
+BREADY are the AND of that register and the skid buffer's ready, so they
+depend on registers only, and a requester's ready acts on the port one cycle
+later. The slice takes a beat in every cycle while its output drains and
+lowers its ready only when both entries are full, so R keeps its rate of
+one beat per cycle. Each response gains one cycle of latency. A beat or
+response of an unknown ID is taken and dropped.
 
 No output port depends combinationally on an input port, ``rst_n``
-included. A ready output that must be low in reset comes from a register
-that reset clears, so it is low from the first rising edge in reset and
-rises one cycle after reset ends. This holds for RREADY, BREADY and the
-three ready outputs of the register port. Synthesis lists every path from
-an input port to an output port, and ``make synth`` fails if there is one.
+included. A ready output that must be low in reset comes from, or is gated
+by, a register that reset clears. It is low from the first rising edge in
+reset and rises one cycle after reset ends. This holds for RREADY, BREADY
+and the three ready outputs of the register port. Synthesis lists every
+path from an input port to an output port, and ``make synth`` fails if
+there is one.
 
 3. Jobs and tokens
 ==================
@@ -311,13 +315,15 @@ flush order. Each beat holds one or two symbols, and its own count sets how
 far the rows step. The beats of one CB may therefore mix the two counts, as
 they do with three layers, and the rate recovery never reads the layer count.
 
-``alm_rate_recover`` holds the input queue, the CB sequencing and the per-CB
-configuration read from the job slot, and instantiates its parts, which are
-listed in the next table.
+``alm_rate_recover`` holds no logic of its own. It instantiates and wires
+its parts, which are listed in the next table.
 
 ====================  ==========  ==================================================
 Module                Instances   Contents
 ====================  ==========  ==================================================
+alm_rr_input          1           two-beat input queue, CB sequencing, per-CB
+                                  configuration read from the job slot, LLR
+                                  selection of the rows and pop of the row queues
 alm_rr_row_start      1           row start positions, filler mapping and the
                                   one-bit-per-stage division into word and lane
 alm_rr_row            8           address walk, write-combining register and a

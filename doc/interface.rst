@@ -554,8 +554,9 @@ After the record's write response the job retires: ``COMPLETED_COUNT``
 increments and ``IRQ_STATUS.DONE`` is set. A written-off job retires in its
 turn without a record. Jobs therefore retire in job order. The slot is freed
 at retirement if the job's packet has been taken, and otherwise when the
-packet has been dropped (section 4.2). A record write error also sets ``STATUS.RECORD_ERR`` and
-``IRQ_STATUS.RECORD_ERR``, and the next job continues.
+packet has been dropped (section 4.2). A record write error also sets
+``STATUS.RECORD_ERR`` and ``IRQ_STATUS.RECORD_ERR``, and the next job
+continues.
 
 7. Ordering rules
 =================

@@ -138,8 +138,9 @@ with CBs always has its packet finished before it can retire. A rejected or
 written-off job has no CBs, so the output DMA can retire it before its
 packet arrives. Its slot then stays ready, with its lap and fields, until
 the packet has been dropped. Both events come in tag order, so slots are
-freed in order, at most one per cycle, behind a free tag counter from which
-the descriptor fetch counts the slots in use. The demapper therefore never
+freed in order, at most one per cycle. The slots in use, which the
+descriptor fetch and ``STATUS.JOBS`` see, are counted from the free tag
+counter rather than from retirement. The demapper therefore never
 meets the tag of a retired job whose slot has been reused, and it waits on
 ``tag_live`` alone. The HARQ table still ages
 slots from the oldest unretired job, because a held job has no write-back

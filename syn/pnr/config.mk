@@ -87,6 +87,17 @@ export PNR_HOLD_BUFFERS    = $(PNR_HOLD_BUFFERS_$(PNR_UNIT))
 export POST_CTS_TCL        = $(PNR_CONFIG_DIR)/hold_repair.tcl
 endif
 
+# Global routes make long nets slower than extraction does, which hides hold
+# cells that the fast corner needs. PNR_ROUTE_HOLD_<unit> gives a build a
+# hold repair on extracted parasitics after detailed routing.
+PNR_ROUTE_HOLD_ldpc_dp        = 1
+
+# The routing step drops HOLD_SLACK_MARGIN, so the hook gets its own copy.
+ifeq ($(PNR_ROUTE_HOLD_$(PNR_UNIT)),1)
+export PNR_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/route_hold_repair.tcl
+endif
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------

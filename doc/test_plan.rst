@@ -80,6 +80,14 @@ top_four_layer_largest      top level at P = 384 (perf suite): the four-layer TB
 top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
                             and four layers at rate 0.9 against the target, and the
                             four-layer latency at carrier pace
+top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
+                            packets come 5,000 cycles after the descriptors, and a
+                            rejected packet of 8,000 REs before nine more rejected
+                            jobs, each followed by a good job (a known issue,
+                            section 5 of the README)
+top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
+                            row starts whose step q + E/Qm stays below 2^15, and
+                            reaches it at RV0 and RV3 on four layers
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -230,6 +238,8 @@ Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
+Rejected jobs retiring before their late packets   top_rejected_ahead
+Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
 =================================================  ==============================================
 
 4. Coverage
@@ -407,7 +417,15 @@ the decoder, not the input, sets the rate on every layer count. In the
 latency run the input took 14,857 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,289 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
-input of 3,696 cycles per CB. The run takes 9 to 14 minutes.
+input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per
+CB, where the schedule computed from the generated tables gives 446 cycles
+per iteration at 46 rows of base graph 1 (``rtl/ldpc/ldpc_schedule_cycles.py``,
+checked against the decoder by ``make test T=ldpc``), or 3,569 cycles for
+eight iterations. With the copy-in of 68 columns, the readout and the wait
+for the CRC result, a CB takes about 3,760 cycles, within 2 % of the input
+time of a four-layer 64-QAM CB, so only about 64 cycles queue per CB. The column order hides most of the layer
+pipeline's latency (130 stall cycles per iteration over 316 edges), which
+the estimate counts in full. The run takes 9 to 14 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at

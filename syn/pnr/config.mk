@@ -90,6 +90,7 @@ endif
 # Global routes make long nets slower than extraction does, which hides hold
 # cells that the fast corner needs. PNR_ROUTE_HOLD_<unit> gives a build a
 # hold repair on extracted parasitics after detailed routing.
+PNR_ROUTE_HOLD_harq_mgr       = 1
 PNR_ROUTE_HOLD_ldpc_dp        = 1
 
 # The routing step drops HOLD_SLACK_MARGIN, so the hook gets its own copy.

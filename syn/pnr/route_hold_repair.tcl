@@ -3,8 +3,8 @@
 # =============================================================================
 
 # Global routes make long nets slower than extraction finds them, so a hold
-# path that leans on such a net (a register driving the address pins of
-# several macros) can end short of the margin at the fast corner. This pass
+# path that leans on such a net (a register driving a macro's address pin)
+# can end short of the margin at the fast corner. This pass
 # times the routed design on extracted parasitics, adds the missing hold
 # cells and routes them.
 

@@ -570,7 +570,8 @@ def main():
                     "test": test_for(root / file, unit, definitions, best)})
 
     rows.sort(key=lambda r: (UNITS.index(r["unit"]), r["file"], int(r["line"])))
-    first = len(existing) + 1
+    # Ids of removed rows are never given again
+    first = max((int(r["id"][1:]) for r in existing), default=0) + 1
     for number, row in enumerate(rows, first):
         row["id"] = f"m{number:02d}"
     for row in rows:

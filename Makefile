@@ -124,6 +124,11 @@ test-verilator:
 coverage:
 	python3 dv/coverage.py --build $(BUILD)/coverage -j $(JOBS) $(T)
 
+# The coverage models alone, built as make coverage builds them
+.PHONY: coverage-models
+coverage-models:
+	python3 dv/coverage.py --build $(BUILD)/coverage --build-only -j $(JOBS) $(T)
+
 # Measurements too long for every landing: the folders marked SUITE = perf
 .PHONY: perf
 perf:

@@ -278,11 +278,15 @@ def format_table(table, total):
 # Main
 # -----------------------------------------------------------------------------
 
+def runner_command(names, build, cache, jobs):
+    return [sys.executable, str(RUNNER), "--sim", str(SIM), "--build", str(build),
+            "--model-cache", str(cache), "-j", str(jobs), *names]
+
+
 def run_tests(names, build, cache, jobs):
     """Run the tests through the runner, one shared model per build; return run -> status."""
     env = dict(os.environ, ALM_COVERAGE="1")
-    command = [sys.executable, str(RUNNER), "--sim", str(SIM), "--build", str(build),
-               "--model-cache", str(cache), "-j", str(jobs), *names]
+    command = runner_command(names, build, cache, jobs)
     results = {}
     with subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True) as process:
@@ -303,6 +307,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the runs already in the build folder")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the coverage models of the selected tests and run none")
     args = parser.parse_args()
     start = time.monotonic()
     build = args.build.resolve()
@@ -354,6 +360,12 @@ def main():
             print(f"FAIL        {name:32s} suite {suites[name]} is not run and the test is not listed "
                   f"in {SKIPS.name}")
             failed += 1
+
+    # Models alone
+    if args.build_only:
+        command = runner_command(names, tests_build, build / "models", args.jobs) + ["--build-only"]
+        built = subprocess.run(command, env=dict(os.environ, ALM_COVERAGE="1"))
+        return 1 if failed else built.returncode
 
     # Runs
     if args.report_only:

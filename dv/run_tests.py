@@ -12,9 +12,9 @@ case and no failure or error, and the command exited 0 within its time limit.
 
 With --model-cache the command is first called once per distinct build with
 ALM_BUILD_ONLY=1, and every run finds its model in that folder through
-ALM_MODEL_CACHE, so runs of one build share one model. The wall and CPU time
-of every run are written to times.tsv in the build folder, and their totals
-end the listing.
+ALM_MODEL_CACHE, so runs of one build share one model. --build-only stops
+after those builds. The wall and CPU time of every run are written to
+times.tsv in the build folder, and their totals end the listing.
 """
 
 import argparse
@@ -258,6 +258,8 @@ def main():
                         help="take the file lists under rtl/ from this copy of rtl/")
     parser.add_argument("--model-cache", type=Path,
                         help="build each distinct model once in this folder, ahead of the runs")
+    parser.add_argument("--build-only", action="store_true",
+                        help="with --model-cache, build the models and run no test")
     args = parser.parse_args()
     rtl_root = args.rtl_root.resolve() if args.rtl_root else None
 
@@ -277,6 +279,10 @@ def main():
             note = f"  (known issue: {test.config['KNOWN_ISSUE']})" if "KNOWN_ISSUE" in test.config else ""
             print(f"{test.run_name:32s} {test.config['TOP']}{note}")
         return 0
+    if args.build_only and not args.model_cache:
+        print("error: --build-only needs --model-cache")
+        print("0 passed, 1 failed")
+        return 1
     if not args.sim:
         print("error: no simulator command (set ALM_SIM_CMD or pass --sim)")
         print("0 passed, 1 failed")
@@ -299,6 +305,12 @@ def main():
         extra_env["ALM_MODEL_CACHE"] = str(cache)
         build_errors, build_cpu = build_models(tests, command, build_root, cache, args.jobs, rtl_root)
         cpu_total += build_cpu
+        if args.build_only:
+            broken = sum(1 for error in build_errors.values() if error)
+            print(f"time: {time.monotonic() - start:.0f} s wall, {cpu_total:.0f} s cpu, {args.jobs} jobs, "
+                  f"{len(build_errors)} builds")
+            print(f"{len(build_errors) - broken} passed, {broken} failed")
+            return 1 if broken else 0
 
     timings = ["run\tstatus\twall_s\tcpu_s"]
 

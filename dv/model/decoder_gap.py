@@ -42,7 +42,7 @@ import py3gpp
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from alm_model import crc, ldpc, params, top, vectors  # noqa: E402
+from alm_model import crc, ldpc, top, vectors  # noqa: E402
 from alm_model.basegraph import GRAPH_COLUMNS  # noqa: E402
 from alm_model.frontend import SAMPLE_ONE, component_levels, gold_sequence  # noqa: E402
 from alm_model.ratematch import deinterleave, filler_free_positions  # noqa: E402
@@ -52,9 +52,9 @@ TARGET = 0.1
 STEP = 0.125
 CHUNK = 50
 
-# Both are pure functions that are rebuilt for every block and would take
-# most of the run time at Zc = 64, so they are memoized here.
-params.crc_zero_matrix = functools.lru_cache(maxsize=None)(params.crc_zero_matrix)
+# py3gpp's sequence generator is a pure function that is called again for
+# every block and would take most of the run time at Zc = 64, so it is memoized
+# here. The CRC matrix is memoized in the model itself.
 py3gpp.nrPRBS = functools.lru_cache(maxsize=None)(py3gpp.nrPRBS)
 
 # =============================================================================

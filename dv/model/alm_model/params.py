@@ -3,6 +3,7 @@
 # =============================================================================
 
 import ast
+import functools
 import math
 import re
 from dataclasses import InitVar, dataclass, fields
@@ -327,6 +328,9 @@ def gf2_matmul(x, y):
             for r in range(size)]
 
 
+# Memoized because derive() asks for it on every descriptor and each call takes
+# tens of milliseconds, a few percent of a top-level test's CPU time.
+@functools.lru_cache(maxsize=None)
 def crc_zero_matrix(poly, steps):
     """A^steps over GF(2), as a tuple of 24 rows of 24 bits."""
     result = [[int(r == c) for c in range(24)] for r in range(24)]

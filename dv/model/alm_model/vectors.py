@@ -2,6 +2,7 @@
 # vectors.py : test transport blocks from py3gpp's encoder chain
 # =============================================================================
 
+import functools
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -171,6 +172,14 @@ def _jump(state, taps, steps):
     return state
 
 
+# A retransmission or a repeated job asks for the same sequence again, and
+# py3gpp's generator takes about a second for 30,000 bits, so recent sequences
+# are kept. Callers get a copy.
+@functools.lru_cache(maxsize=32)
+def _direct_sequence(c_init, length):
+    return py3gpp.nrPRBS(c_init, length).astype(np.int64)
+
+
 def scrambling_sequence(c_init, length, offset=0):
     """c(offset) .. c(offset + length - 1) of TS 38.211 section 5.2.1.
 
@@ -179,7 +188,7 @@ def scrambling_sequence(c_init, length, offset=0):
     runs at about 30 kbit/s.
     """
     if offset < DIRECT_OFFSET:
-        return py3gpp.nrPRBS(c_init, offset + length).astype(np.int64)[offset:]
+        return _direct_sequence(c_init, offset + length)[offset:].copy()
     x1 = _jump(1, (0, 3), 1600 + offset)
     x2 = _jump(c_init, (0, 1, 2, 3), 1600 + offset)
     out = np.zeros(length, dtype=np.int64)

@@ -50,17 +50,42 @@ if [ -n "${ALM_MODEL_CACHE:-}" ]; then
 fi
 
 # Build
+# The generated C++ is compiled as a few large files instead of about 140, one
+# per class, whose start-up and header parsing took a third of the top's build.
 verilator -cc --exe -Mdir "$model_dir" --top-module "$ALM_TOP" \
   --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
   --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --output-groups 4 \
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
   "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \
   || { cat build.log; exit 1; }
+
 # -O1 instead of the default -Os: the top's coverage build takes about half
 # (P = 384) to two thirds (P = 64) of the CPU time, and a run about a fifth more
-make -s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk OPT_FAST=-O1 OPT_GLOBAL=-O1 \
-  >> build.log 2>&1 || { cat build.log; exit 1; }
+build=(-s -C "$model_dir" -j "${ALM_BUILD_JOBS:-2}" -f Vtop.mk OPT_FAST=-O1 OPT_GLOBAL=-O1)
+
+# Shared runtime
+# Verilator's own runtime files are compiled once per cache and set of compile
+# commands, and every model of the cache links those objects.
+if [ -n "${ALM_MODEL_CACHE:-}" ]; then
+  runtime=$(make "${build[@]}" -f - runtime_objects <<< 'runtime_objects: ; @echo $(VK_GLOBAL_OBJS)')
+  [ -n "$runtime" ] || { echo "no runtime objects in $model_dir/Vtop.mk"; exit 1; }
+  runtime_key=$({ verilator --version; make "${build[@]}" -n -B $runtime; } | sha1sum | cut -c1-16)
+  runtime_dir="$ALM_MODEL_CACHE/runtime.$runtime_key"
+  exec 8> "$runtime_dir.lock"
+  flock 8
+  if [ ! -e "$runtime_dir/complete" ]; then
+    make "${build[@]}" $runtime >> build.log 2>&1 || { cat build.log; exit 1; }
+    mkdir -p "$runtime_dir"
+    (cd "$model_dir" && cp $runtime "$runtime_dir/")
+    touch "$runtime_dir/complete"
+  fi
+  exec 8>&-
+  build+=(VM_GLOBAL_FAST= VM_GLOBAL_SLOW= "USER_LDFLAGS=$(printf "$runtime_dir/%s " $runtime)")
+fi
+
+make "${build[@]}" >> build.log 2>&1 || { cat build.log; exit 1; }
 [ -n "${ALM_MODEL_CACHE:-}" ] && exec 9>&-
 [ "${ALM_BUILD_ONLY:-0}" = 1 ] && exit 0
 

@@ -596,7 +596,7 @@ are checked only by the order assertions of their checkers in simulation.
 
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
-count from ``nproc``, each simulation model is built once and shared by the
+count from ``nproc``, each Verilator model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. The figures below come from one whole run of ``.ci/run`` on release
 1.1 from a clean clone with an empty home folder on the eight-core machine.
@@ -624,7 +624,10 @@ but above the 70-minute aim. The folders at P = 288 and P = 320 run in the
 test step only (section 4), and the three-CB recovery runs, the random runs
 at P = 96 and the full-size decoder unit run are in the perf suite. The
 mutant step is shorter than in release 1.0 because the unit benches' progress
-checks (section 8.2) end a hanging mutant early.
+checks (section 8.2) end a hanging mutant early. The coverage step's builds
+have since been cut by about 1,180 s of CPU (section 8.4), which brings the
+estimate to about 9,100 s, or 76 minutes on two cores. That is still above
+the 70-minute aim, and no whole CI run has been made since.
 
 8.2 Hangs
 ---------
@@ -704,3 +707,69 @@ progress checks of section 8.2 and the response-ID monitor, on a less
 loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 ``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
 differ in load as well, so the share of the checks is not measured apart.
+
+8.4 Builds
+----------
+
+The simulator compiles the design each time a run starts, and these compiles
+are not shared. A whole ``top_regs`` run, whose five cases are short, takes
+4.6 s of CPU and the shortest unit runs about 2 s (``make test``, the CI run
+of section 8.1). Most of that is Python and cocotb starting up, so compiles
+take at most about 5 % of the test step. The rest of the test step is
+simulation and the Python testbench.
+
+The coverage step builds one Verilator model for each distinct top, set of
+file lists, defines and parameters, 24 in all, and every run of that build
+uses it. Runs with different parameters or defines never share a model. The
+build CPU time of each model is given in the next table, before and after
+the two changes below. Both columns come from the build phase of ``make
+coverage`` run alone (``make coverage-models``) with two jobs, largely at the
+same time on the shared eight-core machine. The RTL of the two columns
+differed in one rate-recovery file.
+
+========================  ====  ========  ========
+Model                     Runs  Before s  After s
+========================  ====  ========  ========
+``alm_top`` at P = 64     16    265       264
+``alm_top`` at P = 384    2     417       360
+``ldpc``                  1     178       100
+``fe``                    1     134       58
+``rr``                    1     133       67
+``job_ctrl``              1     125       37
+``descrambler``           1     110       42
+``crc_deseg``             1     107       37
+16 other unit builds      20    790       117
+total                     44    2,258     1,081
+========================  ====  ========  ========
+
+The first change compiles Verilator's own runtime files (the kernel, VPI,
+DPI, coverage, covergroup and thread support) once per model cache, where
+every model compiled them again, at about 40 s of CPU each time. The runtime
+objects are kept under a key made from Verilator's version and their exact
+compile commands, so a model is only linked with objects compiled the same
+way. The second change has Verilator write the C++ of a large model as four
+fast and four slow files (``--output-groups 4``) in place of about 140, each
+of which started the compiler and read the precompiled header again. The
+code compiled and the optimization levels (``-O1`` for fast code, none for
+slow code) are unchanged, and ``-march=native`` is not used. Two and one
+groups were tried once each on the top at P = 64 and gave no clear further
+saving, and they lengthen the longest single compile.
+
+The first model in the table also compiled the runtime, and the two builds
+of the top at P = 64 ran at different loads. Built side by side at the same
+load, the top at P = 64 took 288 s before and 221 s after, runtime included.
+CPU times on this machine rose by up to a third with its load, so single
+figures compare only with others taken at the same time.
+
+The same nine folders (top_regs, the FIFO, skid, divider, AXI read-sharing
+and RAM folders, and tb_helpers, 11 runs) were run under ``make coverage``
+with the models from before and after the change, and gave the same line,
+branch and cover point counts.
+
+The reference model also memoizes the CRC zero-step matrix, which ``derive()``
+rebuilt for every descriptor, and the last 32 scrambling sequences from
+py3gpp, which a retransmission asks for again. In runs of ``make test`` side
+by side with the earlier model, ``top_e2e`` took 59 s against 64 s in one
+pair and 62 s against 62 s in another, and ``top_harq_combine`` 105 s against
+115 s. The saving is within the spread of single runs, so it is not counted
+in the estimate of section 8.1.

@@ -643,8 +643,9 @@ test step only (section 4), and the three-CB recovery runs, the random runs
 at P = 96 and the full-size decoder unit run are in the perf suite. The
 mutant step is shorter than in release 1.0 because the unit benches' progress
 checks (section 8.2) end a hanging mutant early. The coverage step's builds
-have since been cut by about 1,180 s of CPU (section 8.4), which brings the
-estimate to about 9,100 s, or 76 minutes on two cores. That is still above
+have since been cut by about 1,180 s of CPU (section 8.4), and
+``top_rr_row_wrap`` has added about 90 s to the test step, which brings the
+estimate to about 9,200 s, or 77 minutes on two cores. That is still above
 the 70-minute aim, and no whole CI run has been made since.
 
 8.2 Hangs

@@ -776,19 +776,31 @@ saving, and they lengthen the longest single compile.
 
 The first model in the table also compiled the runtime, and the two builds
 of the top at P = 64 ran at different loads. Built side by side at the same
-load, the top at P = 64 took 288 s before and 221 s after, runtime included.
+load, the top at P = 64 took 288 s before and 221 s after in one pair, and
+239 s and 178 s in another, runtime included. ``make coverage-models`` on a
+quieter machine later built all 24 models in 887 s.
 CPU times on this machine rose by up to a third with its load, so single
 figures compare only with others taken at the same time.
 
-The same nine folders (top_regs, the FIFO, skid, divider, AXI read-sharing
-and RAM folders, and tb_helpers, 11 runs) were run under ``make coverage``
-with the models from before and after the change, and gave the same line,
-branch and cover point counts.
+Ten folders (``top_regs``, ``rr``, ``skid``, ``seq_div``, ``tb_helpers``,
+``axi_rd_mux``, both FIFO folders, ``ram_1rw`` and ``ram_1rw_macro``, 12 runs)
+were run under ``make coverage`` on the same RTL with the scripts from before
+and after the change. The two coverage reports were identical, hit counts
+included.
 
 The reference model also memoizes the CRC zero-step matrix, which ``derive()``
 rebuilt for every descriptor, and the last 32 scrambling sequences from
-py3gpp, which a retransmission asks for again. In runs of ``make test`` side
-by side with the earlier model, ``top_e2e`` took 59 s against 64 s in one
-pair and 62 s against 62 s in another, and ``top_harq_combine`` 105 s against
-115 s. The saving is within the spread of single runs, so it is not counted
-in the estimate of section 8.1.
+py3gpp, which a retransmission asks for again. The CPU times of three pairs
+of ``make test`` runs, each pair side by side with the earlier model, are
+given in the next table.
+
+====================  ========  ========  ========
+Folder                Pair 1    Pair 2    Pair 3
+====================  ========  ========  ========
+``top_e2e``           64, 59    62, 62    40, 37
+``top_harq_combine``  --        115, 105  62, 62
+====================  ========  ========  ========
+
+Each cell gives seconds before and after the change. The saving is within
+the spread of single runs, so it is not counted in the estimate of section
+8.1.

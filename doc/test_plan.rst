@@ -746,10 +746,11 @@ The coverage step builds one Verilator model for each distinct top, set of
 file lists, defines and parameters, 24 in all, and every run of that build
 uses it. Runs with different parameters or defines never share a model. The
 build CPU time of each model is given in the next table, before and after
-the two changes below. Both columns come from the build phase of ``make
-coverage`` run alone (``make coverage-models``) with two jobs, largely at the
-same time on the shared eight-core machine. The RTL of the two columns
-differed in one rate-recovery file.
+the two changes below. Both columns come from the runner's build phase, the
+first part of ``make coverage``, run alone with two jobs (as
+``make coverage-models`` runs it), largely at the same time on the shared
+eight-core machine. The RTL of the two columns differed in one
+rate-recovery file.
 
 ========================  ====  ========  ========
 Model                     Runs  Before s  After s

@@ -755,7 +755,7 @@ rate-recovery file.
 ========================  ====  ========  ========
 Model                     Runs  Before s  After s
 ========================  ====  ========  ========
-``alm_top`` at P = 64     16    265       264
+``alm_top`` at P = 64     17    265       264
 ``alm_top`` at P = 384    2     417       360
 ``ldpc``                  1     178       100
 ``fe``                    1     134       58
@@ -764,7 +764,7 @@ Model                     Runs  Before s  After s
 ``descrambler``           1     110       42
 ``crc_deseg``             1     107       37
 16 other unit builds      20    790       117
-total                     44    2,258     1,081
+total                     45    2,258     1,081
 ========================  ====  ========  ========
 
 The first change compiles Verilator's own runtime files (the kernel, VPI,

@@ -468,9 +468,11 @@ figures.
 6. Planted faults
 =================
 
-Thirty one-line faults were drawn once across the units, and the 29 whose
-lines remain are kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that should catch each. They are deliberate test bugs. ``make mutants`` plants each one
+Thirty one-line faults were drawn once across the units. The line of one
+(m06) is gone, and one more fault (m31) was added by a later draw of the same
+script in the same unit and class, so 30 are kept in
+``dv/mutants/mutants.tsv`` as old text, new text and the test that should
+catch each. They are deliberate test bugs. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
 runs its unit test there after the unmutated copy has passed. A fault is
 killed when a test case fails, a bound checker's assertion fails or the

@@ -473,9 +473,11 @@ figures.
 6. Planted faults
 =================
 
-Thirty one-line faults were drawn once across the units, and the 29 whose
-lines remain are kept in ``dv/mutants/mutants.tsv`` as old text, new text
-and the test that should catch each. They are deliberate test bugs. ``make mutants`` plants each one
+Thirty one-line faults were drawn once across the units. The line of one
+(m06) is gone, and one more fault (m31) was added by a later draw of the same
+script in the same unit and class, so 30 are kept in
+``dv/mutants/mutants.tsv`` as old text, new text and the test that should
+catch each. They are deliberate test bugs. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
 runs its unit test there after the unmutated copy has passed. A fault is
 killed when a test case fails, a bound checker's assertion fails or the
@@ -624,7 +626,7 @@ are checked only by the order assertions of their checkers in simulation.
 
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
-count from ``nproc``, each simulation model is built once and shared by the
+count from ``nproc``, each Verilator model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. The figures below come from one whole run of ``.ci/run`` on release
 1.1 from a clean clone with an empty home folder on the eight-core machine.
@@ -652,7 +654,11 @@ but above the 70-minute aim. The folders at P = 288 and P = 320 run in the
 test step only (section 4), and the three-CB recovery runs, the random runs
 at P = 96 and the full-size decoder unit run are in the perf suite. The
 mutant step is shorter than in release 1.0 because the unit benches' progress
-checks (section 8.2) end a hanging mutant early.
+checks (section 8.2) end a hanging mutant early. The coverage step's builds
+have since been cut by about 1,180 s of CPU (section 8.4), and
+``top_rr_row_wrap`` has added about 90 s to the test step, which brings the
+estimate to about 9,200 s, or 77 minutes on two cores. That is still above
+the 70-minute aim, and no whole CI run has been made since.
 
 8.2 Hangs
 ---------
@@ -732,3 +738,82 @@ progress checks of section 8.2 and the response-ID monitor, on a less
 loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 ``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
 differ in load as well, so the share of the checks is not measured apart.
+
+8.4 Builds
+----------
+
+The simulator compiles the design each time a run starts, and these compiles
+are not shared. A whole ``top_regs`` run, whose five cases are short, takes
+4.6 s of CPU and the shortest unit runs about 2 s (``make test``, the CI run
+of section 8.1). Most of that is Python and cocotb starting up, so compiles
+take at most about 5 % of the test step. The rest of the test step is
+simulation and the Python testbench.
+
+The coverage step builds one Verilator model for each distinct top, set of
+file lists, defines and parameters, 24 in all, and every run of that build
+uses it. Runs with different parameters or defines never share a model. The
+build CPU time of each model is given in the next table, before and after
+the two changes below. Both columns come from the runner's build phase, the
+first part of ``make coverage``, run alone with two jobs (as
+``make coverage-models`` runs it), largely at the same time on the shared
+eight-core machine. The RTL of the two columns differed in one
+rate-recovery file.
+
+========================  ====  ========  ========
+Model                     Runs  Before s  After s
+========================  ====  ========  ========
+``alm_top`` at P = 64     17    265       264
+``alm_top`` at P = 384    2     417       360
+``ldpc``                  1     178       100
+``fe``                    1     134       58
+``rr``                    1     133       67
+``job_ctrl``              1     125       37
+``descrambler``           1     110       42
+``crc_deseg``             1     107       37
+16 other unit builds      20    790       117
+total                     45    2,258     1,081
+========================  ====  ========  ========
+
+The first change compiles Verilator's own runtime files (the kernel, VPI,
+DPI, coverage, covergroup and thread support) once per model cache, where
+every model compiled them again, at about 40 s of CPU each time. The runtime
+objects are kept under a key made from Verilator's version and their exact
+compile commands, so a model is only linked with objects compiled the same
+way. The second change has Verilator write the C++ of a large model as four
+fast and four slow files (``--output-groups 4``) in place of about 140, each
+of which started the compiler and read the precompiled header again. The
+code compiled and the optimization levels (``-O1`` for fast code, none for
+slow code) are unchanged, and ``-march=native`` is not used. Two and one
+groups were tried once each on the top at P = 64 and gave no clear further
+saving, and they lengthen the longest single compile.
+
+The first model in the table also compiled the runtime, and the two builds
+of the top at P = 64 ran at different loads. Built side by side at the same
+load, the top at P = 64 took 288 s before and 221 s after in one pair, and
+239 s and 178 s in another, runtime included. ``make coverage-models`` on a
+quieter machine later built all 24 models in 887 s.
+CPU times on this machine rose by up to a third with its load, so single
+figures compare only with others taken at the same time.
+
+Ten folders (``top_regs``, ``rr``, ``skid``, ``seq_div``, ``tb_helpers``,
+``axi_rd_mux``, both FIFO folders, ``ram_1rw`` and ``ram_1rw_macro``, 12 runs)
+were run under ``make coverage`` on the same RTL with the scripts from before
+and after the change. The two coverage reports were identical, hit counts
+included.
+
+The reference model also memoizes the CRC zero-step matrix, which ``derive()``
+rebuilt for every descriptor, and the last 32 scrambling sequences from
+py3gpp, which a retransmission asks for again. The CPU times of three pairs
+of ``make test`` runs, each pair side by side with the earlier model, are
+given in the next table.
+
+====================  ========  ========  ========
+Folder                Pair 1    Pair 2    Pair 3
+====================  ========  ========  ========
+``top_e2e``           64, 59    62, 62    40, 37
+``top_harq_combine``  --        115, 105  62, 62
+====================  ========  ========  ========
+
+Each cell gives seconds before and after the change. The saving is within
+the spread of single runs, so it is not counted in the estimate of section
+8.1.

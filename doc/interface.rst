@@ -150,8 +150,11 @@ The fields behave as follows:
 * ``STATUS.BUSY`` is set while any job holds a slot or a descriptor read is
   outstanding. ``STATUS.JOBS`` counts the slots in use, including the slots
   of retired jobs that are held for their packets (section 4.2).
-* ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot in the cycle
-  after the descriptor's last read beat, so a write affects only jobs fetched after it.
+* ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot at the second
+  edge after the edge that takes the descriptor's last read beat at the AXI4
+  port, because the read data passes a register slice first. A write taken
+  at or before the first of those two edges reaches the job, and a later
+  write affects only jobs fetched after it.
   ``LLR_CLIP`` = 0 gives all-zero LLRs.
 * ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 

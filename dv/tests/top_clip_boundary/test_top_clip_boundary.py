@@ -146,8 +146,8 @@ async def fetch_one(block, edges, number, write_edge=None):
 
 @cocotb.test()
 async def clip_written_around_the_last_descriptor_beat(dut):
-    """A write taken up to the edge of the descriptor's last beat reaches the job, a
-    write one edge later does not (copy in the cycle after the last read beat)."""
+    """A write taken up to one edge after the descriptor's last beat reaches the job, a
+    write two edges after it does not (copy at the second edge after the last beat)."""
     block = Block(dut, P)
     await block.start(600_000)
     await block.configure()
@@ -169,9 +169,9 @@ async def clip_written_around_the_last_descriptor_beat(dut):
         uses_new, uses_old = written_as(block, job, new), written_as(block, job, old)
         distance = written - last_edge
         met.add(distance)
-        if uses_new == uses_old or uses_new != (distance <= 0):
+        if uses_new == uses_old or uses_new != (distance <= 1):
             failures.append(f"write {distance:+d} edges from the last descriptor beat: "
                             f"matches LLR_CLIP {NEW_CLIP} {uses_new}, {OLD_CLIP} {uses_old}")
         await raw_write(dut, edges, LLR_CLIP, OLD_CLIP)
-    assert {0, 1} <= met, f"write distances met: {sorted(met)}"
+    assert {1, 2} <= met, f"write distances met: {sorted(met)}"
     assert not failures, "\n".join(failures)

@@ -89,10 +89,23 @@ top_rejected_ahead          top level at P = 64: seven and ten rejected jobs who
 top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
                             row starts whose step q + E/Qm stays below 2^15, and
                             reaches it at RV0 and RV3 on four layers
+top_max_repetition          top level at P = 64: E1 of 14 to 15 times Ncb - F, every
+                            LLR at the clip level, retransmissions onto the stored
+                            buffer, so each position reaches the accumulator's top
+top_full_size_buffers       top level at P = 384 (perf): graph 1 at Zc = 384 with
+                            E1 = 380,160 at RV0 and RV3, and graph 2 at Zc = 384 with
+                            K' = 2 Zc at RV1 and RV3
+top_abort_same_index        top level at P = 64: ABORT of an index held by two jobs
+                            in slots at once with a four-entry ring
+top_w1c_race                top level at P = 64: a write of 1 to IRQ_STATUS taken in
+                            the cycle DONE is set, and one cycle later
+top_et_bad_crc              top level at P = 64: codewords that meet every parity
+                            check but fail their CRC run to ITER_MAX with early
+                            termination on, between jobs that stop early
 top_clip_boundary           top level at P = 64: LLR_CLIP written from three cycles
                             before to three cycles after the descriptor's last read
                             beat, each job compared with the model at both clip
-                            values (a known issue, section 5 of the README)
+                            values
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -246,6 +259,11 @@ Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_larg
 Rejected jobs retiring before their late packets   job_ctrl, fe, top_rejected_ahead
 Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
 LLR_CLIP written next to a descriptor fetch        top_clip_boundary
+Fifteen-fold repetition onto a stored buffer      top_max_repetition
+Largest E and Ncb at Zc = 384                      top_full_size_buffers (perf)
+ABORT of an index held by two jobs                 top_abort_same_index
+Status clear in the cycle the bit is set           top_w1c_race
+Parity met but CRC failed with early termination   top_et_bad_crc
 =================================================  ==============================================
 
 4. Coverage

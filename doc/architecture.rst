@@ -53,9 +53,10 @@ Soft demapper               alm_soft_demap                     max-log LLRs, sca
 Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_rr_row_start, alm_rr_row,      CB buffers, soft-buffer traffic
-                            alm_rr_bank, alm_cb_buffer,
-                            alm_harq_mgr, alm_harq_prefetch,
+                            alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic
+                            alm_rr_row, alm_rr_bank,
+                            alm_cb_buffer, alm_harq_mgr,
+                            alm_harq_prefetch,
                             alm_harq_writeback
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
                             alm_ldpc_dp
@@ -83,19 +84,22 @@ and W is taken from the requester at its head until WLAST.
 
 Responses are routed by ID. R and B first pass a two-entry register slice
 (``alm_axi_resp_slice``), and the ID of the beat held in the slice selects
-the requester. RREADY and BREADY are therefore registers, and a requester's
-ready acts on the port one cycle later. The slice takes a beat in every
-cycle while its output drains and lowers its ready only when both entries
-are full, so R keeps its rate of one beat per cycle. Each response gains
-one cycle of latency. A beat or response of an unknown ID is taken and
-dropped.
+the requester. The slice is the skid buffer ``alm_skid`` with one more
+register, which reset clears and the first edge after reset sets. RREADY and
+BREADY are the AND of that register and the skid buffer's ready, so they
+depend on registers only, and a requester's ready acts on the port one cycle
+later. The slice takes a beat in every cycle while its output drains and
+lowers its ready only when both entries are full, so R keeps its rate of
+one beat per cycle. Each response gains one cycle of latency. A beat or
+response of an unknown ID is taken and dropped.
 
 No output port depends combinationally on an input port, ``rst_n``
-included. A ready output that must be low in reset comes from a register
-that reset clears, so it is low from the first rising edge in reset and
-rises one cycle after reset ends. This holds for RREADY, BREADY and the
-three ready outputs of the register port. Synthesis lists every path from
-an input port to an output port, and ``make synth`` fails if there is one.
+included. A ready output that must be low in reset comes from, or is gated
+by, a register that reset clears. It is low from the first rising edge in
+reset and rises one cycle after reset ends. This holds for RREADY, BREADY
+and the three ready outputs of the register port. Synthesis lists every
+path from an input port to an output port, and ``make synth`` fails if
+there is one.
 
 3. Jobs and tokens
 ==================
@@ -104,8 +108,9 @@ Jobs receive tags 0, 1, 2 and so on in descriptor order. The slot of a job is
 its tag modulo eight, and the next bit of the tag is a lap bit, so a unit that
 has finished a job never mistakes the same slot for its next job. A slot is
 written once at setup and read by the units through their read ports
-(section 3.1) until the output DMA retires the job. Each unit walks the tags
-in order by itself.
+(section 3.1) until it is freed, after the output DMA has retired the job
+and the layer demapper has finished its packet. Each unit walks the tags in
+order by itself.
 
 Every CB of every set-up job is one token that passes every unit exactly once
 and in order. Abort, parameter errors and AXI errors set flags on tokens and
@@ -122,7 +127,24 @@ The table sits in ``alm_job_slots`` inside job control, together with the
 tag counters and the retirement of jobs. Job control allocates a slot when a
 descriptor fetch completes, job setup writes the slot's parameters
 (``job_param_t``) and its initial status, and the output DMA retires the
-oldest job. A descriptor-index abort marks the slots that hold the job.
+oldest job. A descriptor-index abort marks the slots that hold the job, if
+it has not retired.
+
+A slot is freed when its job has retired and the layer demapper has
+reported the end of its packet on ``alm_packet_done_if``. The report comes
+when the packet's last beat is taken, its padding is complete or its tail
+has been dropped to TLAST, and it is registered once in the demapper. A job
+with CBs always has its packet finished before it can retire. A rejected or
+written-off job has no CBs, so the output DMA can retire it before its
+packet arrives. Its slot then stays ready, with its lap and fields, until
+the packet has been dropped. Both events come in tag order, so slots are
+freed in order, at most one per cycle. The slots in use, which the
+descriptor fetch and ``STATUS.JOBS`` see, are counted from the free tag
+counter rather than from retirement. The demapper therefore never
+meets the tag of a retired job whose slot has been reused, and it waits on
+``tag_live`` alone. The HARQ table still ages
+slots from the oldest unretired job, because a held job has no write-back
+to wait for.
 
 Four vectors of one bit per slot go to every unit on ``alm_slot_if``:
 ``ready`` (the slot holds a set-up job), ``lap``, ``abort`` and ``wb_done``.
@@ -172,7 +194,8 @@ pins.
 4. Front end
 ============
 
-The layer demapper accepts a packet only when the next job has been set up.
+The layer demapper accepts a packet only when the next job has been set up,
+and reports the end of every packet to the slot table (section 3.1).
 Input beats are already in codeword symbol order, layer by layer within each
 RE, so the demapper only frames them. It turns each input beat into a beat of
 one or two symbols, pads a short packet and drops the tail of a long one. The
@@ -293,13 +316,15 @@ flush order. Each beat holds one or two symbols, and its own count sets how
 far the rows step. The beats of one CB may therefore mix the two counts, as
 they do with three layers, and the rate recovery never reads the layer count.
 
-``alm_rate_recover`` holds the input queue, the CB sequencing and the per-CB
-configuration read from the job slot, and instantiates its parts, which are
-listed in the next table.
+``alm_rate_recover`` holds no logic of its own. It instantiates and wires
+its parts, which are listed in the next table.
 
 ====================  ==========  ==================================================
 Module                Instances   Contents
 ====================  ==========  ==================================================
+alm_rr_input          1           two-beat input queue, CB sequencing, per-CB
+                                  configuration read from the job slot, LLR
+                                  selection of the rows and pop of the row queues
 alm_rr_row_start      1           row start positions, filler mapping and the
                                   one-bit-per-stage division into word and lane
 alm_rr_row            8           address walk, write-combining register and a

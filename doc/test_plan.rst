@@ -36,7 +36,8 @@ fifo, skid,                 common blocks
 seq_div, ram
 job_ctrl                    registers, ring fetch, derived parameters on one to four
                             layers, parameter errors, the 160-CB limit, HARQ
-                            classification, retirement, descriptor read errors with
+                            classification, retirement, slots held after retirement
+                            until the packet end, descriptor read errors with
                             RESUME and SKIP, every parameter read port on its own
                             slot index against the model, and across a slot that is
                             freed and set up again
@@ -44,7 +45,8 @@ descrambler                 descrambler alone, jump-ahead across the offset rang
 fe                          layer demapper to CB splitter: every modulation on one
                             to four layers, zero scale, clip levels, short and long
                             packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
-                            four layers), mixed layer counts, backpressure
+                            four layers), mixed layer counts, backpressure, packet
+                            ends reported once and in order
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
@@ -88,11 +90,27 @@ top_four_layer_perf         top level at P = 384 (perf suite): payload rate on t
 top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
                             packets come 5,000 cycles after the descriptors, and a
                             rejected packet of 8,000 REs before nine more rejected
-                            jobs, each followed by a good job (a known issue,
-                            section 5 of the README)
+                            jobs, each followed by a good job
 top_rr_row_wrap             top level at P = 288: graph 1 at Zc = 288 with interleaver
                             row starts whose step q + E/Qm stays below 2^15, and
                             reaches it at RV0 and RV3 on four layers
+top_max_repetition          top level at P = 64: E1 of 14 to 15 times Ncb - F, every
+                            LLR at the clip level, retransmissions onto the stored
+                            buffer, so each position reaches the accumulator's top
+top_full_size_buffers       top level at P = 384 (perf): graph 1 at Zc = 384 with
+                            E1 = 380,160 at RV0 and RV3, and graph 2 at Zc = 384 with
+                            K' = 2 Zc at RV1 and RV3
+top_abort_same_index        top level at P = 64: ABORT of an index held by two jobs
+                            in slots at once with a four-entry ring
+top_w1c_race                top level at P = 64: a write of 1 to IRQ_STATUS taken in
+                            the cycle DONE is set, and one cycle later
+top_et_bad_crc              top level at P = 64: codewords that meet every parity
+                            check but fail their CRC run to ITER_MAX with early
+                            termination on, between jobs that stop early
+top_clip_boundary           top level at P = 64: LLR_CLIP written from three cycles
+                            before to three cycles after the descriptor's last read
+                            beat, each job compared with the model at both clip
+                            values
 top_abort                   top level at P = 64: ABORT of one index and of all jobs
                             at random cycles, at the end of a packet and after a
                             payload burst, and while the ring is halted, under AXI
@@ -182,9 +200,9 @@ K' above 2,886 on graph 2 and above 6,342 on graph 1, which Zc = 320 is the
 first lifting size to hold, so the four-CB tests run at P = 320.
 
 Every top-level test that streams TBs drives the stream fields that the
-layer count leaves unused (Interface specification, section 5) with seeded random data, so each
-top-level run checks that they are ignored. The model reads only the other
-fields.
+layer count leaves unused (Interface specification, section 5) with seeded
+random data, so each top-level run checks that they are ignored. The model
+reads only the other fields.
 
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
@@ -252,8 +270,14 @@ Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
                                                    top_four_layer_multicb, top_harq_random
 Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_largest (perf)
-Rejected jobs retiring before their late packets   top_rejected_ahead
+Rejected jobs retiring before their late packets   job_ctrl, fe, top_rejected_ahead
 Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
+LLR_CLIP written next to a descriptor fetch        top_clip_boundary
+Fifteen-fold repetition onto a stored buffer      top_max_repetition
+Largest E and Ncb at Zc = 384                      top_full_size_buffers (perf)
+ABORT of an index held by two jobs                 top_abort_same_index
+Status clear in the cycle the bit is set           top_w1c_race
+Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
@@ -494,7 +518,9 @@ figures.
 6. Planted faults
 =================
 
-Thirty one-line faults, drawn once across the units, are kept in
+Thirty one-line faults were drawn once across the units. The line of one
+(m06) is gone, and one more fault (m31) was added by a later draw of the same
+script in the same unit and class, so 30 are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
@@ -515,9 +541,9 @@ their outcome now.
 =====  ===========================  ==========================================
 Fault  Change                       Outcome
 =====  ===========================  ==========================================
-m06    seen flags of the layer      killed by fe
-       demapper cleared every       (rejected_job_retired_before_its_packet)
-       cycle
+m06    seen flags of the layer      removed from the table: the flags and
+       demapper cleared every       their reset line are gone, because a
+       cycle                        held slot now stands for them
 m09    a zero fold value marked     waived: the LLR of a zero fold is 0 with
        negative                     either sign
 m14    classification request       killed by job_ctrl
@@ -597,7 +623,11 @@ The sizes and environment of the new jobs are as follows.
   retired in order, a job retires only after its write-back, and the HARQ
   manager asks for one job with CBs at a time and reports each job's
   write-back once, after its fill. The wait logic lives in the context
-  table, so the HARQ manager is not part of the proof.
+  table, so the HARQ manager is not part of the proof. The harness frees a
+  slot when its job retires and sets up the next job in any later cycle. In
+  the block, a retired job without CBs can keep its slot until its packet
+  ends, and the table sees that slot as not pending, as it sees a free one,
+  so the block's sequences are among those of the harness.
 * ``alm_out_dma`` uses eight slots, transport blocks of at most 2,048 bits
   and at most two CBs per job. A rejected or written-off job has no CBs. The
   memory answers only bursts whose data it has taken. The depth of 18 cycles
@@ -641,7 +671,7 @@ are checked only by the order assertions of their checkers in simulation.
 
 A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
-count from ``nproc``, each simulation model is built once and shared by the
+count from ``nproc``, each Verilator model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. The figures below come from one whole run of ``.ci/run`` on release
 1.1 from a clean clone with an empty home folder on the eight-core machine.
@@ -669,7 +699,11 @@ but above the 70-minute aim. The folders at P = 288 and P = 320 run in the
 test step only (section 4), and the three-CB recovery runs, the random runs
 at P = 96 and the full-size decoder unit run are in the perf suite. The
 mutant step is shorter than in release 1.0 because the unit benches' progress
-checks (section 8.2) end a hanging mutant early.
+checks (section 8.2) end a hanging mutant early. The coverage step's builds
+have since been cut by about 1,180 s of CPU (section 8.4), and
+``top_rr_row_wrap`` has added about 90 s to the test step, which brings the
+estimate to about 9,200 s, or 77 minutes on two cores. That is still above
+the 70-minute aim, and no whole CI run has been made since.
 
 8.2 Hangs
 ---------
@@ -749,3 +783,82 @@ progress checks of section 8.2 and the response-ID monitor, on a less
 loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 ``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
 differ in load as well, so the share of the checks is not measured apart.
+
+8.4 Builds
+----------
+
+The simulator compiles the design each time a run starts, and these compiles
+are not shared. A whole ``top_regs`` run, whose five cases are short, takes
+4.6 s of CPU and the shortest unit runs about 2 s (``make test``, the CI run
+of section 8.1). Most of that is Python and cocotb starting up, so compiles
+take at most about 5 % of the test step. The rest of the test step is
+simulation and the Python testbench.
+
+The coverage step builds one Verilator model for each distinct top, set of
+file lists, defines and parameters, 24 in all, and every run of that build
+uses it. Runs with different parameters or defines never share a model. The
+build CPU time of each model is given in the next table, before and after
+the two changes below. Both columns come from the runner's build phase, the
+first part of ``make coverage``, run alone with two jobs (as
+``make coverage-models`` runs it), largely at the same time on the shared
+eight-core machine. The RTL of the two columns differed in one
+rate-recovery file.
+
+========================  ====  ========  ========
+Model                     Runs  Before s  After s
+========================  ====  ========  ========
+``alm_top`` at P = 64     17    265       264
+``alm_top`` at P = 384    2     417       360
+``ldpc``                  1     178       100
+``fe``                    1     134       58
+``rr``                    1     133       67
+``job_ctrl``              1     125       37
+``descrambler``           1     110       42
+``crc_deseg``             1     107       37
+16 other unit builds      20    790       117
+total                     45    2,258     1,081
+========================  ====  ========  ========
+
+The first change compiles Verilator's own runtime files (the kernel, VPI,
+DPI, coverage, covergroup and thread support) once per model cache, where
+every model compiled them again, at about 40 s of CPU each time. The runtime
+objects are kept under a key made from Verilator's version and their exact
+compile commands, so a model is only linked with objects compiled the same
+way. The second change has Verilator write the C++ of a large model as four
+fast and four slow files (``--output-groups 4``) in place of about 140, each
+of which started the compiler and read the precompiled header again. The
+code compiled and the optimization levels (``-O1`` for fast code, none for
+slow code) are unchanged, and ``-march=native`` is not used. Two and one
+groups were tried once each on the top at P = 64 and gave no clear further
+saving, and they lengthen the longest single compile.
+
+The first model in the table also compiled the runtime, and the two builds
+of the top at P = 64 ran at different loads. Built side by side at the same
+load, the top at P = 64 took 288 s before and 221 s after in one pair, and
+239 s and 178 s in another, runtime included. ``make coverage-models`` on a
+quieter machine later built all 24 models in 887 s.
+CPU times on this machine rose by up to a third with its load, so single
+figures compare only with others taken at the same time.
+
+Ten folders (``top_regs``, ``rr``, ``skid``, ``seq_div``, ``tb_helpers``,
+``axi_rd_mux``, both FIFO folders, ``ram_1rw`` and ``ram_1rw_macro``, 12 runs)
+were run under ``make coverage`` on the same RTL with the scripts from before
+and after the change. The two coverage reports were identical, hit counts
+included.
+
+The reference model also memoizes the CRC zero-step matrix, which ``derive()``
+rebuilt for every descriptor, and the last 32 scrambling sequences from
+py3gpp, which a retransmission asks for again. The CPU times of three pairs
+of ``make test`` runs, each pair side by side with the earlier model, are
+given in the next table.
+
+====================  ========  ========  ========
+Folder                Pair 1    Pair 2    Pair 3
+====================  ========  ========  ========
+``top_e2e``           64, 59    62, 62    40, 37
+``top_harq_combine``  --        115, 105  62, 62
+====================  ========  ========  ========
+
+Each cell gives seconds before and after the change. The saving is within
+the spread of single runs, so it is not counted in the estimate of section
+8.1.

@@ -223,9 +223,9 @@ the first table.
 3. RTL reading after release 1.1
 ================================
 
-The RTL of release 1.1 was read against the interface specification, and a
-failing case was confirmed by a top-level test. The finding is listed in the
-next table, numbered on from the second table.
+The RTL of release 1.1 was read against the interface specification, and
+each failing case was confirmed by a top-level test. The findings are listed
+in the next table, numbered on from the second table.
 
 .. list-table::
    :header-rows: 1
@@ -255,3 +255,24 @@ next table, numbered on from the second table.
        long_rejected_packet_then_nine_rejected; job_ctrl:
        retired_slot_held_until_its_packet_end; fe:
        rejected_job_set_up_long_before_its_packet
+   * - 25
+     - The row set-up of the rate recovery compared q + E/Qm with Ncb - F in
+       15 bits, so a sum of 2^15 or more wrapped and the row started at the
+       wrong position. At Zc = 288 on four layers (16-QAM, N_RE = 4,500,
+       RV0) rows 2 and 3 started at 3,232 and 2,224 instead of 16,992 and
+       15,984, and the soft buffer was corrupted while the TB CRC still
+       passed. Any Ncb - F above 16,384 can reach it.
+     - serious
+     - The sum is formed one bit wider than the circular buffer. The row
+       set-up's checker now checks every row start against the previous one.
+     - top_rr_row_wrap: row_step_past_two_to_fifteen_rv0 and
+       row_step_past_two_to_fifteen_rv3; rr_row_start checker a_row_step
+   * - 26
+     - LLR_CLIP and MS_OFFSET were specified as copied in the cycle after
+       the descriptor's last read beat, but the read data passes the
+       response slice first, so a write taken one cycle after that beat
+       still reached the job.
+     - minor
+     - The interface specification names the second edge after the last
+       beat at the port. The RTL is unchanged.
+     - top_clip_boundary

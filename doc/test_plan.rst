@@ -373,16 +373,16 @@ A point that no test reaches is listed with its reason in
 4.3 Results
 -----------
 
-The figures of the last full ``make coverage`` run, on release 1.1 within
-the CI run of section 8, are given in the next table. The run merged 44
+The figures of the last full ``make coverage`` run, on the current RTL within
+the CI run of section 8, are given in the next table. The run merged 53
 passing runs and no run failed.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          97.9 % (3375/3447)  90 %        make coverage
-Branch coverage        96.9 % (2028/2093)  90 %        make coverage
-Cover points           87 of 87 hit        all         make coverage
+Line coverage          97.9 % (3369/3441)  90 %        make coverage
+Branch coverage        96.9 % (2019/2084)  90 %        make coverage
+Cover points           88 of 88 hit        all         make coverage
 =====================  ==================  ==========  ==============
 
 5. Measurements
@@ -673,37 +673,38 @@ A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each Verilator model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
-step. The figures below come from one whole run of ``.ci/run`` on release
-1.1 from a clean clone with an empty home folder on the eight-core machine.
-Another CI run shared the machine for the first ten minutes and a layout
-run on three cores for the first half hour, so the wall times of the test
-and coverage steps are inflated. A step's time on two cores is estimated as
-its CPU time over two.
+step. The figures below come from one whole run of ``.ci/run`` on the
+current RTL from a clean clone with an empty home folder on the eight-core
+machine, with no other work running. A step's time on two cores is
+estimated as its CPU time over two.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       24        28       0.2 min
-test       3,709     903      31 min
-elab       2         2        0.0 min
-model      90        67       0.8 min
-coverage   4,184     671      35 min
-formal     248       246      2 min
-mutants    1,999     572      17 min
-total      10,264    2,506    86 min
+lint       26        26       0.2 min
+test       4,274     709      36 min
+elab       3         3        0.0 min
+model      79        51       0.7 min
+coverage   3,327     555      28 min
+formal     285       283      2 min
+mutants    3,062     828      26 min
+total      11,065    2,465    92 min
 =========  ========  =======  ========
 
-Every step passed, and the whole run took 42 minutes on eight cores. The
-estimate for two cores, about 86 minutes, is inside the 120-minute limit
-but above the 70-minute aim. The folders at P = 288 and P = 320 run in the
-test step only (section 4), and the three-CB recovery runs, the random runs
-at P = 96 and the full-size decoder unit run are in the perf suite. The
-mutant step is shorter than in release 1.0 because the unit benches' progress
-checks (section 8.2) end a hanging mutant early. The coverage step's builds
-have since been cut by about 1,180 s of CPU (section 8.4), and
-``top_rr_row_wrap`` has added about 90 s to the test step, which brings the
-estimate to about 9,200 s, or 77 minutes on two cores. That is still above
-the 70-minute aim, and no whole CI run has been made since.
+Every step passed, and the whole run took 41 minutes on eight cores. The
+estimate for two cores, about 92 minutes, is inside the 120-minute limit
+but above the 70-minute aim. The coverage step's builds now share
+Verilator's runtime objects and take about half the CPU they took before
+(section 8.4), which cut the step from 4,184 to 3,327 s. The test step
+grew from 3,709 to 4,274 s with the new top-level folders of this release
+(``top_rejected_ahead``, ``top_rr_row_wrap``, ``top_clip_boundary``,
+``top_max_repetition``, ``top_abort_same_index``, ``top_w1c_race`` and
+``top_et_bad_crc``) and the longer job-control bench. The mutant step grew
+from 1,999 to 3,062 s, most of it in the four decoder mutants (m16, m17,
+m18 and m20), whose runs took about twice their earlier time. The cause was
+not investigated. The folders at P = 288 and P = 320 run in the test step
+only (section 4), and the three-CB recovery runs, the random runs at P = 96
+and the full-size decoder unit run are in the perf suite.
 
 8.2 Hangs
 ---------

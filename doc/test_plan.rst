@@ -400,8 +400,8 @@ in the next table.
 =========  ========  ========  =========  =========
 Code rate  E per CB  Cycles    Rate       Target
 =========  ========  ========  =========  =========
-0.90       9,392     34,199    2.52 Gb/s  2.0 Gb/s
-1/3        25,344    120,252   0.72 Gb/s  0.4 Gb/s
+0.90       9,392     34,200    2.52 Gb/s  2.0 Gb/s
+1/3        25,344    120,253   0.72 Gb/s  0.4 Gb/s
 =========  ========  ========  =========  =========
 
 The run takes about 20 minutes of simulation, which is why it is kept out of
@@ -421,8 +421,8 @@ given in the next table.
 ==============  ============  ===============  ============
 Input pace      Input cycles  Latency          Target
 ==============  ============  ===============  ============
-carrier pace    44,348        4,289 cycles     8,000 cycles
-full rate       12,751        5,786 cycles     reported only
+carrier pace    44,347        4,290 cycles     8,000 cycles
+full rate       12,751        5,787 cycles     reported only
 ==============  ============  ===============  ============
 
 At full rate a CB's input takes about 3,170 cycles in 16-QAM, less than the
@@ -448,15 +448,15 @@ Case                               Result        Target
 =================================  ============  =============
 Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
 Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
-Latency, four layers, 64-QAM       4,297 cycles  reported only
+Latency, four layers, 64-QAM       4,298 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,200 cycles, with 30 of its 32 CBs passing
-their CRC in the model, and the three-layer run took 34,394 cycles, with 28
-of 32 passing. Both are within 1 % of the two-layer run's 34,199 cycles, so
+The four-layer rate run took 34,201 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,395 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,200 cycles, so
 the decoder, not the input, sets the rate on every layer count. In the
-latency run the input took 14,857 cycles and all four CBs pass. The latency
-is close to the two-layer case's 4,289 cycles and well below the 8,700
+latency run the input took 14,856 cycles and all four CBs pass. The latency
+is close to the two-layer case's 4,290 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
 input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per
 CB, where the schedule computed from the generated tables gives 446 cycles

@@ -3,27 +3,15 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from alm_model.params import Descriptor
 from alm_model.scenario import raw_job
 from tb.driver import COMPLETED_COUNT, IRQ_STATUS, RING_TAIL, Block
+from tb.raw_regs import Edges, raw_read, raw_write
 
 P = 64
 DONE = 1
-
-
-class Edges:
-    """Rising edges counted from the start; read in the ReadOnly phase of a cycle."""
-
-    def __init__(self, dut):
-        self.dut = dut
-        self.count = 0
-
-    async def run(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.count += 1
 
 
 async def record_response_edge(dut, edges, limit=20_000):
@@ -38,33 +26,6 @@ async def record_response_edge(dut, edges, limit=20_000):
     raise AssertionError("no record write response")
 
 
-async def raw_write(dut, edges, address, value, limit=50):
-    """Offer AW and W together at this falling edge; return the edge that takes both."""
-    dut.s_axil_awaddr.value = address
-    dut.s_axil_awvalid.value = 1
-    dut.s_axil_wdata.value = value
-    dut.s_axil_wstrb.value = 0xF
-    dut.s_axil_wvalid.value = 1
-    dut.s_axil_bready.value = 1
-    taken = None
-    for _ in range(limit):
-        await ReadOnly()
-        aw = int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value)
-        w = int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value)
-        bvalid = int(dut.s_axil_bvalid.value)
-        now = edges.count
-        await FallingEdge(dut.clk)
-        if aw and w and taken is None:
-            taken = now + 1
-            dut.s_axil_awvalid.value = 0
-            dut.s_axil_wvalid.value = 0
-        elif (aw or w) and taken is None:
-            raise AssertionError("address and data taken at different edges")
-        if bvalid and taken is not None:
-            return taken
-    raise AssertionError("register write unfinished")
-
-
 async def watch_irq(dut, edges, found, cycles):
     """First edge after which irq is high, within a number of cycles."""
     for _ in range(cycles):
@@ -72,23 +33,6 @@ async def watch_irq(dut, edges, found, cycles):
         if int(dut.irq.value) and found.get("edge") is None:
             found["edge"] = edges.count
         await FallingEdge(dut.clk)
-
-
-async def raw_read(dut, address, limit=50):
-    dut.s_axil_araddr.value = address
-    dut.s_axil_arvalid.value = 1
-    dut.s_axil_rready.value = 1
-    for _ in range(limit):
-        await ReadOnly()
-        ar = int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value)
-        rvalid = int(dut.s_axil_rvalid.value)
-        data = int(dut.s_axil_rdata.value) if rvalid else None
-        await FallingEdge(dut.clk)
-        if ar:
-            dut.s_axil_arvalid.value = 0
-        if rvalid and int(dut.s_axil_arvalid.value) == 0:
-            return data
-    raise AssertionError("register read unfinished")
 
 
 def rejected_job():

@@ -31,18 +31,12 @@ async def settle(block, count, beats, retired_early=None, cycles=40_000):
                          f"{block.monitor.beats} of {beats} beats taken")
 
 
-@cocotb.test()
-async def ten_rejected_jobs_before_their_packets(dut):
-    """Ten rejected jobs whose packets arrive late, then a job that must decode.
-
-    A rejected job can retire before its packet is taken. With ten of them
-    posted at once, the ninth takes the slot of the first while the first's
-    packet is still awaited, and every packet must still be dropped in order.
-    """
+async def late_packets(dut, count):
+    """Post count rejected jobs and a good job, and send their packets 5,000 cycles later."""
     block = Block(dut, P)
     await block.start(200_000)
     await block.configure()
-    jobs = [rejected(number) for number in range(10)]
+    jobs = [rejected(number) for number in range(count)]
     jobs.append(tb_job(400, bg2=1, zc=48, mod=2, rate=0.4, iter_max=4, ctx=20, seed=90))
     for job in jobs:
         block.place(job)
@@ -65,29 +59,23 @@ async def ten_rejected_jobs_before_their_packets(dut):
 
 
 @cocotb.test()
+async def ten_rejected_jobs_before_their_packets(dut):
+    """Ten rejected jobs whose packets arrive late, then a job that must decode.
+
+    A rejected job can retire before its packet is taken. With ten of them
+    posted at once, more jobs wait for their packets than there are slots, and
+    every packet must still be dropped in order.
+    """
+    await late_packets(dut, 10)
+
+
+@cocotb.test()
 async def seven_rejected_jobs_before_their_packets(dut):
     """Seven rejected jobs whose packets arrive late, then a job that must decode.
 
-    The same sequence as above with fewer rejected jobs than slots, so no slot
-    is taken twice before its packet comes.
+    The same sequence with fewer rejected jobs than slots.
     """
-    block = Block(dut, P)
-    await block.start(200_000)
-    await block.configure()
-    jobs = [rejected(number) for number in range(7)]
-    jobs.append(tb_job(400, bg2=1, zc=48, mod=2, rate=0.4, iter_max=4, ctx=20, seed=90))
-    for job in jobs:
-        block.place(job)
-    await block.post()
-    await ClockCycles(dut.clk, 5000)
-    retired_early = await block.regs.read_ok(COMPLETED_COUNT)
-    for job in jobs:
-        await block.send(job)
-    await settle(block, len(jobs), sum(len(job.beats) for job in jobs), retired_early)
-    for job in jobs:
-        job.extra["retired"] = True
-    block.check_all(jobs)
-    await block.check_idle()
+    await late_packets(dut, 7)
 
 
 @cocotb.test()

@@ -10,11 +10,14 @@ Almondsbury-PUSCH interface specification
 ===========
 
 The Almondsbury-PUSCH decodes the 5G NR uplink shared channel for one codeword
-on one to four layers. Software posts one 64-byte descriptor per transport
+on one to four layers. Software posts one 128-byte descriptor per transport
 block (TB) in a ring in memory and advances ``RING_TAIL``. The block fetches
 the descriptor, takes the TB's resource elements (REs) from the AXI4-Stream
 input, decodes every code block (CB), writes the decoded payload and a
-completion record through the AXI4 master, and raises the interrupt.
+completion record through the AXI4 master, and raises the interrupt. Where
+the descriptor carries uplink control information (UCI) multiplexed on the
+PUSCH, the block also writes the descrambled LLRs of HARQ-ACK, CSI part 1
+and CSI part 2 to memory for a UCI decoder outside the block.
 
 Every number that a testbench needs to predict the block's outputs is given
 in this document. The reference model in ``dv/model`` implements it.
@@ -73,6 +76,7 @@ ID    Use
 1     HARQ soft-buffer prefetch reads
 2     HARQ soft-buffer write-back
 3     payload and completion-record writes
+4     UCI LLR writes
 ====  ==================================================
 
 At most 16 read bursts are outstanding. No burst crosses a 4 KB boundary and
@@ -109,7 +113,7 @@ write. The register map is given in the following table.
 ======  ================  ======  ============  ========================================
 Offset  Name              Access  Reset         Fields
 ======  ================  ======  ============  ========================================
-0x000   ID                RO      0x414C4D01    identification
+0x000   ID                RO      0x414C4D02    identification
 0x004   CTRL              RW      0             [0] ENABLE, [1] RESUME (write 1),
                                                 [2] SKIP (write 1)
 0x008   STATUS            mixed   0             [0] BUSY RO, [1] HALTED RO,
@@ -117,7 +121,7 @@ Offset  Name              Access  Reset         Fields
                                                 [11:8] JOBS RO
 0x00C   IRQ_STATUS        W1C     0             [0] DONE, [1] DESC_ERR, [2] RECORD_ERR
 0x010   IRQ_ENABLE        RW      0             [2:0] enables for IRQ_STATUS
-0x014   RING_BASE_LO      RW      0             [31:6] ring base address bits 31:6
+0x014   RING_BASE_LO      RW      0             [31:7] ring base address bits 31:7
 0x018   RING_BASE_HI      RW      0             [7:0] ring base address bits 39:32
 0x01C   RING_SIZE         RW      0             [15:0] descriptors in the ring
 0x020   RING_TAIL         RW      0             [15:0] producer index
@@ -191,7 +195,7 @@ and neither is a job that has already retired, even while its slot is held
 for its packet. An aborted job still consumes its packet up to TLAST. Each unit
 samples the mark at its own CB boundaries and treats the job's later CBs as
 skipped: no HARQ prefetch or write-back burst and no payload burst is issued
-for them, bursts already issued complete, and when the mark stops any of
+for them, and no UCI burst is issued for the job after the mark, bursts already issued complete, and when the mark stops any of
 the job's write-back the context is no longer readable (section 6.3). An
 aborted job whose every CB was written back leaves its context readable. The CB splitter samples the mark when the first
 LLRs of a CB pass it, so every LLR of one CB carries the same skip flag. The record carries ``ABORTED`` and the per-CB
@@ -201,9 +205,11 @@ first payload burst after the mark, no payload of the job is written.
 4. Descriptor
 =============
 
-A descriptor is 64 bytes at ``RING_BASE + 64 * index``, read as one burst of
-two beats. The ring base is 64-byte aligned. Words are little-endian 32-bit
-words at byte offset ``4 * n``. The fields are given in the following table.
+A descriptor is 128 bytes at ``RING_BASE + 128 * index``, read as one burst
+of four beats. The ring base is 128-byte aligned, and bit 6 of
+``RING_BASE_LO`` reads as zero. Words are little-endian 32-bit words at byte
+offset ``4 * n``. Words 0 to 15 describe the TB and are given in the
+following table. Words 16 to 31 are the UCI section (section 4.3).
 
 ====  =======  ============  ==================================================
 Word  Bits     Field         Meaning
@@ -238,7 +244,10 @@ Qm = 2 * MOD, and the layer count NL = LAYERS + 1 is 1 to 4.
 Unlisted bits are reserved and must be written as zero. The block ignores
 them, but a later release may give them a meaning. Bit 23 of word 1 was
 reserved in release 1.0 and is now the high bit of LAYERS, so a release 1.0
-descriptor keeps its meaning only where its reserved bits are zero.
+descriptor keeps its meaning only where its reserved bits are zero. Release
+1.2 doubled the descriptor to 128 bytes, so a ring of 64-byte descriptors
+must be rebuilt, with words 16 to 31 zero where a job carries no UCI. The
+``ID`` register tells the two formats apart.
 
 4.1 Derived parameters
 ----------------------
@@ -262,8 +271,11 @@ Ncb                     N when TBS_LBRM = 0, otherwise
                         min(N, floor(3 * TBS_LBRM / (2 * C)))
 k0                      0, and for RV 1, 2, 3 floor(n * Ncb / (N)) * Zc with
                         n = 17, 33, 56 (graph 1) or 13, 25, 43 (graph 2)
-E0, E1                  NL * Qm * floor(N_RE / C), NL * Qm * ceil(N_RE / C)
-first E1 CB             C - (N_RE mod C); CB r uses E1 from there on
+N_RE_SCH                REs per layer that carry UL-SCH: N_RE without UCI,
+                        otherwise as in section 4.3
+E0, E1                  NL * Qm * floor(N_RE_SCH / C),
+                        NL * Qm * ceil(N_RE_SCH / C)
+first E1 CB             C - (N_RE_SCH mod C); CB r uses E1 from there on
 fill_start              K' - 2 * Zc (first filler position in the circular
                         buffer)
 ncb_free                Ncb - F
@@ -286,10 +298,11 @@ it lies in buffer column 2 + floor(p / Zc), lane p mod Zc.
 A job is rejected with ``PARAM_ERR`` when any of the following holds:
 MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
 a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; K' < 2 * Zc; B + C * L is
-not a multiple of C; C > 160; N_RE = 0; N_RE < C (a CB would get no LLRs);
+not a multiple of C; C > 160; N_RE = 0; N_RE_SCH < C (a CB would get no LLRs);
 Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SOFTBUF_ADDR is not 512-byte aligned;
-OUT_ADDR is not 32-byte aligned. The low eight bits of RECORD_ADDR are
-ignored, so a record never crosses 4 KB.
+OUT_ADDR is not 32-byte aligned; the UCI section is invalid (section 4.3).
+The low eight bits of RECORD_ADDR are ignored, so a record never crosses
+4 KB.
 
 A rejected job has no CBs. Its packet is dropped up to TLAST, nothing is
 written but its record, and its HARQ context is not touched.
@@ -302,6 +315,78 @@ fetched later wait for a free slot as usual, so at most eight jobs, retired
 or not, are ahead of the packet that the block waits for. A job written off
 by ``SKIP`` (section 3.1) is held in the same way. A job with CBs always has
 its packet taken before it retires.
+
+4.3 UCI section
+---------------
+
+Words 16 to 31 carry the UCI multiplexed on the PUSCH (TS 38.212 section
+6.2.7). The block reads them only when ``UCI_EN`` is set, and a job without
+UCI ignores words 17 to 31. The fields are given in the next table.
+
+====  =======  ============  ==================================================
+Word  Bits     Field         Meaning
+====  =======  ============  ==================================================
+16    0        UCI_EN        the job carries UCI
+16    1        FH            intra-slot frequency hopping
+16    7:4      N_SYMB        PUSCH symbols, 1 to 14, DMRS symbols included
+16    9:8      ACK_MODE      0 = no HARQ-ACK, 1 = at most two bits on
+                             reserved REs, 2 = more than two bits
+16    11:10    ACK_KIND      small-payload kind of HARQ-ACK
+16    13:12    CSI1_KIND     small-payload kind of CSI part 1
+16    15:14    CSI2_KIND     small-payload kind of CSI part 2
+17    15:0     Q_ACK         Q'_ACK, HARQ-ACK REs per layer over both hops
+17    31:16    Q_RVD         Q'_RVD, reserved REs per layer (ACK_MODE = 1)
+18    15:0     Q_CSI1        Q'_CSI1, CSI part 1 REs per layer
+18    31:16    Q_CSI2        Q'_CSI2, CSI part 2 REs per layer
+19-20 39:0     UCI_ADDR      UCI buffer address, 32-byte aligned
+21-27 \-       SYMBOL[l]     symbol l in bits 16 (l mod 2) + 15 to 16 (l mod 2)
+                             of word 21 + floor(l / 2), for l = 0 to 13
+====  =======  ============  ==================================================
+
+Each SYMBOL entry holds the REs per layer that symbol l contributes to the
+packet in bits 11:0 and the symbol's DMRS flag in bit 15. A DMRS symbol may
+carry data REs, which are listed like any others. Entries from N_SYMB on are
+ignored. A small-payload kind is 0 for a payload coded without placeholders,
+1 for a one-bit payload and 2 for a two-bit payload (TS 38.212 section
+5.3.3). With ACK_MODE = 0 the fields Q_ACK, Q_RVD and ACK_KIND are taken as
+zero, and with ACK_MODE = 2 the field Q_RVD is taken as zero.
+
+The block derives the values in the next table. Divisions are integer
+divisions, and a symbol range [a, b) holds symbols a to b - 1.
+
+======================  =====================================================
+Value                   Rule
+======================  =====================================================
+hops                    [0, floor(N_SYMB / 2)) and [floor(N_SYMB / 2),
+                        N_SYMB) with FH, [0, N_SYMB) alone without
+l_ACK(h)                first symbol of hop h without DMRS that follows
+                        the hop's first DMRS symbol, or the hop's end when
+                        there is none
+l_CSI(h)                first symbol of hop h without DMRS, or the hop's end
+                        when there is none
+M_UCI(l)                SYMBOL[l] REs, or 0 on a DMRS symbol
+Q'(1), Q'(2)            per-hop split of each count Q' below:
+                        floor(Q' / 2) and Q' - floor(Q' / 2) with FH,
+                        Q' and 0 without
+Q'_A                    Q_RVD with ACK_MODE = 1, Q_ACK with ACK_MODE = 2,
+                        otherwise 0
+Q'_D                    Q_ACK with ACK_MODE = 1, otherwise 0
+N_RE_SCH                N_RE - Q_CSI1 - Q_CSI2, less Q_ACK with ACK_MODE = 2
+G_ACK, G_CSI1, G_CSI2   NL * Qm * Q_ACK, NL * Qm * Q_CSI1 and
+                        NL * Qm * Q_CSI2 (LLRs, one byte each)
+======================  =====================================================
+
+The UCI section is invalid, and the job is rejected with ``PARAM_ERR``
+(section 4.2), when any of the following holds: N_SYMB is 0 or above 14;
+ACK_MODE or a kind is 3; the SYMBOL entries below N_SYMB do not add up to
+N_RE; UCI_ADDR is not 32-byte aligned; Q'_D > Q'_A with ACK_MODE = 1; in
+either hop, a step of section 6.8 has more REs to place than its capacity.
+The capacities of hop h, with S_ACK the sum of M_UCI(l) from l_ACK(h) to
+the hop's end and S_CSI the same sum from l_CSI(h), are S_ACK for step A,
+S_CSI - Q'_A(h) for step B, and S_CSI - Q'_CSI1(h), less Q'_A(h) with
+ACK_MODE = 2, for step C. Because a TBS of 0 is already an error, a
+descriptor with UCI and no UL-SCH is rejected as well, and so is one whose
+N_RE_SCH is below C. UCI processing does not cover PUSCH without UL-SCH.
 
 5. Input stream
 ===============
@@ -394,10 +479,18 @@ zero gives zero LLRs.
 6.2 Descrambling
 ----------------
 
-LLR n of the codeword (n from 0 to NL * Qm * N_RE - 1, across all CBs) is
-negated when c(n + SCR_OFFSET) = 1, with c the sequence of TS 38.211 section
-5.2.1 and c_init = RNTI * 2^15 + N_ID (section 6.3.1.1). SCR_OFFSET may take
-any value from 0 to 2^24 - 1, and an ordinary PUSCH codeword uses 0.
+LLR n of the codeword (n from 0 to NL * Qm * N_RE - 1, across all CBs and,
+with UCI, across the multiplexed codeword of section 6.8) is negated when
+c(n + SCR_OFFSET) = 1, with c the sequence of TS 38.211 section 5.2.1 and
+c_init = RNTI * 2^15 + N_ID (section 6.3.1.1). SCR_OFFSET may take any value
+from 0 to 2^24 - 1, and an ordinary PUSCH codeword uses 0.
+
+The LLRs that go to a UCI class of small-payload kind 1 or 2 carry the
+placeholders of TS 38.211 section 6.3.1.1. With the LLRs of each modulation
+symbol numbered 0 to Qm - 1, kind 1 makes LLR 1 a y, descrambled with the
+sequence bit of LLR 0 of the same symbol, and LLRs 2 and up x. Kind 2 makes
+LLRs 2 and up x. An x LLR is output as zero. The LLRs of a punctured RE
+(section 6.8) that go to HARQ-ACK take ACK_KIND.
 
 6.3 HARQ classification
 -----------------------
@@ -510,8 +603,8 @@ as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
 job is reported failed. Payload bursts issued before a payload error response
 arrives complete normally.
 
-After every payload and HARQ write-back response of the job has returned,
-the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
+After every payload, HARQ write-back and UCI write response of the job has
+returned, the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
 strobe set. Bytes 7, 16 to 31 and those past 32 + C are zero. C is at most
 160, so a record takes at most six beats (192 bytes) and never leaves its
 256-byte aligned block. Jobs with C = 0 do not wait for write-back responses,
@@ -551,6 +644,8 @@ Bit  Flag          Set when
                    bursts of the job were not issued
 8    ABORTED       the job was aborted
 9    NEW_DATA      the job was combined as new data
+10   UCI_WR_ERR    a UCI write returned an error; later UCI bursts
+                   of the job were not issued
 ===  ============  ==================================================
 
 After the record's write response the job retires: ``COMPLETED_COUNT``
@@ -560,6 +655,70 @@ at retirement if the job's packet has been taken, and otherwise when the
 packet has been dropped (section 4.2). A record write error also sets
 ``STATUS.RECORD_ERR`` and ``IRQ_STATUS.RECORD_ERR``, and the next job
 continues.
+
+6.8 UCI multiplexing
+--------------------
+
+With ``UCI_EN`` set, the packet's REs are classed as UL-SCH, HARQ-ACK,
+CSI part 1 or CSI part 2 by the rule of TS 38.212 section 6.2.7, stated here
+in the block's terms. The REs of a symbol are numbered in packet order, which
+is ascending subcarrier order. The hops are taken in order, and within a
+hop the symbols in order. Four steps class the REs of each symbol, each out
+of its own available set:
+
+========  =============  ==============  =====================================
+Step      Count per hop  First symbol    Available REs of the symbol
+========  =============  ==============  =====================================
+A         Q'_A(h)        l_ACK(h)        every UCI RE (M_UCI(l) REs)
+B         Q'_CSI1(h)     l_CSI(h)        UCI REs not taken by A
+C         Q'_CSI2(h)     l_CSI(h)        UCI REs not taken by B, nor by A
+                                         with ACK_MODE = 2
+D         Q'_D(h)        l_ACK(h)        REs taken by A (ACK_MODE = 1 only)
+========  =============  ==============  =====================================
+
+A step with r REs still to place in the hop and M REs available in the
+symbol takes none when r = 0, every available RE when r >= M, and otherwise
+the available REs at positions j * floor(M / r) for j = 0 to r - 1 of its
+available set. Step A with ACK_MODE = 1 reserves REs, step A with
+ACK_MODE = 2 takes HARQ-ACK REs, B takes CSI part 1 and C takes CSI part 2.
+Every RE of the packet not taken by HARQ-ACK, CSI part 1 or CSI part 2 is a
+UL-SCH RE, including the data REs of DMRS symbols and the reserved REs that
+C did not take. Step D punctures: an RE it takes carries HARQ-ACK, and the
+UL-SCH or CSI part 2 RE that it replaces is given zero LLRs, so both
+sequences keep their lengths.
+
+The multiplexed codeword is the packet's LLRs in RE order (section 5). The
+UL-SCH LLRs, in the same order and with zero LLRs at punctured REs, form the
+codeword of sections 4.1 and 6.4, NL * Qm * N_RE_SCH LLRs long. The LLRs of
+each UCI class, in the same order, form that class's sequence of G_ACK,
+G_CSI1 or G_CSI2 LLRs. Every class's LLRs are descrambled as in section 6.2.
+
+6.9 UCI output
+--------------
+
+The UCI LLRs are written, one signed byte each in sequence order, to the UCI
+buffer. HARQ-ACK starts at UCI_ADDR, CSI part 1 at the first 32-byte boundary
+at or after the end of HARQ-ACK, and CSI part 2 at the first 32-byte boundary
+at or after the end of CSI part 1. A class of zero LLRs takes no space. The
+writes use ID 4, bursts of up to 16 beats that start on a 32-byte beat
+boundary and never cross 4 KB, and byte strobes only on a class's last beat,
+which carry exactly the bytes of the class. No other byte of memory is
+written. The bursts of one class are in address order, and the classes of a
+job may interleave.
+
+A UCI write that returns an error (section 2.2) sets ``UCI_WR_ERR`` in the
+record. A UCI burst of the job whose AWVALID rises more than 2 cycles after
+the error response is never issued, and the job's remaining UCI LLRs are
+dropped. As in section 6.5, the bound grows by one for every cycle the
+response waits behind an earlier write response and every cycle the burst's
+address waits behind another address on the AW channel. Decoding, the
+payload and the record go on. An aborted job issues no UCI burst whose
+AWVALID rises more than 4 cycles after the ABORT write response, with the
+same growth for waits on the AW channel, bursts already issued complete,
+and its remaining UCI LLRs are dropped. A job's UCI writes and its payload writes have no
+order between them. The record is written only after every UCI write
+response of the job has returned. A short packet's padding REs are classed
+like any others, so UCI regions that fall in them receive zero LLRs.
 
 7. Ordering rules
 =================
@@ -584,6 +743,8 @@ a later job                                     later retransmission becomes new
                                                 data with HARQ_LOST when the error
                                                 or abort stopped any write-back
 Register read and write in the same cycle       read returns the old value
-Payload and HARQ write-back on AXI              interleaved by burst, never within
+Payload, HARQ write-back and UCI writes on AXI  interleaved by burst, never within
                                                 a burst; each ID in its own order
+UCI and payload writes of one job               no order between them; both
+                                                before the job's record
 ==============================================  ======================================

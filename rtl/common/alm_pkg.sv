@@ -91,6 +91,7 @@ package alm_pkg;
   localparam logic [AXI_ID_W-1:0] ID_HARQ_RD = 4'd1;
   localparam logic [AXI_ID_W-1:0] ID_HARQ_WR = 4'd2;
   localparam logic [AXI_ID_W-1:0] ID_OUT     = 4'd3;
+  localparam logic [AXI_ID_W-1:0] ID_UCI     = 4'd4;
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
 
@@ -111,6 +112,7 @@ package alm_pkg;
   localparam int FLAG_OUT_WR     = 7;
   localparam int FLAG_ABORTED    = 8;
   localparam int FLAG_NEW_DATA   = 9;
+  localparam int FLAG_UCI_WR     = 10;
 
   // ---------------------------------------------------------------------------
   // Job slot contents
@@ -535,6 +537,113 @@ package alm_pkg;
     logic                               last_cb;
     logic                               tb_crc_ok;
   } cb_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and UCI on PUSCH
+  // ---------------------------------------------------------------------------
+
+  localparam int DESC_WORDS  = 32;
+  localparam int DESC_BYTES  = DESC_WORDS * 4;
+  localparam int DESC_BEATS  = DESC_BYTES / AXI_STRB_W;
+  localparam int UCI_WORD0   = 16;
+  localparam int UCI_SYMBOLS = 14;
+  localparam int SYMB_W      = 4;
+  localparam int SYM_RE_W    = 12;
+  localparam int UCI_Q_W     = 16;
+  localparam int UCI_BYTES_W = 22;
+  localparam int UCI_HOPS    = 2;
+
+  // RE class; a punctured RE keeps the class that receives its zero LLRs
+  typedef enum logic [1:0] {
+    UCI_CLASS_SCH  = 2'd0,
+    UCI_CLASS_ACK  = 2'd1,
+    UCI_CLASS_CSI1 = 2'd2,
+    UCI_CLASS_CSI2 = 2'd3
+  } uci_class_t;
+
+  typedef enum logic [1:0] {
+    ACK_MODE_NONE     = 2'd0,
+    ACK_MODE_RESERVED = 2'd1,
+    ACK_MODE_FULL     = 2'd2
+  } ack_mode_t;
+
+  // small-payload kind, which sets the placeholders
+  typedef enum logic [1:0] {
+    UCI_KIND_NONE = 2'd0,
+    UCI_KIND_ONE  = 2'd1,
+    UCI_KIND_TWO  = 2'd2
+  } uci_kind_t;
+
+  // Step counts of one hop in REs per layer, and its symbol bounds
+  typedef struct packed {
+    logic [SYMB_W-1:0]  first;
+    logic [SYMB_W-1:0]  stop;
+    logic [SYMB_W-1:0]  l_ack;
+    logic [SYMB_W-1:0]  l_csi;
+    logic [UCI_Q_W-1:0] q_a;
+    logic [UCI_Q_W-1:0] q_b;
+    logic [UCI_Q_W-1:0] q_c;
+    logic [UCI_Q_W-1:0] q_d;
+  } uci_hop_t;
+
+  // UCI store entry, written by job setup for every slot it fills
+  typedef struct packed {
+    // job fields the UCI units need
+    logic                                 reject;
+    logic [NRE_W-1:0]                     n_re;
+    logic [NRE_W-1:0]                     n_re_sch;
+    logic [1:0]                           layers_minus_1;
+    logic [3:0]                           qm;
+    // descriptor words 16 to 27
+    logic                                 uci_en;
+    logic                                 fh;
+    logic [SYMB_W-1:0]                    n_symb;
+    ack_mode_t                            ack_mode;
+    uci_kind_t                            ack_kind;
+    uci_kind_t                            csi1_kind;
+    uci_kind_t                            csi2_kind;
+    logic [AXI_ADDR_W-1:0]                uci_addr;
+    logic [UCI_SYMBOLS-1:0][SYM_RE_W-1:0] sym_re;
+    logic [UCI_SYMBOLS-1:0]               sym_dmrs;
+    // derived at setup
+    uci_hop_t [UCI_HOPS-1:0]              hop;
+    logic [UCI_BYTES_W-1:0]               ack_bytes;
+    logic [UCI_BYTES_W-1:0]               csi1_bytes;
+    logic [UCI_BYTES_W-1:0]               csi2_bytes;
+  } uci_param_t;
+
+  // One tag per beat that leaves the layer demapper. A punctured beat's LLRs
+  // go to HARQ-ACK with ACK's kind, and cls takes its zero LLRs. sch_last
+  // marks the job's last beat towards the CB splitter, last its last beat.
+  typedef struct packed {
+    job_tag_t   job;
+    uci_class_t cls;
+    logic       punct;
+    uci_kind_t  kind;
+    logic [3:0] qm;
+    logic       sch_last;
+    logic       last;
+  } uci_tag_t;
+
+  // descrambler to UCI demultiplexer
+  typedef struct packed {
+    uci_tag_t  tag;
+    llr_beat_t beat;
+  } llr_tag_beat_t;
+
+  // UCI demultiplexer to UCI writer
+  typedef struct packed {
+    job_tag_t                      job;
+    uci_class_t                    cls;
+    logic [FE_CNT_W-1:0]           count;
+    logic [FE_LLRS-1:0][LLR_W-1:0] llr;
+  } uci_beat_t;
+
+  // UCI writer to output DMA, one per job in job order
+  typedef struct packed {
+    job_tag_t job;
+    logic     wr_err;
+  } uci_done_t;
 
   // ---------------------------------------------------------------------------
   // Helpers

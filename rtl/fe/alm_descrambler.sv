@@ -12,6 +12,7 @@ module alm_descrambler
           alm_slot_rd_if.reader    slot_rd,
           alm_slot_view_if.monitor slot_view,
           alm_stream_if.sink       llr_in,
+          alm_stream_if.sink       tag_in,
           alm_stream_if.source     llr_out
 );
 
@@ -191,19 +192,28 @@ module alm_descrambler
   // Stream
   // ---------------------------------------------------------------------------
 
-  llr_beat_t                 beat;
-  logic                      out_ready;
-  logic                      take;
-  lfsr_t                     x1;
-  lfsr_t                     x2;
-  lfsr_t                     x1_now;
-  lfsr_t                     x2_now;
-  logic      [  FE_LLRS-1:0] flip;
-  logic      [OutCountW-1:0] out_count;
+  llr_beat_t                     beat;
+  llr_tag_beat_t                 out_beat;
+  uci_tag_t                      in_tag;
+  logic                          out_ready;
+  logic                          pair_open;
+  logic                          take;
+  lfsr_t                         x1;
+  lfsr_t                         x2;
+  lfsr_t                         x1_now;
+  lfsr_t                         x2_now;
+  logic          [  FE_LLRS-1:0] flip;
+  logic          [  FE_LLRS-1:0] lane_flip;
+  logic          [  FE_LLRS-1:0] lane_zero;
+  logic          [OutCountW-1:0] out_count;
 
+  // A beat and its tag are taken together
   assign in_beat      = llr_in.data;
+  assign in_tag       = tag_in.data;
   assign head_ready   = stage_valid[Head] && (stage_job[Head] == in_beat.job);
-  assign llr_in.ready = out_ready && (!at_start || head_ready) && rst_n;
+  assign pair_open    = out_ready && (!at_start || head_ready) && rst_n;
+  assign llr_in.ready = pair_open && tag_in.valid;
+  assign tag_in.ready = pair_open && llr_in.valid;
   assign take         = llr_in.valid && llr_in.ready;
   assign start_take   = take && at_start;
 
@@ -226,18 +236,51 @@ module alm_descrambler
     end
   end
 
-  // Lanes past the count are left as they came
+  // ---------------------------------------------------------------------------
+  // Placeholders
+  // ---------------------------------------------------------------------------
+
+  // Every beat starts on a symbol, so lane n holds LLR n mod Qm of its symbol.
+  // A y lane takes the sequence bit of the lane before it, and x lanes go to
+  // zero.
+  function automatic int symbol_bit(logic [3:0] qm, int lane);
+    case (qm)
+      4'd2:    return lane % 2;
+      4'd4:    return lane % 4;
+      4'd6:    return lane % 6;
+      default: return lane % 8;
+    endcase
+  endfunction
+
   always_comb begin
-    beat = in_beat;
     for (int n = 0; n < FE_LLRS; n++) begin
-      if (flip[n] && (FE_CNT_W'(n) < in_beat.count)) begin
-        beat.llr[n] = -in_beat.llr[n];
+      lane_flip[n] = flip[n];
+      lane_zero[n] = (in_tag.kind != UCI_KIND_NONE) && (symbol_bit(in_tag.qm, n) >= 2);
+      if ((n > 0) && (in_tag.kind == UCI_KIND_ONE) && (symbol_bit(in_tag.qm, n) == 1)) begin
+        lane_flip[n] = flip[(n+FE_LLRS-1)%FE_LLRS];
       end
     end
   end
 
+  // Lanes past the count are left as they came
+  always_comb begin
+    beat = in_beat;
+    for (int n = 0; n < FE_LLRS; n++) begin
+      if (FE_CNT_W'(n) < in_beat.count) begin
+        if (lane_zero[n]) begin
+          beat.llr[n] = '0;
+        end else if (lane_flip[n]) begin
+          beat.llr[n] = -in_beat.llr[n];
+        end
+      end
+    end
+  end
+
+  assign out_beat.tag  = in_tag;
+  assign out_beat.beat = beat;
+
   alm_fifo #(
-      .WIDTH       ($bits(llr_beat_t)),
+      .WIDTH       ($bits(llr_tag_beat_t)),
       .DEPTH       (OutDepth),
       .FALL_THROUGH(1'b0)
   ) u_out_fifo (
@@ -245,7 +288,7 @@ module alm_descrambler
       .rst_n    (rst_n),
       .in_valid (take),
       .in_ready (out_ready),
-      .in_data  (beat),
+      .in_data  (out_beat),
       .out_valid(llr_out.valid),
       .out_ready(llr_out.ready),
       .out_data (llr_out.data),

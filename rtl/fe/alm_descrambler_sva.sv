@@ -7,27 +7,30 @@ module alm_descrambler_sva
 #(
     parameter int JUMP_STAGES = 8
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-          alm_slot_if.reader                 slots,
-          alm_slot_view_if.monitor               slot_view,
-    input logic                              in_valid,
-    input logic                              in_ready,
-    input llr_beat_t                         in_data,
-    input logic                              out_valid,
-    input logic                              out_ready,
-    input llr_beat_t                         out_data,
-    input logic                              take,
-    input logic                              start_take,
-    input llr_beat_t                         beat,
-    input logic                              at_start,
-    input logic                              head_ready,
-    input job_tag_t                          issue_job,
-    input logic                              issue,
-    input logic                              restart,
-    input logic              [JUMP_STAGES:0] stage_valid,
-    input logic              [JUMP_STAGES:1] stage_open,
-    input job_tag_t          [JUMP_STAGES:0] stage_job
+    input logic                                    clk,
+    input logic                                    rst_n,
+          alm_slot_if.reader                       slots,
+          alm_slot_view_if.monitor                 slot_view,
+    input logic                                    in_valid,
+    input logic                                    in_ready,
+    input llr_beat_t                               in_data,
+    input logic                                    tag_valid,
+    input logic                                    tag_ready,
+    input uci_tag_t                                tag_data,
+    input logic                                    out_valid,
+    input logic                                    out_ready,
+    input llr_tag_beat_t                           out_data,
+    input logic                                    take,
+    input logic                                    start_take,
+    input llr_beat_t                               beat,
+    input logic                                    at_start,
+    input logic                                    head_ready,
+    input job_tag_t                                issue_job,
+    input logic                                    issue,
+    input logic                                    restart,
+    input logic                    [JUMP_STAGES:0] stage_valid,
+    input logic                    [JUMP_STAGES:1] stage_open,
+    input job_tag_t                [JUMP_STAGES:0] stage_job
 );
 
   default clocking cb @(posedge clk);
@@ -50,6 +53,8 @@ module alm_descrambler_sva
   logic [         1:0] expected_symbols;
   logic                in_second;
   logic                sign_only;
+  logic                zero_lanes;
+  logic [         3:0] tag_qm;
 
   assign in_slot = tag_slot(in_data.job);
 
@@ -63,9 +68,16 @@ module alm_descrambler_sva
     expected_count = FE_CNT_W'(slot_view.param[in_slot].qm) * FE_CNT_W'(expected_symbols);
     expected_llrs  = CwW'(slot_view.param[in_slot].n_re) * CwW'(slot_view.param[in_slot].qm)
                    * CwW'({1'b0, layers_minus_1} + 3'd1);
+    tag_qm = (tag_data.qm == '0) ? 4'd8 : tag_data.qm;
     sign_only = 1'b1;
+    zero_lanes = 1'b1;
     for (int n = 0; n < FE_LLRS; n++) begin
-      if ((beat.llr[n] != in_data.llr[n]) && (beat.llr[n] != -in_data.llr[n])) begin
+      if ((tag_data.kind != UCI_KIND_NONE) && ((n % int'(tag_qm)) >= 2)
+          && (FE_CNT_W'(n) < in_data.count)) begin
+        if (beat.llr[n] != '0) begin
+          zero_lanes = 1'b0;
+        end
+      end else if ((beat.llr[n] != in_data.llr[n]) && (beat.llr[n] != -in_data.llr[n])) begin
         sign_only = 1'b0;
       end
     end
@@ -89,8 +101,9 @@ module alm_descrambler_sva
   // ---------------------------------------------------------------------------
 
   a_in_stable    : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
+  a_tag_stable   : assert property (tag_valid && !tag_ready |=> tag_valid && $stable(tag_data));
   a_out_stable   : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet  : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
+  a_reset_quiet  : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready && !tag_ready);
 
   // ---------------------------------------------------------------------------
   // Jobs and counts
@@ -113,6 +126,23 @@ module alm_descrambler_sva
                                              && (beat.last == in_data.last)
                                              && (beat.symbols == in_data.symbols));
   a_sign_only    : assert property (take |-> sign_only);
+
+  // ---------------------------------------------------------------------------
+  // Tags
+  // ---------------------------------------------------------------------------
+
+  a_tag_paired   : assert property ((tag_valid && tag_ready) == take);
+  a_tag_job      : assert property (take |-> tag_data.job == in_data.job);
+  a_tag_last     : assert property (take |-> tag_data.last == in_data.last);
+  a_tag_qm       : assert property (take |-> tag_data.qm == slot_view.param[in_slot].qm);
+  a_tag_kind     : assert property (take |-> tag_data.kind != 2'd3);
+  a_zero_lanes   : assert property (take |-> zero_lanes);
+  a_out_paired   : assert property (out_valid |-> out_data.tag.job == out_data.beat.job);
+
+  c_tag_waits    : cover property (tag_valid && !in_valid);
+  c_beat_waits   : cover property (in_valid && !tag_valid);
+  c_kind_one     : cover property (take && (tag_data.kind == UCI_KIND_ONE) && (tag_qm == 4'd8));
+  c_kind_two     : cover property (take && (tag_data.kind == UCI_KIND_TWO));
 
   c_job_start    : cover property (start_take);
   c_start_wait   : cover property (in_valid && at_start && !head_ready);

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_descrambler.py : Gold-sequence sign flips against the model
+# test_descrambler.py : Gold-sequence sign flips and placeholders
 # =============================================================================
 
 import cocotb
@@ -8,7 +8,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from alm_model import params as P
-from alm_model.frontend import c_init_of, descramble, gold_sequence
+from alm_model.frontend import c_init_of, gold_sequence
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import FlatSink, FlatSource, SlotTable, job_tag
@@ -26,6 +26,11 @@ OFFSET_MAX = (1 << 24) - 1
 JUMP_CYCLES = 9
 
 
+CLASSES = ("sch", "ack", "csi1", "csi2")
+CLASS_CODE = {"sch": 0, "ack": 1, "csi1": 2, "csi2": 3}
+KIND_NONE, KIND_ONE, KIND_TWO = 0, 1, 2
+
+
 class Sequences:
     """The model's Gold sequence of one scrambling identity, from c(0).
 
@@ -36,19 +41,37 @@ class Sequences:
     def __init__(self):
         self.cache = {}
 
-    def descramble(self, llrs, rnti, n_id, offset):
-        if offset + len(llrs) < 1 << 16:
-            return descramble(llrs, rnti, n_id, offset)
+    def bits(self, length, rnti, n_id, offset):
         c_init = c_init_of(rnti, n_id)
-        need = offset + len(llrs)
+        if offset + length < 1 << 16:
+            return gold_sequence(c_init, length, offset)
+        need = offset + length
         if len(self.cache.get(c_init, ())) < need:
             self.cache[c_init] = gold_sequence(c_init, max(need, OFFSET_MAX + 4096))
-        c = self.cache[c_init][offset:need]
-        llrs = np.asarray(llrs, dtype=np.int64)
-        return np.where(c == 1, -llrs, llrs)
+        return self.cache[c_init][offset:need]
 
 
 SEQUENCES = Sequences()
+
+
+def placeholders(llrs, c, kinds, qm):
+    """Descrambled LLRs with the placeholders of TS 38.211 section 6.3.1.1.
+
+    kinds gives the small-payload kind of every LLR. Within each symbol, LLR 0
+    is a coded bit. With kind 1, LLR 1 is a y, which repeats the scrambled bit
+    before it, so it is descrambled with c of LLR 0, and LLRs 2 and up are x,
+    whose scrambled value is fixed and carries nothing. Kind 2 makes LLRs 2
+    and up x. The x LLRs are output as zero.
+    """
+    llrs = np.asarray(llrs, dtype=np.int64)
+    c = np.asarray(c, dtype=np.int64)
+    position = np.arange(len(llrs)) % qm
+    sequence = c.copy()
+    y = (kinds == KIND_ONE) & (position == 1)
+    sequence[y] = c[np.flatnonzero(y) - 1]
+    out = np.where(sequence == 1, -llrs, llrs)
+    out[(kinds != KIND_NONE) & (position >= 2)] = 0
+    return out
 
 
 def pack_llrs(values):
@@ -67,19 +90,48 @@ def unpack_llrs(word, count):
 
 
 class Job:
-    def __init__(self, number, desc, draw, rejected=False, offset=0):
+    """One job's beats and tags. mix sets the share of REs given a UCI
+    class; every RE of the job is SCH with kind 0 when it is zero."""
+
+    def __init__(self, number, desc, draw, rejected=False, offset=0, mix=0.5):
         self.number = number
         self.tag = job_tag(number)
         self.params = P.derive(desc, p=P_BUILD)
         assert rejected or not self.params.param_err, self.params.errors
         self.rejected = rejected
         self.offset = offset
-        self.count = desc.layers * desc.qm
+        qm = desc.qm
+        self.count = desc.layers * qm
         self.llrs = np.array([draw.randint(-127, 127) for _ in range(self.count * desc.n_re)])
         # symbols per beat: three and four layers take two beats per RE
         pattern = {1: (1,), 2: (2,), 3: (2, 1), 4: (2, 2)}[desc.layers]
         self.symbols = [s for _ in range(desc.n_re) for s in pattern]
-        self.expected = SEQUENCES.descramble(self.llrs, desc.rnti, desc.n_id, offset)
+        self.tags = self._tags(desc, draw, len(pattern), mix)
+        kinds = np.repeat([t["kind"] for t in self.tags], [s * qm for s in self.symbols])
+        c = SEQUENCES.bits(len(self.llrs), desc.rnti, desc.n_id, offset)
+        self.expected = placeholders(self.llrs, c, kinds, qm)
+
+    def _tags(self, desc, draw, beats_per_re, mix):
+        kind_of = {name: draw.choice((KIND_NONE, KIND_ONE, KIND_TWO)) for name in CLASSES[1:]}
+        kind_of["sch"] = KIND_NONE
+        run = []
+        tags = []
+        for _ in range(desc.n_re):
+            # classes come in runs, as the mapping spaces them
+            if not run:
+                name = draw.choice(CLASSES[1:]) if draw.random() < mix else "sch"
+                run = [name] * draw.randint(1, 6)
+            name = run.pop()
+            punct = name in ("sch", "csi2") and mix > 0 and draw.random() < 0.25
+            kind = kind_of["ack"] if punct else kind_of[name]
+            for _ in range(beats_per_re):
+                tags.append({"job": self.tag, "cls": CLASS_CODE[name], "punct": int(punct),
+                             "kind": kind, "qm": desc.qm, "sch_last": 0, "last": 0})
+        tags[-1]["last"] = 1
+        sch = [index for index, t in enumerate(tags) if t["cls"] == 0]
+        if sch:
+            tags[sch[-1]]["sch_last"] = 1
+        return tags
 
     def word(self):
         values = P.job_param_fields(self.params)
@@ -98,15 +150,24 @@ class Job:
         return out
 
 
+TAG_FIELDS = ("job", "cls", "punct", "kind", "qm", "sch_last", "last")
+
+
 class Bench:
-    def __init__(self, dut, salt, gap=0.3, stall=0.3):
+    def __init__(self, dut, salt, gap=0.3, stall=0.3, tag_gap=None, mix=0.5):
         self.dut = dut
         self.draw = rng(salt)
+        self.mix = mix
         self.slots = SlotTable(dut)
         fields = {"job": "in_job", "symbols": "in_symbols", "count": "in_count", "llr": "in_llr",
                   "last": "in_last"}
         self.source = FlatSource(dut, "in_valid", "in_ready", fields, self.draw, gap)
-        out_fields = {"job": "out_job", "count": "out_count", "llr": "out_llr", "last": "out_last"}
+        tag_fields = {name: f"tag_{name}" for name in TAG_FIELDS}
+        self.tag_source = FlatSource(dut, "tag_valid", "tag_ready", tag_fields, self.draw,
+                                     gap if tag_gap is None else tag_gap)
+        out_fields = {"job": "out_job", "count": "out_count", "llr": "out_llr", "last": "out_last",
+                      "symbols": "out_symbols"}
+        out_fields.update({f"tag_{name}": f"out_tag_{name}" for name in TAG_FIELDS})
         self.sink = FlatSink(dut, "out_valid", "out_ready", out_fields, self.draw, stall)
         self.number = 0
 
@@ -114,10 +175,11 @@ class Bench:
         start_clock(self.dut.clk, reset_n=self.dut.rst_n)
         self.slots.idle()
         self.source.idle()
+        self.tag_source.idle()
         self.dut.out_ready.value = 0
         await reset(self.dut.clk, self.dut.rst_n)
         Watchdog(self.dut.clk, cycles).start()
-        ProgressCheck(self.dut.clk, handshakes(self.dut, "in_", "out_"), PROGRESS_LIMIT,
+        ProgressCheck(self.dut.clk, handshakes(self.dut, "in_", "tag_", "out_"), PROGRESS_LIMIT,
                       log=self.dut._log).start()
         self.sink.start()
 
@@ -129,21 +191,25 @@ class Bench:
         values.update(change)
         return P.Descriptor(**values)
 
-    def jobs(self, descs, rejected=(), offsets=None):
+    def jobs(self, descs, rejected=(), offsets=None, mix=None):
         out = []
         for position, desc in enumerate(descs):
             offset = offsets[position] if offsets else 0
-            out.append(Job(self.number, desc, self.draw, position in rejected, offset))
+            out.append(Job(self.number, desc, self.draw, position in rejected, offset,
+                           self.mix if mix is None else mix))
             self.number += 1
         return out
 
-    async def run(self, descs, rejected=(), offsets=None):
+    async def run(self, descs, rejected=(), offsets=None, mix=None):
         """Send the jobs in tag order and check every output beat."""
-        jobs = self.jobs(descs, rejected, offsets)
+        jobs = self.jobs(descs, rejected, offsets, mix)
         self.sink.beats.clear()
         feeder = cocotb.start_soon(self._feed(jobs))
+        tagger = cocotb.start_soon(self.tag_source.send(
+            [t for job in jobs if not job.rejected for t in job.tags]))
         await self._check(jobs)
         await feeder
+        await tagger
 
     async def _feed(self, jobs):
         for job in jobs:
@@ -181,7 +247,12 @@ class Bench:
             for index, beat in enumerate(seen):
                 assert beat["job"] == job.tag, f"job tag {beat['job']} for {job.tag}"
                 assert beat["count"] == job.symbols[index] * qm
+                assert beat["symbols"] == job.symbols[index]
                 assert beat["last"] == int(index == beats - 1), f"last flag at beat {index}"
+                for name in TAG_FIELDS:
+                    assert beat[f"tag_{name}"] == job.tags[index][name], (
+                        f"job {job.number} beat {index}: tag {name} {beat[f'tag_{name}']}, "
+                        f"sent {job.tags[index][name]}")
                 values.extend(unpack_llrs(beat["llr"], job.symbols[index] * qm))
             values = np.array(values)
             wrong = np.flatnonzero(values != job.expected)
@@ -263,17 +334,21 @@ async def reset_in_traffic(dut):
     job = Job(0, bench.descriptor(n_re=300), bench.draw, offset=0x345678)
     await bench.slots.load(0, job.word())
     feeder = cocotb.start_soon(bench.source.send(job.beats()))
+    tagger = cocotb.start_soon(bench.tag_source.send(job.tags))
     await ClockCycles(dut.clk, 137)
     feeder.cancel()
+    tagger.cancel()
     bench.sink.stop()
     bench.source.idle()
+    bench.tag_source.idle()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     bench.slots.reset()
     await ReadOnly()
     await FallingEdge(dut.clk)
     await ReadOnly()
-    assert int(dut.in_ready.value) == 0 and int(dut.out_valid.value) == 0, "ports active in reset"
+    assert (int(dut.in_ready.value) == 0 and int(dut.tag_ready.value) == 0
+            and int(dut.out_valid.value) == 0), "ports active in reset"
     await reset(dut.clk, dut.rst_n, cycles=2)
     bench.number = 0
     bench.sink.beats.clear()
@@ -334,6 +409,7 @@ async def first_beat_wait(bench, job):
     seen ready; return the cycles the beat waits, after sending the rest."""
     dut = bench.dut
     beats = job.beats()
+    tagger = cocotb.start_soon(bench.tag_source.send(job.tags))
     await bench.slots.load(job.number, job.word())
     for name, value in beats[0].items():
         bench.source.fields[name].value = value
@@ -345,6 +421,7 @@ async def first_beat_wait(bench, job):
         await FallingEdge(dut.clk)
         await ReadOnly()
     await bench.source.send(beats[1:])
+    await tagger
     return waited
 
 
@@ -371,9 +448,12 @@ async def back_to_back_at_full_rate(dut):
         await ClockCycles(dut.clk, JUMP_CYCLES + 4)
         counter = StallCounter(dut)
         beats = [beat for job in jobs if not job.rejected for beat in job.beats()]
+        tags = [tag for job in jobs if not job.rejected for tag in job.tags]
+        tagger = cocotb.start_soon(bench.tag_source.send(tags))
         feeder = cocotb.start_soon(bench.source.send(beats))
         await bench._check(jobs)
         await feeder
+        await tagger
         counter.stop()
         assert counter.taken == len(beats), f"round {round_index}: {counter.taken} of {len(beats)}"
         assert counter.stalls == 0, f"round {round_index}: {counter.stalls} stall cycles"
@@ -395,3 +475,32 @@ async def back_to_back_at_full_rate(dut):
     waited = await first_beat_wait(bench, job)
     await checker
     assert waited == JUMP_CYCLES + 1, f"first beat waited {waited} cycles behind a passed-over tag"
+
+
+@cocotb.test()
+async def placeholders_by_kind(dut):
+    """Every RE given a UCI class, kinds 1 and 2 at every modulation and layer
+    count, with punctured REs taking ACK's kind."""
+    bench = Bench(dut, 9, mix=1.0)
+    await bench.start()
+    descs = [bench.descriptor(mod=mod, layers_minus_1=layers - 1, n_re=bench.draw.randint(1, 120))
+             for mod in (1, 2, 3, 4) for layers in (1, 2, 3, 4)]
+    offsets = [bench.draw.choice((0, bench.draw.randint(1, OFFSET_MAX))) for _ in descs]
+    jobs_before = bench.number
+    await bench.run(descs, offsets=offsets)
+    assert bench.number == jobs_before + len(descs)
+
+
+@cocotb.test()
+async def tags_early_and_late(dut):
+    """Tags far ahead of their beats, then beats far ahead of their tags, and
+    jobs without UCI whose tags are all SCH with kind 0."""
+    bench = Bench(dut, 10, stall=0.2)
+    await bench.start()
+    for gap, tag_gap in ((0.8, 0.0), (0.0, 0.8)):
+        bench.source.gap = gap
+        bench.tag_source.gap = tag_gap
+        descs = [bench.descriptor(n_re=bench.draw.randint(1, 60)) for _ in range(10)]
+        await bench.run(descs, mix=0.6)
+    bench.source.gap = bench.tag_source.gap = 0.3
+    await bench.run([bench.descriptor() for _ in range(4)], mix=0.0)

@@ -28,6 +28,7 @@ rr/alm_rr_bind.sv
 fe/alm_layer_demap_sva.sv
 fe/alm_soft_demap_sva.sv
 fe/alm_descrambler_sva.sv
+fe/alm_uci_demux_sva.sv
 fe/alm_cb_split_sva.sv
 fe/alm_fe_bind.sv
 ldpc/alm_ldpc_seq_sva.sv

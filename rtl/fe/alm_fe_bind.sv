@@ -80,3 +80,24 @@ bind alm_cb_split alm_cb_split_sva u_alm_cb_split_sva (
     .push_cb      (beat.cb),
     .push_cb_last (beat.last)
 );
+
+bind alm_uci_demux alm_uci_demux_sva u_alm_uci_demux_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (llr_in.valid),
+    .in_ready (llr_in.ready),
+    .in_data  (llr_in.data),
+    .sch_valid(sch_out.valid),
+    .sch_ready(sch_out.ready),
+    .sch_data (sch_out.data),
+    .uci_valid(uci_out.valid),
+    .uci_ready(uci_out.ready),
+    .uci_data (uci_out.data),
+    .sch_room (sch_room),
+    .uci_room (uci_room),
+    .sch_push (sch_push),
+    .uci_push (uci_push),
+    .sch_beat (sch_beat),
+    .uci_beat (uci_beat),
+    .second   (second)
+);

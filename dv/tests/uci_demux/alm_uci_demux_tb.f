@@ -1,0 +1,2 @@
++incdir+../../../rtl/common
+alm_uci_demux_tb.sv

@@ -47,6 +47,9 @@ bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (
     .status_job    (cb_status.data.job),
     .status_cb     (cb_status.data.cb),
     .status_last_cb(cb_status.data.last_cb),
+    .uci_valid     (uci_done.valid),
+    .uci_ready     (uci_done.ready),
+    .uci_data      (uci_done.data),
     .front_tag     (front_tag),
     .front_bytes   (slot_view.param[tag_slot(front_tag)].tbs[TBS_W-1:3]),
     .issue_payload (issue_kind == WR_PAYLOAD),
@@ -54,6 +57,8 @@ bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (
     .issue_job     (issue_job),
     .line_count    (line_count),
     .pend_out_valid(pend_out_valid),
+    .rec_grant     (rec_grant),
+    .rec_tag       (rec_tag),
     .retire_valid  (retire.valid),
     .retire_job    (retire.job)
 );

@@ -15,6 +15,7 @@ module alm_out_dma
           alm_slot_view_if.monitor slot_view,
           alm_stream_if.sink       payload,
           alm_stream_if.sink       cb_status,
+          alm_stream_if.sink       uci_done,
           alm_axi_wr_if.master     out_wr,
           alm_retire_if.source     retire
 );
@@ -323,6 +324,9 @@ module alm_out_dma
   logic                  rec_req;
   logic                  rec_grant;
 
+  logic                  uci_seen;
+  logic                  uci_err;
+
   assign rec_slot = tag_slot(rec_tag);
   assign rec_tag_next = rec_grant ? tag_next(rec_tag) : rec_tag;
   assign record_rd.slot = rst_n ? tag_slot(rec_tag_next) : '0;
@@ -330,7 +334,7 @@ module alm_out_dma
   assign rec_no_write = record_rd.fields.no_record;
 
   // The burst walker has moved past the job once its tag differs
-  assign rec_req = record_full && (burst_tag != rec_tag) && (pending[rec_slot] == '0)
+  assign rec_req = record_full && uci_seen && (burst_tag != rec_tag) && (pending[rec_slot] == '0)
                    && (rec_no_write || slots.wb_done[rec_slot]
                        || (record_rd.fields.c == '0));
 
@@ -342,6 +346,27 @@ module alm_out_dma
     end
   end
 
+  // UCI reports come one per job in job order, so the one taken while the
+  // record walker waits is that of its own job
+  assign uci_done.ready = rst_n && !uci_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uci_seen <= 1'b0;
+      uci_err  <= 1'b0;
+    end else if (rec_grant) begin
+      uci_seen <= 1'b0;
+      uci_err  <= 1'b0;
+    end else if (uci_done.valid && uci_done.ready) begin
+      uci_seen <= 1'b1;
+      uci_err  <= uci_done.data.wr_err;
+    end
+  end
+
+  // The report's tag is checked by the bound checker only
+  logic [SEQ_W-1:0] unused_uci_job;
+  assign unused_uci_job = uci_done.data.job;
+
   status_t rec_flags;
 
   always_comb begin
@@ -349,6 +374,7 @@ module alm_out_dma
     rec_flags[FLAG_TB_CRC_OK] = rec_flags[FLAG_TB_CRC_OK] || rec_tb_crc_ok;
     rec_flags[FLAG_OUT_WR]    = rec_flags[FLAG_OUT_WR] || out_err[rec_slot];
     rec_flags[FLAG_ABORTED]   = rec_flags[FLAG_ABORTED] || slots.abort[rec_slot];
+    rec_flags[FLAG_UCI_WR]    = rec_flags[FLAG_UCI_WR] || uci_err;
   end
 
   // ===========================================================================

@@ -5,42 +5,47 @@
 module alm_out_dma_sva
   import alm_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
+    input logic                       clk,
+    input logic                       rst_n,
     // write channels
-    input logic                      aw_valid,
-    input logic                      aw_ready,
-    input logic     [AXI_ADDR_W-1:0] aw_addr,
-    input logic     [ AXI_LEN_W-1:0] aw_len,
-    input logic                      w_valid,
-    input logic                      w_ready,
-    input logic     [AXI_DATA_W-1:0] w_data,
-    input logic     [AXI_STRB_W-1:0] w_strb,
-    input logic                      w_last,
-    input logic                      b_valid,
-    input logic                      b_ready,
+    input logic                       aw_valid,
+    input logic                       aw_ready,
+    input logic      [AXI_ADDR_W-1:0] aw_addr,
+    input logic      [ AXI_LEN_W-1:0] aw_len,
+    input logic                       w_valid,
+    input logic                       w_ready,
+    input logic      [AXI_DATA_W-1:0] w_data,
+    input logic      [AXI_STRB_W-1:0] w_strb,
+    input logic                       w_last,
+    input logic                       b_valid,
+    input logic                       b_ready,
     // payload and status intake
-    input logic                      payload_valid,
-    input logic                      payload_ready,
-    input job_tag_t                  payload_job,
-    input logic     [           3:0] payload_bytes,
-    input logic                      payload_last,
-    input logic                      status_valid,
-    input logic                      status_ready,
-    input job_tag_t                  status_job,
-    input logic     [      CB_W-1:0] status_cb,
-    input logic                      status_last_cb,
-    input job_tag_t                  front_tag,
-    input logic     [     TBS_W-4:0] front_bytes,
+    input logic                       payload_valid,
+    input logic                       payload_ready,
+    input job_tag_t                   payload_job,
+    input logic      [           3:0] payload_bytes,
+    input logic                       payload_last,
+    input logic                       status_valid,
+    input logic                       status_ready,
+    input job_tag_t                   status_job,
+    input logic      [      CB_W-1:0] status_cb,
+    input logic                       status_last_cb,
+    input logic                       uci_valid,
+    input logic                       uci_ready,
+    input uci_done_t                  uci_data,
+    input job_tag_t                   front_tag,
+    input logic      [     TBS_W-4:0] front_bytes,
     // issue state
-    input logic                      issue_payload,
-    input logic                      issue_record,
-    input job_tag_t                  issue_job,
-    input logic     [           4:0] line_count,
-    input logic                      pend_out_valid,
+    input logic                       issue_payload,
+    input logic                       issue_record,
+    input job_tag_t                   issue_job,
+    input logic      [           4:0] line_count,
+    input logic                       pend_out_valid,
+    input logic                       rec_grant,
+    input job_tag_t                   rec_tag,
     // retirement
-    input logic                      retire_valid,
-    input job_tag_t                  retire_job
+    input logic                       retire_valid,
+    input job_tag_t                   retire_job
 );
 
   localparam int PageBytes = 4096;
@@ -56,7 +61,9 @@ module alm_out_dma_sva
   logic w_fire;
   logic payload_fire;
   logic status_fire;
+  logic uci_fire;
 
+  assign uci_fire     = uci_valid && uci_ready;
   assign aw_fire      = aw_valid && aw_ready;
   assign w_fire       = w_valid && w_ready;
   assign payload_fire = payload_valid && payload_ready;
@@ -71,9 +78,11 @@ module alm_out_dma_sva
   logic     [    CB_W-1:0] next_cb;
   job_tag_t                next_record;
   job_tag_t                next_retire;
+  job_tag_t                next_uci;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      next_uci    <= '0;
       beats_owed  <= '0;
       job_bytes   <= '0;
       next_cb     <= '0;
@@ -93,6 +102,9 @@ module alm_out_dma_sva
       end
       if (retire_valid) begin
         next_retire <= tag_next(retire_job);
+      end
+      if (uci_fire) begin
+        next_uci <= tag_next(next_uci);
       end
     end
   end
@@ -140,6 +152,19 @@ module alm_out_dma_sva
                                       |-> (issue_job - next_record) < SEQ_W'(JOB_SLOTS));
   a_retire_order   : assert property (retire_valid |-> retire_job == next_retire);
 
+  // ===========================================================================
+  // UCI reports
+  // ===========================================================================
+
+  a_uci_stable     : assert property (uci_valid && !uci_ready |=> uci_valid && $stable(uci_data));
+  a_uci_order      : assert property (uci_fire |-> uci_data.job == next_uci);
+  a_uci_own_job    : assert property (uci_fire |-> uci_data.job == rec_tag);
+  a_record_waits   : assert property (rec_grant |-> next_uci == tag_next(rec_tag));
+
+  c_uci_late       : cover property (uci_fire ##1 rec_grant);
+  c_uci_early      : cover property (uci_fire ##[4:$] rec_grant);
+  c_uci_error      : cover property (uci_fire && uci_data.wr_err);
+
   // verilog_format: on
 
   // ===========================================================================
@@ -157,7 +182,8 @@ module alm_out_dma_sva
   end
 
   // Each job retires once, in job order, none skipped
-  a_retire_sequence : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
+  a_retire_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                        retire_valid |-> retire_job == retire_expected);
 
 endmodule

@@ -33,6 +33,10 @@
 //   status_iterations   in   5              iterations used
 //   status_last_cb      in   1              last CB of the job
 //   status_tb_crc_ok    in   1              TB CRC passed (last CB only)
+//   uci_valid           in   1              UCI report valid, one per job in job order
+//   uci_ready           out  1              UCI report ready
+//   uci_job             in   4              job tag
+//   uci_wr_err          in   1              a UCI write of the job returned an error
 //   m_axi_awid          out  4              always 3
 //   m_axi_awaddr        out  40             burst address
 //   m_axi_awlen         out  8              beats minus one
@@ -90,6 +94,11 @@ module alm_out_dma_tb
     input  logic [    ITER_W-1:0] status_iterations,
     input  logic                  status_last_cb,
     input  logic                  status_tb_crc_ok,
+    // UCI reports
+    input  logic                  uci_valid,
+    output logic                  uci_ready,
+    input  logic [     SEQ_W-1:0] uci_job,
+    input  logic                  uci_wr_err,
     // AXI4 write master
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -182,6 +191,13 @@ module alm_out_dma_tb
       .rst_n(rst_n)
   );
 
+  alm_stream_if #(
+      .T(uci_done_t)
+  ) uci_done (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   assign payload.valid             = payload_valid;
   assign payload_ready             = payload.ready;
   assign payload.data.job          = payload_job;
@@ -198,6 +214,11 @@ module alm_out_dma_tb
   assign cb_status.data.iterations = status_iterations;
   assign cb_status.data.last_cb    = status_last_cb;
   assign cb_status.data.tb_crc_ok  = status_tb_crc_ok;
+
+  assign uci_done.valid            = uci_valid;
+  assign uci_ready                 = uci_done.ready;
+  assign uci_done.data.job         = uci_job;
+  assign uci_done.data.wr_err      = uci_wr_err;
 
   // ===========================================================================
   // AXI4 write master
@@ -256,6 +277,7 @@ module alm_out_dma_tb
       .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
+      .uci_done (uci_done),
       .out_wr   (out_wr),
       .retire   (retire)
   );

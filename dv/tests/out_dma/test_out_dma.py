@@ -31,7 +31,10 @@ INPUTS = ("param_we", "param_slot", "param_data", "status_we", "status_slot", "s
           "slot_ready", "slot_lap", "slot_abort", "slot_wb_done", "payload_valid", "payload_job",
           "payload_data", "payload_bytes", "payload_last", "status_valid", "status_job",
           "status_cb", "status_crc_ok", "status_skipped", "status_iterations", "status_last_cb",
-          "status_tb_crc_ok")
+          "status_tb_crc_ok", "uci_valid", "uci_job", "uci_wr_err")
+
+# Record status flag UCI_WR_ERR (Interface specification, section 6.7)
+UCI_WR_ERR = 1 << 10
 
 
 # =============================================================================
@@ -99,6 +102,8 @@ class Job:
     out_error: bool = False
     record_error: bool = False
     wb_delay: int = 0
+    uci_delay: int = 0
+    uci_error: bool = False
     aborted: bool = False
     expected_record: bytes = b""
     seen: dict = field(default_factory=dict)
@@ -157,6 +162,7 @@ def expected_record(job):
     status = job.slot_status | (record.TB_CRC_OK if job.tb_crc_ok else 0)
     status |= record.OUT_WR_ERR if job.out_error else 0
     status |= record.ABORTED if job.aborted else 0
+    status |= UCI_WR_ERR if job.uci_error else 0
     rec = record.Record(status, job.params.desc_index, job.params.desc.tbs,
                         job.params.desc.user_tag, job.statuses)
     return rec.to_bytes()
@@ -195,7 +201,8 @@ class Bench:
         self.ram.w_channel.set_pause_generator(pause_generator(self.draw, self.w_busy))
         await reset(dut.clk, dut.rst_n, cycles=5)
         ResponseIds(dut, read=False).start()
-        channels = handshakes(dut, "payload_", "status_", "m_axi_aw", "m_axi_w", "m_axi_b")
+        channels = handshakes(dut, "payload_", "status_", "uci_", "m_axi_aw", "m_axi_w",
+                              "m_axi_b")
         ProgressCheck(dut.clk, channels + [dut.retire_valid], PROGRESS_LIMIT, log=dut._log).start()
         cocotb.start_soon(self.axi_monitor())
         cocotb.start_soon(self.retire_monitor())
@@ -302,6 +309,7 @@ class Bench:
             dut.slot_wb_done.value = int(dut.slot_wb_done.value) | (1 << slot)
         self.slot_free[slot] = False
         self.jobs_by_slot[slot] = job
+        job.seen["loaded"] = self.cycle
 
     async def free(self, job):
         slot = job.tag % SLOTS
@@ -362,10 +370,26 @@ class Bench:
             await self.hold(dut.status_valid, dut.status_ready)
         job.seen["input_done"] = self.cycle
 
+    async def report_uci(self, jobs):
+        """One UCI report per job in job order: at once when the job's slot is
+        live, or uci_delay cycles after its input has been sent."""
+        dut = self.dut
+        for job in jobs:
+            while "loaded" not in job.seen or (job.uci_delay and "input_done" not in job.seen):
+                await FallingEdge(dut.clk)
+            for _ in range(job.uci_delay):
+                await FallingEdge(dut.clk)
+            dut.uci_valid.value = 1
+            dut.uci_job.value = job.tag % TAGS
+            dut.uci_wr_err.value = int(job.uci_error)
+            await self.hold(dut.uci_valid, dut.uci_ready)
+            job.seen["uci"] = self.cycle
+
     # sequence
     async def run(self, jobs, ahead=6, busy=0.3, first_now=False):
         for job in jobs:
             self.prefill(job)
+        self.tasks.append(cocotb.start_soon(self.report_uci(jobs)))
         active = deque()
         for number, job in enumerate(jobs):
             while not self.slot_free[job.tag % SLOTS] or len(active) >= ahead:
@@ -432,8 +456,13 @@ class Bench:
                 after = self.ram.read(job.record_address + len(expected), 256 - len(expected))
                 if after != bytes([FILL]) * len(after):
                     self.errors.append(f"{name}: bytes written past the record")
-            # record after its payload responses and the write-back done level
+            # record after its payload responses, the write-back done level
+            # and the job's UCI report
             record_aw = [e for e, a, _ in self.aw_log if a == job.record_address]
+            if "uci" not in job.seen:
+                self.errors.append(f"{name}: UCI report never taken")
+            elif job.seen.get("retire", -1) <= job.seen["uci"]:
+                self.errors.append(f"{name}: retired before its UCI report was taken")
             if job.params.no_record:
                 if record_aw or self.ram.read(job.record_address, 256) != bytes([FILL]) * 256:
                     self.errors.append(f"{name}: a job without a record wrote one")
@@ -446,6 +475,8 @@ class Bench:
                 self.errors.append(f"{name}: payload burst after the record burst")
             if "wb_done" in job.seen and record_aw[0] <= job.seen["wb_done"]:
                 self.errors.append(f"{name}: record written before write-back done")
+            if record_aw[0] <= job.seen.get("uci", record_aw[0]):
+                self.errors.append(f"{name}: record written before its UCI report")
 
     async def settle(self, cycles=50):
         for _ in range(cycles):
@@ -570,15 +601,20 @@ async def reset_in_traffic(dut):
     """A reset with payload and record bursts in flight, then jobs from tag 0 loaded in the first cycle."""
     bench = Bench(dut, 8)
     await bench.start()
+    next_tag = 0
     for round_number, cycles in enumerate((300, 1200, 60)):
         base = 100 + 20 * round_number
-        early = [make_job(n, bench.np_draw, base + n, tbs=20496) for n in range(4)]
+        # the early jobs follow the tags the unit has reached, so that each
+        # round's reset finds bursts in flight
+        early = [make_job((next_tag + n) % TAGS, bench.np_draw, base + n, tbs=20496)
+                 for n in range(4)]
         task = cocotb.start_soon(bench.run(early))
         for _ in range(cycles):
             await FallingEdge(dut.clk)
         await bench.reset_in_traffic(task)
         jobs = [make_job(n, bench.np_draw, base + 10 + n) for n in range(5)]
         await bench.run(jobs, first_now=True)
+        next_tag = 5
         await bench.settle()
         bench.check(jobs)
     bench.verdict([])
@@ -615,3 +651,31 @@ async def records_up_to_160_cbs(dut):
     await bench.run(jobs)
     await bench.settle()
     bench.verdict(jobs)
+
+
+@cocotb.test()
+async def records_wait_for_uci_reports(dut):
+    """Reports long after the payload, a UCI write error flagged in the record
+    of its own job only, and a rejected and a recordless job whose reports
+    come late and hold their retirement."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    draw = bench.np_draw
+    jobs = [make_job(0, draw, 400, tbs=1000), make_job(1, draw, 401, tbs=8000),
+            make_rejected_job(2, draw, 402), make_job(3, draw, 403, tbs=256),
+            make_rejected_job(4, draw, 404, no_record=True), make_job(5, draw, 405, tbs=3824),
+            make_job(6, draw, 406, tbs=25104), make_job(7, draw, 407, tbs=24)]
+    delays = (900, 0, 700, 1500, 600, 0, 50, 400)
+    for job, delay in zip(jobs, delays):
+        job.uci_delay = delay
+    jobs[1].uci_error = True
+    jobs[3].uci_error = True
+    jobs[6].uci_error = True
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+    # a report that comes long after the payload sets when the record leaves
+    for job in (jobs[0], jobs[3]):
+        record_aw = next(e for e, a, _ in bench.aw_log if a == job.record_address)
+        assert record_aw - job.seen["uci"] < 20, (
+            f"job {job.tag}: record {record_aw - job.seen['uci']} cycles after its report")

@@ -6,8 +6,10 @@ import ast
 import functools
 import math
 import re
-from dataclasses import InitVar, dataclass, fields
+from dataclasses import InitVar, dataclass, field, fields
 from pathlib import Path
+
+from . import uci
 
 PKG_PATH = Path(__file__).resolve().parents[3] / "rtl" / "common" / "alm_pkg.sv"
 
@@ -37,6 +39,11 @@ CB_MAX = 160
 MAX_LAYERS = 4
 MAX_COMBINE = 15
 DEFAULT_P = 384
+
+DESC_WORDS = 32
+DESC_BYTES = 4 * DESC_WORDS
+UCI_WORD0 = 16
+UCI_SYMBOLS = 14
 
 
 def lifting_set(zc):
@@ -72,6 +79,19 @@ class Descriptor:
     record_addr: int = 0
     user_tag: int = 0
     scr_offset: int = 0
+    uci_en: int = 0
+    fh: int = 0
+    n_symb: int = 0
+    ack_mode: int = 0
+    ack_kind: int = 0
+    csi1_kind: int = 0
+    csi2_kind: int = 0
+    q_ack: int = 0
+    q_rvd: int = 0
+    q_csi1: int = 0
+    q_csi2: int = 0
+    uci_addr: int = 0
+    symbols: list = field(default_factory=list)     # (REs per layer, DMRS) per symbol
     two_layers: InitVar[int] = None
 
     def __post_init__(self, two_layers):
@@ -88,7 +108,7 @@ class Descriptor:
         return (self.layers_minus_1 & 3) + 1
 
     def pack(self):
-        words = [0] * 16
+        words = [0] * DESC_WORDS
         words[0] = self.tbs & 0xFFFFFF
         words[1] = ((self.n_re & 0xFFFF) | (self.bg2 & 1) << 16
                     | (self.layers_minus_1 & 1) << 17 | (self.layers_minus_1 >> 1 & 1) << 23
@@ -97,21 +117,39 @@ class Descriptor:
         words[2] = (self.zc & 0x1FF) | (self.ctx & 0x3F) << 16
         words[3] = self.tbs_lbrm & 0xFFFFFF
         words[4] = (self.rnti & 0xFFFF) | (self.n_id & 0x3FF) << 16
-        for index, address in ((5, self.softbuf_addr), (7, self.out_addr), (9, self.record_addr)):
+        for index, address in ((5, self.softbuf_addr), (7, self.out_addr), (9, self.record_addr),
+                               (19, self.uci_addr)):
             words[index] = address & 0xFFFFFFFF
             words[index + 1] = (address >> 32) & 0xFF
         words[11] = self.user_tag & 0xFFFFFFFF
         words[12] = self.scr_offset & 0xFFFFFF
+
+        # UCI section
+        words[16] = ((self.uci_en & 1) | (self.fh & 1) << 1 | (self.n_symb & 0xF) << 4
+                     | (self.ack_mode & 3) << 8 | (self.ack_kind & 3) << 10
+                     | (self.csi1_kind & 3) << 12 | (self.csi2_kind & 3) << 14)
+        words[17] = (self.q_ack & 0xFFFF) | (self.q_rvd & 0xFFFF) << 16
+        words[18] = (self.q_csi1 & 0xFFFF) | (self.q_csi2 & 0xFFFF) << 16
+        for symbol, (res, dmrs) in enumerate(self.symbols[:UCI_SYMBOLS]):
+            entry = (res & 0xFFF) | (1 << 15 if dmrs else 0)
+            words[21 + symbol // 2] |= entry << (16 * (symbol % 2))
         return b"".join(w.to_bytes(4, "little") for w in words)
 
     @classmethod
     def unpack(cls, data):
-        words = [int.from_bytes(data[4 * n:4 * n + 4], "little") for n in range(16)]
+        """Fields of a descriptor; 64 bytes read as one without UCI."""
+        data = bytes(data) + bytes(max(0, DESC_BYTES - len(data)))
+        words = [int.from_bytes(data[4 * n:4 * n + 4], "little") for n in range(DESC_WORDS)]
 
         def address(index):
             return (words[index] | words[index + 1] << 32) & ((1 << 40) - 1)
 
         w1 = words[1]
+        w16 = words[16]
+        symbols = []
+        for symbol in range(UCI_SYMBOLS):
+            entry = words[21 + symbol // 2] >> (16 * (symbol % 2)) & 0xFFFF
+            symbols.append((entry & 0xFFF, entry >> 15 & 1))
         return cls(
             tbs=words[0] & 0xFFFFFF, n_re=w1 & 0xFFFF, bg2=w1 >> 16 & 1,
             layers_minus_1=(w1 >> 17 & 1) | (w1 >> 23 & 1) << 1,
@@ -119,7 +157,11 @@ class Descriptor:
             mod=w1 >> 24 & 7, iter_max=w1 >> 27 & 31, zc=words[2] & 0x1FF, ctx=words[2] >> 16 & 0x3F,
             tbs_lbrm=words[3] & 0xFFFFFF, rnti=words[4] & 0xFFFF, n_id=words[4] >> 16 & 0x3FF,
             softbuf_addr=address(5), out_addr=address(7), record_addr=address(9), user_tag=words[11],
-            scr_offset=words[12] & 0xFFFFFF)
+            scr_offset=words[12] & 0xFFFFFF,
+            uci_en=w16 & 1, fh=w16 >> 1 & 1, n_symb=w16 >> 4 & 0xF, ack_mode=w16 >> 8 & 3,
+            ack_kind=w16 >> 10 & 3, csi1_kind=w16 >> 12 & 3, csi2_kind=w16 >> 14 & 3,
+            q_ack=words[17] & 0xFFFF, q_rvd=words[17] >> 16, q_csi1=words[18] & 0xFFFF,
+            q_csi2=words[18] >> 16, uci_addr=address(19), symbols=symbols)
 
 
 # =============================================================================
@@ -136,6 +178,8 @@ class JobParams:
     param_err: int = 0
     errors: tuple = ()
     no_record: int = 0
+    n_re_sch: int = 0
+    uci: object = None
     i_ls: int = 0
     c: int = 0
     l_cb: int = 0
@@ -268,14 +312,19 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     if out.ncb_free > 0:
         out.q0 %= out.ncb_free
 
+    # UCI section
+    out.uci = uci.derive(desc)
+    errors.extend(out.uci.errors)
+    out.n_re_sch = out.uci.n_re_sch
+
     # CB sizes
     if desc.n_re == 0:
         errors.append("N_RE")
-    elif desc.n_re < out.c:
+    elif out.n_re_sch < out.c:
         errors.append("N_RE_LT_C")
-    out.e0 = layers * qm * (desc.n_re // out.c)
-    out.e1 = layers * qm * -(-desc.n_re // out.c)
-    out.first_e1 = out.c - desc.n_re % out.c
+    out.e0 = layers * qm * (out.n_re_sch // out.c)
+    out.e1 = layers * qm * -(-out.n_re_sch // out.c)
+    out.first_e1 = out.c - out.n_re_sch % out.c
     if out.e1 > MAX_COMBINE * out.ncb_free:
         errors.append("E1")
 
@@ -465,7 +514,7 @@ def job_param_fields(params):
     }
     for f in fields(JobParams):
         if f.name in ("desc", "errors", "desc_index", "llr_clip", "ms_offset", "n", "k",
-                      "l_cb", "l_tb"):
+                      "l_cb", "l_tb", "uci", "n_re_sch"):
             continue
         value = getattr(params, f.name)
         values[f.name] = matrix_to_int(value) if f.name == "crc_azc" and value else value
@@ -485,3 +534,95 @@ def pack_job_param(values, p=DEFAULT_P, path=PKG_PATH):
 def unpack_job_param(word, p=DEFAULT_P, path=PKG_PATH):
     layout, _ = struct_layout("job_param_t", p, path)
     return {name: (word >> lsb) & ((1 << width) - 1) for name, lsb, width in layout}
+
+
+# =============================================================================
+# Nested packed types
+# =============================================================================
+
+def _package_types(p=DEFAULT_P, path=PKG_PATH):
+    """Packed typedefs of the package: name -> ("logic", width) or ("struct", members).
+
+    A member is (name, base type, array sizes), the outermost array first.
+    """
+    env = package_constants(p, path)
+    text = re.sub(r"//.*", "", Path(path).read_text())
+    types = {}
+    pattern = re.compile(r"typedef\s+(?:enum\s+(logic[^{]*)\{[^}]*\}|struct\s+packed\s*\{([^{}]*)\}"
+                         r"|(logic[^;{]*?))\s*(\w+)\s*;", re.S)
+    for match in pattern.finditer(text):
+        enum_base, body, logic_type, name = match.groups()
+        if body is None:
+            types[name] = ("logic", _type_width(enum_base or logic_type, env, {}))
+            continue
+        members = []
+        for line in body.split(";"):
+            line = " ".join(line.split())
+            if not line:
+                continue
+            member = re.fullmatch(r"(\w+)\s*((?:\[[^\]]+\]\s*)*)(\w+)", line)
+            base, dims, member_name = member.groups()
+            sizes = [_sv_expr(high.replace("/", "//"), env) - _sv_expr(low.replace("/", "//"), env) + 1
+                     for high, low in re.findall(r"\[([^\]:]+):([^\]]+)\]", dims)]
+            if base == "logic":
+                base = ("logic", sizes.pop() if sizes else 1)
+            members.append((member_name, base, sizes))
+        types[name] = ("struct", members)
+    return types
+
+
+def _width_of(base, sizes, types):
+    kind, detail = base if isinstance(base, tuple) else types[base]
+    width = detail if kind == "logic" else sum(_width_of(b, s, types) for _, b, s in detail)
+    return width * math.prod(sizes)
+
+
+def _pack_value(value, base, sizes, types):
+    # an integer stands for the whole field, a list for its elements (bits of a vector)
+    if not isinstance(value, (list, tuple, dict)):
+        return int(value) & ((1 << _width_of(base, sizes, types)) - 1)
+    if not sizes and isinstance(value, (list, tuple)):
+        return sum((int(bit) & 1) << index for index, bit in enumerate(value))
+    if sizes:
+        element = _width_of(base, sizes[1:], types)
+        word = 0
+        for index, item in enumerate(value):
+            word |= _pack_value(item, base, sizes[1:], types) << (index * element)
+        return word
+    kind, detail = base if isinstance(base, tuple) else types[base]
+    word = 0
+    for name, member_base, member_sizes in detail:
+        width = _width_of(member_base, member_sizes, types)
+        word = word << width | _pack_value(value.get(name, 0), member_base, member_sizes, types)
+    return word
+
+
+def _unpack_value(word, base, sizes, types):
+    if sizes:
+        element = _width_of(base, sizes[1:], types)
+        return [_unpack_value(word >> (index * element), base, sizes[1:], types)
+                for index in range(sizes[0])]
+    kind, detail = base if isinstance(base, tuple) else types[base]
+    if kind == "logic":
+        return word & ((1 << detail) - 1)
+    out = {}
+    top = _width_of(base, [], types)
+    for name, member_base, member_sizes in detail:
+        width = _width_of(member_base, member_sizes, types)
+        top -= width
+        out[name] = _unpack_value(word >> top, member_base, member_sizes, types)
+    return out
+
+
+def struct_width(name, p=DEFAULT_P, path=PKG_PATH):
+    return _width_of(name, [], _package_types(p, path))
+
+
+def pack_struct(name, values, p=DEFAULT_P, path=PKG_PATH):
+    """Packed value of a struct from nested dicts and lists (element 0 lowest);
+    missing fields are zero."""
+    return _pack_value(values, name, [], _package_types(p, path))
+
+
+def unpack_struct(name, word, p=DEFAULT_P, path=PKG_PATH):
+    return _unpack_value(word, name, [], _package_types(p, path))

@@ -32,10 +32,37 @@ def test_descriptor_round_trip():
             iter_max=draw.getrandbits(5), zc=draw.getrandbits(9), ctx=draw.getrandbits(6),
             tbs_lbrm=draw.getrandbits(24), rnti=draw.getrandbits(16), n_id=draw.getrandbits(10),
             softbuf_addr=draw.getrandbits(40), out_addr=draw.getrandbits(40),
-            record_addr=draw.getrandbits(40), user_tag=draw.getrandbits(32))
+            record_addr=draw.getrandbits(40), user_tag=draw.getrandbits(32),
+            scr_offset=draw.getrandbits(24), uci_en=draw.getrandbits(1), fh=draw.getrandbits(1),
+            n_symb=draw.getrandbits(4), ack_mode=draw.getrandbits(2), ack_kind=draw.getrandbits(2),
+            csi1_kind=draw.getrandbits(2), csi2_kind=draw.getrandbits(2),
+            q_ack=draw.getrandbits(16), q_rvd=draw.getrandbits(16), q_csi1=draw.getrandbits(16),
+            q_csi2=draw.getrandbits(16), uci_addr=draw.getrandbits(40),
+            symbols=[(draw.getrandbits(12), draw.getrandbits(1)) for _ in range(P.UCI_SYMBOLS)])
         data = desc.pack()
-        assert len(data) == 64
+        assert len(data) == P.DESC_BYTES == 128
         assert P.Descriptor.unpack(data) == desc
+
+
+def test_short_descriptor_reads_without_uci():
+    desc = descriptor(user_tag=0x1234)
+    back = P.Descriptor.unpack(desc.pack()[:64])
+    assert back.uci_en == 0 and back.user_tag == 0x1234 and back.pack() == desc.pack()
+
+
+def test_uci_bit_positions():
+    symbols = [(0xABC, 1), (0x123, 0), (0xFFF, 1)] + [(0, 0)] * 10 + [(0x456, 1)]
+    data = descriptor(uci_en=1, fh=1, n_symb=14, ack_mode=2, ack_kind=1, csi1_kind=2,
+                      csi2_kind=3, q_ack=0x1111, q_rvd=0x2222, q_csi1=0x3333, q_csi2=0x4444,
+                      uci_addr=0xCD_8765_4320, symbols=symbols).pack()
+    words = [int.from_bytes(data[4 * n:4 * n + 4], "little") for n in range(32)]
+    assert words[16] == 1 | 1 << 1 | 14 << 4 | 2 << 8 | 1 << 10 | 2 << 12 | 3 << 14
+    assert words[17] == 0x1111 | 0x2222 << 16 and words[18] == 0x3333 | 0x4444 << 16
+    assert words[19] == 0x87654320 and words[20] == 0xCD
+    assert words[21] == 0x8ABC | 0x0123 << 16
+    assert words[22] == 0x8FFF
+    assert words[27] == 0x8456 << 16
+    assert all(w == 0 for w in words[28:])
 
 
 def test_descriptor_bit_positions():
@@ -50,6 +77,7 @@ def test_descriptor_bit_positions():
     assert words[5] == 0x12345600 and words[6] == 0xAB
     assert words[11] == 0xCAFEF00D
     assert all(w == 0 for w in words[12:])
+    assert len(data) == P.DESC_BYTES
 
 
 # =============================================================================

@@ -2,9 +2,11 @@
 # frontend.py : layer demapping, soft demapping, descrambling, CB split
 # =============================================================================
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
+
+from . import uci
 
 AMPLITUDE = {2: 5793, 4: 2591, 6: 1264, 8: 628}
 SAMPLE_ONE = 8192
@@ -173,6 +175,49 @@ def descramble(llrs, rnti, n_id, offset=0):
     return np.where(c == 1, -llrs, llrs)
 
 
+def descramble_placeholders(llrs, sequence, kinds, qm):
+    """Descrambled LLRs with the placeholders of each LLR's small-payload kind.
+
+    LLR n is bit n mod Qm of its symbol. With kind 1 bit 1 is a y and takes the
+    sequence bit of bit 0, and with kind 1 or 2 bits 2 and up are x and give 0.
+    """
+    llrs = np.asarray(llrs, dtype=np.int64)
+    sequence = np.asarray(sequence)
+    kinds = np.broadcast_to(np.asarray(kinds), llrs.shape)
+    position = np.arange(len(llrs)) % qm
+    first = sequence[np.arange(len(llrs)) - position]
+    out = np.where(sequence == 1, -llrs, llrs)
+    y = (kinds == uci.KIND_ONE) & (position == 1)
+    out = np.where(y, np.where(first == 1, -llrs, llrs), out)
+    x = (kinds != uci.KIND_NONE) & (position >= 2)
+    return np.where(x, 0, out)
+
+
+def demultiplex(llrs, sequence, desc):
+    """UL-SCH codeword and the three UCI sequences of a multiplexed codeword.
+
+    A punctured RE gives its LLRs to HARQ-ACK, with ACK's placeholders, and zeros
+    to the UL-SCH or CSI part 2 sequence that holds it.
+    """
+    u = uci.derive(desc)
+    per_re = u.layers * u.qm
+    classes = uci.re_classes(desc)
+    cls = np.repeat(np.array([c for c, _ in classes], dtype=np.int64), per_re)
+    punct = np.repeat(np.array([p for _, p in classes], dtype=bool), per_re)
+    plain = np.where(np.asarray(sequence) == 1, -llrs, llrs)
+    kinds = np.where(punct, u.ack_kind, np.select(
+        [cls == uci.ACK, cls == uci.CSI1, cls == uci.CSI2],
+        [u.ack_kind, u.csi1_kind, u.csi2_kind], uci.KIND_NONE))
+    marked = descramble_placeholders(llrs, sequence, kinds, u.qm)
+    sch = np.where(punct, 0, plain)[cls == uci.SCH]
+    sequences = {
+        uci.ACK: marked[(cls == uci.ACK) | punct],
+        uci.CSI1: marked[cls == uci.CSI1],
+        uci.CSI2: np.where(punct, 0, marked)[cls == uci.CSI2],
+    }
+    return sch, sequences
+
+
 # =============================================================================
 # CB split
 # =============================================================================
@@ -204,16 +249,21 @@ def split_cbs(llrs, params):
 
 @dataclass
 class FrontEndResult:
-    llrs: np.ndarray
+    llrs: np.ndarray                # UL-SCH codeword, descrambled
     blocks: list
     input_short: bool
     input_long: bool
+    uci: dict = field(default_factory=dict)     # class -> descrambled UCI LLRs
 
 
 def front_end(beats, params):
-    """Beats of one packet to descrambled per-CB LLRs."""
+    """Beats of one packet to descrambled per-CB LLRs and UCI sequences."""
     desc = params.desc
     symbols, short, long = layer_demap(beats, desc.n_re, desc.layers)
     llrs = soft_demap(symbols, desc.qm, params.llr_clip)
-    llrs = descramble(llrs, desc.rnti, desc.n_id, desc.scr_offset)
-    return FrontEndResult(llrs, split_cbs(llrs, params), short, long)
+    if not desc.uci_en:
+        llrs = descramble(llrs, desc.rnti, desc.n_id, desc.scr_offset)
+        return FrontEndResult(llrs, split_cbs(llrs, params), short, long)
+    sequence = gold_sequence(c_init_of(desc.rnti, desc.n_id), len(llrs), desc.scr_offset)
+    sch, sequences = demultiplex(llrs, sequence, desc)
+    return FrontEndResult(sch, split_cbs(sch, params), short, long, sequences)

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import deseg, ldpc, record
+from . import deseg, ldpc, record, uci
 from .frontend import front_end
 from .harq import HarqTable
 from .params import derive
@@ -70,6 +70,38 @@ class CbResult:
 
 
 @dataclass
+class UciRegion:
+    """One class's LLR bytes in the UCI buffer.
+
+    exact is cleared when a UCI write error or an abort may leave bursts of
+    the job unwritten. Every burst starts on a 32-byte beat, so each beat of
+    such a region holds either the model's bytes or what was there before.
+    """
+    cls: int
+    address: int
+    data: bytes
+    exact: bool = True
+
+    def check(self, seen, before):
+        """Text naming the first beat of seen that this region does not allow."""
+        seen, before = bytes(seen), bytes(before)
+        if self.exact and seen == self.data:
+            return ""
+        for start in range(0, len(self.data), record.BEAT_BYTES):
+            part = slice(start, start + record.BEAT_BYTES)
+            if seen[part] == self.data[part]:
+                continue
+            if not self.exact and seen[part] == before[part]:
+                continue
+            first = start + next(i for i, (a, b) in enumerate(zip(seen[part], self.data[part]))
+                                 if a != b)
+            return (f"{uci.CLASS_NAMES[self.cls]} byte {first} of {len(self.data)} at "
+                    f"{self.address + first:#x}: expected {self.data[first:first + 8].hex()}, "
+                    f"seen {seen[first:first + 8].hex()}")
+        return ""
+
+
+@dataclass
 class JobResult:
     params: object
     status: int = 0
@@ -81,6 +113,7 @@ class JobResult:
     payload: bytes = b""
     tb_crc_ok: bool = False
     record: object = None
+    uci_regions: list = field(default_factory=list)       # UciRegion per class present
 
     @property
     def record_bytes(self):
@@ -114,13 +147,15 @@ class DecoderModel:
         self.harq.reset()
 
     def run_job(self, desc, beats, desc_index=0, read_errors=(), abort_from_cb=None,
-                write_errors=(), out_error=False):
+                write_errors=(), out_error=False, uci_error=()):
         """One job: read_errors names CBs whose prefetch fails; abort_from_cb
         is the first CB treated as skipped.
 
         write_errors names CBs whose write-back gets an error response. Such a
         CB is written in part, so its image goes to softbuf_cut and the model's
         memory keeps the old bytes. out_error is a payload write error.
+        uci_error names the UCI classes (uci.ACK, CSI1, CSI2) whose region holds
+        a burst that gets an error response; True stands for all three.
         """
         params = derive(desc, desc_index, self.llr_clip, self.ms_offset, self.p)
         result = JobResult(params)
@@ -157,6 +192,17 @@ class DecoderModel:
                 self.memory.write(address, image)
             cb.decode = ldpc.decode_buffer(cb.buffer, params)
 
+        # UCI buffer
+        failing = set(uci.UCI_CLASSES) if uci_error is True else set(uci_error or ())
+        uci_failed = False
+        for cls, address, length in params.uci.regions():
+            data = (np.asarray(front.uci[cls], dtype=np.int64) & 0xFF).astype(np.uint8).tobytes()
+            assert len(data) == length
+            result.uci_regions.append(UciRegion(cls, address, data))
+            uci_failed |= cls in failing
+        for region in result.uci_regions:
+            region.exact = not (aborted or uci_failed)
+
         complete = not aborted and not result.softbuf_cut
         self.harq.writeback_done(params, desc_index, complete=complete)
 
@@ -176,6 +222,7 @@ class DecoderModel:
         status |= record.HARQ_LOST if lost else 0
         status |= record.ABORTED if aborted else 0
         status |= record.NEW_DATA if as_new else 0
+        status |= record.UCI_WR_ERR if uci_failed else 0
         result.status = status
         result.record = record.Record(
             status, desc_index, desc.tbs, desc.user_tag,

@@ -10,7 +10,7 @@ import py3gpp
 from py3gpp.nrLDPCEncode import _encode_thangaraj, _load_basegraph
 from py3gpp.nrRateMatchLDPC import _rateMatch
 
-from . import crc
+from . import crc, uci
 from .basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS, base_graph
 from .frontend import Beat, SAMPLE_ONE
 from .params import Descriptor, derive
@@ -124,6 +124,9 @@ class Transmission:
     symbols: np.ndarray         # complex, codeword order, amplitude 1.0
     samples: np.ndarray         # (N_RE, layers, 2) int16 I and Q
     beats: list
+    uci_payload: dict = field(default_factory=dict)     # class -> payload bits
+    uci_coded: dict = field(default_factory=dict)       # class -> coded bits with X and Y
+    uci_punctured: dict = field(default_factory=dict)   # class -> mask of bits overwritten
 
 
 def rate_match(tb, params, cb):
@@ -205,23 +208,168 @@ def default_scale(mod, snr_db, resolution=2.0):
     return int(np.clip(round(resolution * AMPLITUDE[mod] / (4096 * noise)), 1, 255))
 
 
+# =============================================================================
+# UCI coded bits and multiplexing
+# =============================================================================
+
+X, Y = -1, -2
+
+
+def small_pattern(payload, qm):
+    """One period of the coded bits of a one- or two-bit payload (TS 38.212
+    sections 5.3.3.1 and 5.3.3.2), with X and Y for the placeholders."""
+    if len(payload) == 1:
+        return [int(payload[0]), Y] + [X] * (qm - 2)
+    c0, c1 = int(payload[0]), int(payload[1])
+    c2 = c0 ^ c1
+    pattern = []
+    for pair in ((c0, c1), (c2, c0), (c1, c2)):
+        pattern += list(pair) + [X] * (qm - 2)
+    return pattern
+
+
+def polar_coded(payload, length):
+    """CRC and py3gpp's polar encoder and rate matcher for payloads above 11 bits.
+
+    py3gpp's encoder takes N = 2^nmax and its rate matcher only repeats, so
+    nmax is the largest with 2^nmax <= length. The encoder sets no
+    parity-check bits and the rate matcher has no channel interleaver, so the
+    bits are a fixed polar codeword rather than the exact UCI coding. The
+    block never decodes them.
+    """
+    kind = "6" if len(payload) <= 19 else "11"
+    block = py3gpp.nrCRCEncode(np.asarray(payload, dtype=np.int64), kind)[:, 0]
+    nmax = min(10, int(np.floor(np.log2(length))))
+    if nmax < 5 or (1 << nmax) < len(block):
+        raise ValueError(f"{len(block)} bits do not fit a polar code within {length} bits")
+    encoded = py3gpp.nrPolarEncode(block, length, nmax=nmax, iil=False)
+    return np.asarray(py3gpp.nrRateMatchPolar(encoded, len(block), length), dtype=np.int64)
+
+
+def uci_coded_bits(payload_bits, length, qm, rng):
+    """Payload and coded bits of one UCI class of the given length.
+
+    One and two bits follow the small-payload patterns repeated to the length
+    (TS 38.212 section 5.4.3), three to eleven bits get random coded bits, and
+    longer payloads py3gpp's polar chain.
+    """
+    payload = rng.integers(0, 2, payload_bits).astype(np.int64)
+    if length == 0:
+        return payload, np.zeros(0, dtype=np.int64)
+    if payload_bits == 0:
+        raise ValueError(f"a class of {length} coded bits needs a payload")
+    if payload_bits <= 2:
+        coded = np.resize(np.array(small_pattern(payload, qm), dtype=np.int64), length)
+    elif payload_bits <= 11:
+        coded = rng.integers(0, 2, length).astype(np.int64)
+    else:
+        coded = polar_coded(payload, length)
+    return payload, coded
+
+
+def kind_of_bits(payload_bits):
+    return {1: uci.KIND_ONE, 2: uci.KIND_TWO}.get(payload_bits, uci.KIND_NONE)
+
+
+def multiplex(sch_bits, coded, desc):
+    """Multiplexed codeword RE by RE per the UCI mapping, and for each class
+    the mask of its bits that HARQ-ACK overwrote."""
+    u = uci.derive(desc)
+    per_re = u.layers * u.qm
+    classes = uci.re_classes(desc)
+    out = np.zeros(per_re * len(classes), dtype=np.int64)
+    sources = {uci.SCH: np.asarray(sch_bits, dtype=np.int64)}
+    sources.update({cls: np.asarray(coded.get(cls, ()), dtype=np.int64) for cls in uci.UCI_CLASSES})
+    used = {cls: 0 for cls in sources}
+    punctured = {cls: np.zeros(len(bits), dtype=bool) for cls, bits in sources.items()}
+    for index, (cls, punct) in enumerate(classes):
+        target = slice(index * per_re, (index + 1) * per_re)
+        if cls != uci.ACK:
+            start = used[cls]
+            out[target] = sources[cls][start:start + per_re]
+            used[cls] += per_re
+            if punct:
+                punctured[cls][start:start + per_re] = True
+        if cls == uci.ACK or punct:
+            start = used[uci.ACK]
+            out[target] = sources[uci.ACK][start:start + per_re]
+            used[uci.ACK] += per_re
+    for cls, bits in sources.items():
+        if used[cls] != len(bits):
+            raise AssertionError(f"{uci.CLASS_NAMES[cls]}: {used[cls]} bits placed of {len(bits)}")
+    return out, punctured
+
+
+def scramble_placeholders(bits, sequence):
+    """TS 38.211 section 6.3.1.1: x gives 1, y repeats the scrambled bit before."""
+    bits = np.asarray(bits, dtype=np.int64)
+    out = np.where(bits >= 0, (bits ^ np.asarray(sequence)) & 1, 1)
+    for n in np.flatnonzero(bits == Y):
+        out[n] = out[n - 1]
+    return out
+
+
+def check_uci_llrs(coded, llrs, punctured=None):
+    """Differences of a noiseless class's LLRs from its coded bits, as text.
+
+    Each LLR must favour its coded bit (negative for 1), be zero at an x and at
+    a punctured bit, and at a y favour the coded bit before.
+    """
+    coded = np.asarray(coded, dtype=np.int64)
+    llrs = np.asarray(llrs, dtype=np.int64)
+    if len(coded) != len(llrs):
+        return [f"{len(llrs)} LLRs for {len(coded)} coded bits"]
+    punctured = np.zeros(len(coded), dtype=bool) if punctured is None else np.asarray(punctured)
+    wanted = coded.copy()
+    for n in np.flatnonzero(coded == Y):
+        wanted[n] = coded[n - 1]
+    problems = []
+    for n in range(len(coded)):
+        if punctured[n] or coded[n] == X:
+            good = llrs[n] == 0
+        else:
+            good = llrs[n] < 0 if wanted[n] == 1 else llrs[n] > 0
+        if not good:
+            label = "punctured" if punctured[n] else {X: "x", Y: "y"}.get(int(coded[n]), "bit")
+            problems.append(f"LLR {n} ({label}, bit {wanted[n]}) is {llrs[n]}")
+            if len(problems) == 8:
+                break
+    return problems
+
+
 def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
-             scale=None, seed=1, tbs_lbrm=0, noise_layers=None, **desc_fields):
+             scale=None, seed=1, tbs_lbrm=0, noise_layers=None, uci_bits=None, **desc_fields):
     """Rate matching, scrambling, modulation and layer mapping to input beats.
 
     scale is one value or one per layer; noise_layers gives a per-layer SNR in
-    dB and overrides snr_db.
+    dB and overrides snr_db. With UCI fields in desc_fields, uci_bits gives the
+    payload size of each UCI class (uci.ACK, CSI1, CSI2) and sets its kind.
     """
     desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, layers_minus_1=layers - 1, rv=rv,
                       mod=mod, zc=tb.zc, rnti=rnti, n_id=n_id, tbs_lbrm=tbs_lbrm, **desc_fields)
+    uci_bits = dict(uci_bits or {})
+    if desc.uci_en:
+        desc.ack_kind = kind_of_bits(uci_bits.get(uci.ACK, 0))
+        desc.csi1_kind = kind_of_bits(uci_bits.get(uci.CSI1, 0))
+        desc.csi2_kind = kind_of_bits(uci_bits.get(uci.CSI2, 0))
     params = derive(desc)
     if params.param_err:
         raise ValueError(f"descriptor rejected: {params.errors}")
     qm = 2 * mod
     e_bits = [rate_match(tb, params, r) for r in range(params.c)]
     bits = np.concatenate(e_bits)
-    c = scrambling_sequence(rnti * (1 << 15) + n_id, len(bits), desc.scr_offset)
-    bits = bits ^ c
+    c = scrambling_sequence(rnti * (1 << 15) + n_id, layers * qm * n_re, desc.scr_offset)
+    payloads, coded, punctured = {}, {}, {}
+    if desc.uci_en:
+        draw = np.random.default_rng(seed + 7)
+        for cls in uci.UCI_CLASSES:
+            payloads[cls], coded[cls] = uci_coded_bits(
+                uci_bits.get(cls, 0), params.uci.class_bytes(cls), qm, draw)
+        bits, punctured = multiplex(bits, coded, desc)
+        punctured.pop(uci.SCH)
+        bits = scramble_placeholders(bits, c)
+    else:
+        bits = bits ^ c
     symbols = np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
 
     # Layer mapping (TS 38.211 section 6.3.1.3)
@@ -256,7 +404,7 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
                 beat.i1, beat.q1 = (int(v) for v in rng.integers(-32768, 32768, 2))
                 beat.scale1 = int(rng.integers(0, 256))
             beats.append(beat)
-    return Transmission(desc, e_bits, bits, symbols, samples, beats)
+    return Transmission(desc, e_bits, bits, symbols, samples, beats, payloads, coded, punctured)
 
 
 def n_re_for_rate(tb, rate, mod=1, layers=1):

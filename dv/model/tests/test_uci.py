@@ -5,10 +5,15 @@
 import random
 from collections import Counter
 
+import numpy as np
 import pytest
+from py3gpp.nrPRBS import nrPRBS
 
+from alm_model import frontend as F
 from alm_model import params as P
-from alm_model import uci
+from alm_model import record, uci
+from alm_model import vectors as V
+from alm_model.top import DecoderModel, UciRegion
 from alm_model.uci import ACK, CSI1, CSI2, SCH
 
 
@@ -401,3 +406,191 @@ def test_uci_param_round_trip():
                  "csi1_kind", "n_symb", "fh"):
         assert back[name] == values[name], name
     assert P.struct_width("uci_hop_t") == 4 * 4 + 4 * 16
+
+
+# =============================================================================
+# Placeholders and scrambling
+# =============================================================================
+
+C_INIT = 0x2345 * (1 << 15) + 77
+
+
+def literal_scrambling(bits, c):
+    """TS 38.211 section 6.3.1.1 bit by bit."""
+    out = []
+    for n, bit in enumerate(bits):
+        if bit == V.X:
+            out.append(1)
+        elif bit == V.Y:
+            out.append(out[n - 1])
+        else:
+            out.append((int(bit) + int(c[n])) % 2)
+    return np.array(out)
+
+
+@pytest.mark.parametrize("qm", [2, 4, 6, 8])
+@pytest.mark.parametrize("payload_bits", [1, 2])
+def test_placeholder_scrambling_against_prbs(qm, payload_bits):
+    draw = np.random.default_rng(qm * 10 + payload_bits)
+    length = qm * 60
+    _, coded = V.uci_coded_bits(payload_bits, length, qm, draw)
+    c = nrPRBS(C_INIT, length).astype(np.int64)
+    sent = V.scramble_placeholders(coded, c)
+    assert np.array_equal(sent, literal_scrambling(coded, c))
+
+    # noiseless LLRs of the sent bits, positive for 0
+    llrs = np.where(sent == 1, -1, 1) * draw.integers(1, 120, length)
+    kinds = uci.KIND_ONE if payload_bits == 1 else uci.KIND_TWO
+    sequence = F.gold_sequence(C_INIT, length)
+    assert np.array_equal(sequence, c)
+    out = F.descramble_placeholders(llrs, sequence, kinds, qm)
+    assert V.check_uci_llrs(coded, out) == []
+    assert np.count_nonzero(out == 0) == np.count_nonzero(coded == V.X)
+
+    # the same LLRs read without placeholders fail the check where there are any
+    plain = F.descramble_placeholders(llrs, sequence, uci.KIND_NONE, qm)
+    if payload_bits == 1 or qm > 2:
+        assert V.check_uci_llrs(coded, plain)
+
+
+def test_small_patterns():
+    # TS 38.212 tables 5.3.3.1-1 and 5.3.3.2-1
+    x, y = V.X, V.Y
+    assert V.small_pattern([1], 2) == [1, y]
+    assert V.small_pattern([0], 8) == [0, y, x, x, x, x, x, x]
+    assert V.small_pattern([1, 0], 2) == [1, 0, 1, 1, 0, 1]
+    assert V.small_pattern([1, 1], 4) == [1, 1, x, x, 0, 1, x, x, 1, 0, x, x]
+    assert V.small_pattern([0, 1], 6) == [0, 1, x, x, x, x, 1, 0, x, x, x, x, 1, 1, x, x, x, x]
+
+
+def test_polar_coded_bits():
+    draw = np.random.default_rng(4)
+    payload, coded = V.uci_coded_bits(20, 300, 2, draw)
+    assert len(coded) == 300 and set(np.unique(coded)) <= {0, 1}
+    # repetition of a 256-bit mother code
+    assert np.array_equal(coded[256:], coded[:44])
+    with pytest.raises(ValueError):
+        V.uci_coded_bits(40, 40, 2, draw)
+
+
+# =============================================================================
+# Front end and job model with UCI
+# =============================================================================
+
+FRAME = [(6, 1)] + [(24, 0)] * 5 + [(6, 1)] + [(24, 0)] * 5
+
+
+def uci_transmission(mod, layers, mode, bits, fh=1, q_ack=6, q_rvd=10, q_csi1=30, q_csi2=40,
+                     snr_db=None, seed=3):
+    tb = V.encode_tb(200, bg2=1, seed=seed)
+    n_re = sum(res for res, _ in FRAME)
+    return V.transmit(tb, n_re, mod=mod, layers=layers, uci_bits=bits, uci_en=1, fh=fh,
+                      n_symb=len(FRAME), symbols=FRAME, ack_mode=mode, q_ack=q_ack,
+                      q_rvd=q_rvd if mode == 1 else 0, q_csi1=q_csi1, q_csi2=q_csi2,
+                      uci_addr=0x1000, snr_db=snr_db, seed=seed)
+
+
+CASES = [
+    (1, 1, 1, {ACK: 1, CSI1: 20, CSI2: 5}, 1),
+    (2, 2, 2, {ACK: 5, CSI1: 2, CSI2: 1}, 0),
+    (4, 3, 1, {ACK: 2, CSI1: 1, CSI2: 2}, 1),
+    (3, 4, 2, {ACK: 40, CSI1: 3, CSI2: 1}, 1),
+    (2, 1, 1, {ACK: 2, CSI1: 12, CSI2: 0}, 0),
+]
+
+
+@pytest.mark.parametrize("mod, layers, mode, bits, fh", CASES)
+def test_noiseless_uci_chain(mod, layers, mode, bits, fh):
+    q_csi2 = 40 if bits[CSI2] else 0
+    tx = uci_transmission(mod, layers, mode, bits, fh=fh, q_csi2=q_csi2)
+    model = DecoderModel(p=384)
+    result = model.run_job(tx.desc, tx.beats)
+    assert result.tb_crc_ok and result.status == record.TB_CRC_OK | record.NEW_DATA
+    front = F.front_end(tx.beats, result.params)
+    u = result.params.uci
+    assert len(front.llrs) == layers * 2 * mod * u.n_re_sch
+    for cls in uci.UCI_CLASSES:
+        assert V.check_uci_llrs(tx.uci_coded[cls], front.uci[cls], tx.uci_punctured[cls]) == []
+    regions = {region.cls: region for region in result.uci_regions}
+    assert sorted(regions) == [cls for cls in uci.UCI_CLASSES if u.class_bytes(cls)]
+    address = 0x1000
+    for cls in sorted(regions):
+        region = regions[cls]
+        assert region.address == address and region.exact
+        assert np.array_equal(np.frombuffer(region.data, np.int8), front.uci[cls])
+        address = -(-(address + len(region.data)) // 32) * 32
+    punctured = sum(int(mask.sum()) for mask in tx.uci_punctured.values())
+    if mode == 1 and punctured:
+        assert not front.uci[CSI2][tx.uci_punctured[CSI2]].any()
+
+
+def test_punctured_uci_sch_llrs_are_zero():
+    tx = uci_transmission(1, 1, 1, {ACK: 2, CSI1: 5, CSI2: 5}, fh=0, q_rvd=40, q_ack=40,
+                          q_csi1=10, q_csi2=10)
+    params = P.derive(tx.desc)
+    front = F.front_end(tx.beats, params)
+    classes = uci.re_classes(tx.desc)
+    sch = [punct for cls, punct in classes if cls == SCH]
+    assert any(sch)
+    llrs = front.llrs.reshape(-1, 2)
+    assert not llrs[np.array(sch)].any() and np.all(llrs[~np.array(sch)] != 0)
+
+
+def test_noisy_uci_signs_mostly_right():
+    tx = uci_transmission(2, 2, 2, {ACK: 5, CSI1: 2, CSI2: 1}, snr_db=14.0)
+    result = DecoderModel(p=384).run_job(tx.desc, tx.beats)
+    front = F.front_end(tx.beats, result.params)
+    problems = V.check_uci_llrs(tx.uci_coded[ACK], front.uci[ACK])
+    assert len(problems) < 8
+
+
+def test_checker_catches_wrong_kind_and_order():
+    tx = uci_transmission(2, 1, 1, {ACK: 1, CSI1: 2, CSI2: 3}, fh=0)
+    params = P.derive(tx.desc)
+    front = F.front_end(tx.beats, params)
+    assert V.check_uci_llrs(tx.uci_coded[ACK], front.uci[ACK]) == []
+    assert V.check_uci_llrs(tx.uci_coded[ACK], -front.uci[ACK])
+    assert V.check_uci_llrs(tx.uci_coded[CSI1], front.uci[CSI1][::-1])
+    wrong = P.Descriptor(**{**tx.desc.__dict__, "ack_kind": uci.KIND_TWO})
+    assert V.check_uci_llrs(tx.uci_coded[ACK], F.front_end(tx.beats, P.derive(wrong)).uci[ACK])
+
+
+def test_uci_write_error_and_abort():
+    tx = uci_transmission(1, 1, 2, {ACK: 5, CSI1: 2, CSI2: 1})
+    good = DecoderModel(p=384).run_job(tx.desc, tx.beats)
+    failed = DecoderModel(p=384).run_job(tx.desc, tx.beats, uci_error=(CSI1,))
+    assert failed.status == good.status | record.UCI_WR_ERR
+    assert not any(region.exact for region in failed.uci_regions)
+    assert failed.payload == good.payload
+    aborted = DecoderModel(p=384).run_job(tx.desc, tx.beats, abort_from_cb=0)
+    assert aborted.status & record.ABORTED and not aborted.status & record.UCI_WR_ERR
+    assert not any(region.exact for region in aborted.uci_regions)
+
+    # a class without LLRs has no burst to fail
+    tx = uci_transmission(1, 1, 2, {ACK: 5, CSI1: 2, CSI2: 0}, q_csi2=0)
+    result = DecoderModel(p=384).run_job(tx.desc, tx.beats, uci_error=(CSI2,))
+    assert not result.status & record.UCI_WR_ERR and all(r.exact for r in result.uci_regions)
+
+
+def test_region_check():
+    region = UciRegion(CSI1, 0x2000, bytes(range(70)), exact=False)
+    guard = bytes([0xC3]) * 70
+    assert region.check(region.data, guard) == ""
+    assert region.check(guard[:32] + region.data[32:], guard) == ""
+    assert region.check(region.data[:33] + guard[33:], guard) != ""
+    region.exact = True
+    assert region.check(guard[:32] + region.data[32:], guard) != ""
+
+
+def test_short_packet_pads_uci_with_zeros():
+    tx = uci_transmission(1, 1, 2, {ACK: 5, CSI1: 2, CSI2: 1}, fh=0)
+    params = P.derive(tx.desc)
+    cut = len(tx.beats) - 30
+    front = F.front_end(tx.beats[:cut], params)
+    assert front.input_short
+    classes = uci.re_classes(tx.desc)
+    tail = [cls for cls, _ in classes[cut:]]
+    for cls in uci.UCI_CLASSES:
+        count = tail.count(cls) * 2
+        if count:
+            assert not front.uci[cls][-count:].any()

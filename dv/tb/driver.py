@@ -8,11 +8,14 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from alm_model import record
-from alm_model.params import Descriptor
+import numpy as np
+
+from alm_model import record, uci
+from alm_model.params import DESC_BYTES, Descriptor
 from alm_model.ratematch import cb_address
 from alm_model.scenario import Layout, predict
 from alm_model.top import DecoderModel
+from alm_model.vectors import check_uci_llrs
 
 from .axi import AxiMemory, RegisterMaster, StreamSource
 from .clock_reset import start_clock
@@ -41,12 +44,31 @@ CONFIG          = 0x038
 
 ENABLE = 1
 IRQ_DONE, IRQ_DESC_ERR, IRQ_RECORD_ERR = 1, 2, 4
-ID_VALUE = 0x414C4D01
+ID_VALUE = 0x414C4D02
+RING_ALIGN_MASK = 0xFFFF_FF80
 
 RECORD_GUARD = 0xEE
 PAYLOAD_GUARD = 0xC5
 SOFTBUF_STALE = 0x5A
+UCI_GUARD = 0x3C
 IGNORED_SALT = 0x1F11
+
+# guard bytes around a job's UCI regions, and a cap for rejected jobs whose
+# counts may be far out of range
+UCI_MARGIN = 64
+UCI_GUARD_LIMIT = 1 << 16
+
+
+def ring_address(layout, index):
+    return layout.ring_base + DESC_BYTES * index
+
+
+def uci_span(desc):
+    """[start, end) of a UCI job's regions with guard bytes on both sides."""
+    regions = uci.derive(desc).regions()
+    end = max((address + length for _, address, length in regions), default=desc.uci_addr)
+    start = desc.uci_addr - UCI_MARGIN
+    return start, min(end + UCI_MARGIN, start + UCI_GUARD_LIMIT)
 
 
 def idle_inputs(dut):
@@ -250,7 +272,7 @@ class Block:
         assert await regs.read_ok(ID) == ID_VALUE
         config = await regs.read_ok(CONFIG)
         assert config & 0x3FF == self.p, f"CONFIG.P {config & 0x3FF}, build expects {self.p}"
-        await regs.write_ok(RING_BASE_LO, self.layout.ring_base & 0xFFFFFFC0)
+        await regs.write_ok(RING_BASE_LO, self.layout.ring_base & RING_ALIGN_MASK)
         await regs.write_ok(RING_BASE_HI, self.layout.ring_base >> 32)
         await regs.write_ok(RING_SIZE, self.ring_size)
         await regs.write_ok(RING_HEAD, 0)
@@ -269,7 +291,9 @@ class Block:
         """Fill in the job's addresses, write its descriptor and predict it.
 
         With stale set, a new-data job's soft buffers are first filled with a
-        pattern that the block must neither read nor leave above hw_new.
+        pattern that the block must neither read nor leave above hw_new. A UCI
+        job's regions and the bytes around and between them are filled with a
+        guard pattern.
         """
         layout = self.layout
         number = self.number
@@ -279,13 +303,18 @@ class Block:
         desc.out_addr = job.extra.get("out_addr", layout.payload(number))
         desc.softbuf_addr = job.extra.get("softbuf_addr", layout.softbuf(desc.ctx))
         desc.user_tag = 0xA1C0_0000 | number
+        if desc.uci_en:
+            desc.uci_addr = job.extra.get("uci_addr", layout.uci(number))
         job.number = number
         job.index = self.tail
-        self.memory.write(layout.ring_base + 64 * self.tail, desc.pack())
+        self.memory.write(ring_address(layout, self.tail), desc.pack())
 
         # guards around the outputs, stale data in the soft buffers
         self.memory.write(desc.record_addr & ~0xFF, bytes([RECORD_GUARD]) * 256)
         self.memory.write(desc.out_addr, bytes([PAYLOAD_GUARD]) * (desc.tbs // 8 + 64))
+        if desc.uci_en:
+            start, end = uci_span(desc)
+            self.memory.write(start, bytes([UCI_GUARD]) * (end - start))
 
         self.model.llr_clip, self.model.ms_offset = self.llr_clip, self.ms_offset
         job.result = predict(self.model, desc, job.beats, job.index, **job.extra.get("faults", {}))
@@ -392,8 +421,46 @@ class Block:
                     if rest != bytes([SOFTBUF_STALE]) * len(rest):
                         errors.append(f"soft buffer at {address:#x} written above hw_new")
                         break
+        if desc.uci_en:
+            errors.extend(self.check_uci(job))
         if job.noiseless and not expected.status & record.PARAM_ERR and not expected.tb_crc_ok:
             errors.append("model: a noiseless TB failed its TB CRC")
+        return errors
+
+    def check_uci(self, job):
+        """UCI regions byte for byte, and the guard bytes around and between them.
+
+        A region that a UCI write error or an abort may have cut short is
+        checked beat by beat, each beat either written right or untouched. For
+        a noiseless job the model's own LLRs are also checked against the coded
+        bits that were sent.
+        """
+        errors = []
+        expected = job.result
+        start, end = uci_span(job.desc)
+        seen = self.memory.read(start, end - start)
+        covered = bytearray(end - start)
+        rejected = expected.status & record.PARAM_ERR
+        for region in [] if rejected else expected.uci_regions:
+            offset = region.address - start
+            length = len(region.data)
+            part = seen[offset:offset + length]
+            problem = region.check(part, bytes([UCI_GUARD]) * length)
+            if problem:
+                errors.append(f"UCI buffer: {problem}")
+            covered[offset:offset + length] = b"\x01" * length
+            tx = job.extra.get("tx")
+            if job.noiseless and tx is not None and expected.params.llr_clip:
+                llrs = np.frombuffer(region.data, dtype=np.int8)
+                problems = check_uci_llrs(tx.uci_coded[region.cls], llrs,
+                                          tx.uci_punctured.get(region.cls))
+                if problems:
+                    errors.append(f"model: noiseless {uci.CLASS_NAMES[region.cls]} LLRs differ "
+                                  f"from the coded bits: {problems[:2]}")
+        stray = [n for n in range(end - start) if not covered[n] and seen[n] != UCI_GUARD]
+        if stray:
+            errors.append(f"UCI buffer: {len(stray)} bytes outside the regions written, the first "
+                          f"at {start + stray[0]:#x}")
         return errors
 
     def check_all(self, jobs=None):

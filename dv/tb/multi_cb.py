@@ -6,13 +6,13 @@ import cocotb
 from cocotbext.axi import AxiResp
 
 from alm_model import record
-from alm_model.params import derive
+from alm_model.params import DESC_BYTES, derive
 from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 
 from .driver import (IRQ_DESC_ERR, IRQ_DONE, IRQ_RECORD_ERR, IRQ_STATUS, PAYLOAD_GUARD,
-                     RECORD_GUARD, RING_HEAD)
+                     RECORD_GUARD, RING_HEAD, ring_address)
 from .recovery import (ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RECORD_ERR, RESUME,
                        SKIP, STATUS, AwRaised, Harness, late_writebacks)
 
@@ -568,9 +568,9 @@ async def descriptor_error(harness, contexts, seed, shapes, command):
         harness.place(failing)
     for job in after:
         harness.place(job)
-    ring = block.layout.ring_base + 64 * failing.index
+    ring = ring_address(block.layout, failing.index)
     response = RESPONSES[seed % 2]
-    harness.memory.fail_reads(ring, ring + 64, response)
+    harness.memory.fail_reads(ring, ring + DESC_BYTES, response)
     await harness.post()
     for job in before + [failing] + after:
         await block.send(job)

@@ -15,7 +15,7 @@ from alm_model.scenario import SOFTBUF_BASE, SOFTBUF_STRIDE, predict
 
 from .axi import PortLog
 from .driver import (ABORT, CTRL, ENABLE, IRQ_DESC_ERR, IRQ_RECORD_ERR, IRQ_STATUS, PAYLOAD_GUARD,
-                     RECORD_GUARD, STATUS, Block)
+                     RECORD_GUARD, STATUS, Block, ring_address)
 from .seeds import rng
 
 BUSY, HALTED, DESC_ERR, RECORD_ERR = 1, 2, 4, 8
@@ -164,7 +164,9 @@ class Harness:
         desc.user_tag = 0xA1C0_0000 | number
         job.number = number
         job.index = block.tail
-        block.memory.write(block.layout.ring_base + 64 * block.tail, desc.pack())
+        if desc.uci_en:
+            desc.uci_addr = block.layout.uci(number)
+        block.memory.write(ring_address(block.layout, block.tail), desc.pack())
         block.memory.write(desc.record_addr, bytes([RECORD_GUARD]) * 256)
         block.memory.write(desc.out_addr, bytes([PAYLOAD_GUARD]) * (desc.tbs // 8 + 64))
         block.tail = (block.tail + 1) % block.ring_size
@@ -218,7 +220,7 @@ class Harness:
         layout = self.block.layout
         desc = job.desc
         out = {}
-        ring = layout.ring_base + 64 * job.index
+        ring = ring_address(layout, job.index)
         reads = [entry for entry in log.ar if entry[1] == DESC_ID]
         done = [entry for entry in log.r_last if entry[1] == DESC_ID]
         for n, (cycle, _, address, _) in enumerate(reads):

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import record
+from . import record, uci
 from .frontend import Beat, beats_per_re
 from .params import Descriptor, derive
 from .top import JobResult
@@ -23,21 +23,26 @@ PAYLOAD_BASE   = 0x0100_0000
 PAYLOAD_STRIDE = 0x0004_0000
 SOFTBUF_BASE   = 0x1000_0000
 SOFTBUF_STRIDE = 0x0080_0000
+UCI_BASE       = 0x30_0000_0000
+UCI_STRIDE     = 0x0010_0000
 
 
 @dataclass
 class Layout:
-    """Addresses of job n's record, payload and soft buffers.
+    """Addresses of job n's record, payload, UCI buffer and soft buffers.
 
-    Every job gets its own record and payload area, so a stray write of one
-    job lands where no other job's result is checked. Soft buffers are placed
-    by HARQ context.
+    Every job gets its own record, payload and UCI area, so a stray write of
+    one job lands where no other job's result is checked. Soft buffers are
+    placed by HARQ context. A skew moves each job's area by that many 32-byte
+    beats more than the job before, modulo 4 KB.
     """
     ring_base: int = RING_BASE
     record_base: int = RECORD_BASE
     payload_base: int = PAYLOAD_BASE
     softbuf_base: int = SOFTBUF_BASE
+    uci_base: int = UCI_BASE
     payload_skew: int = 0
+    uci_skew: int = 0
 
     def record(self, job):
         return self.record_base + job * RECORD_STRIDE
@@ -47,6 +52,9 @@ class Layout:
 
     def softbuf(self, ctx):
         return self.softbuf_base + ctx * SOFTBUF_STRIDE
+
+    def uci(self, job):
+        return self.uci_base + job * UCI_STRIDE + (self.uci_skew * 32 * job) % 4096
 
 
 # =============================================================================
@@ -89,6 +97,35 @@ def tb_job(tbs, bg2=0, zc=None, mod=1, layers=1, rv=0, rate=None, n_re=None, snr
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
     return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={2 * mod} "
                f"NL={layers} RV{rv}", tb=tb, noiseless=noiseless)
+
+
+def uci_job(tbs, symbols, fh=0, ack_bits=0, csi1_bits=0, csi2_bits=0, q_ack=0, q_rvd=0,
+            q_csi1=0, q_csi2=0, ack_mode=None, bg2=0, zc=None, mod=1, layers=1, rv=0,
+            snr_db=None, scale=None, noise_layers=None, seed=0, ctx=0, iter_max=8, et_en=0,
+            new_ctx=1, ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, name=""):
+    """One encoded TB with UCI multiplexed, on a symbol table of (REs, DMRS) pairs.
+
+    N_RE is the table's sum. ACK_MODE follows from ack_bits unless given: none
+    for 0, reserved REs for one or two bits, otherwise full. The transmission,
+    with the coded UCI bits, is kept in extra["tx"].
+    """
+    if ack_mode is None:
+        ack_mode = 0 if not ack_bits else 1 if ack_bits <= 2 else 2
+    tb = encode_tb(tbs, bg2=bg2, zc=zc, seed=seed)
+    n_re = sum(res for res, _ in symbols)
+    bits = {uci.ACK: ack_bits, uci.CSI1: csi1_bits, uci.CSI2: csi2_bits}
+    tx = transmit(tb, n_re, mod=mod, layers=layers, rv=rv, rnti=rnti, n_id=n_id, snr_db=snr_db,
+                  scale=scale, seed=seed + 1, noise_layers=noise_layers, iter_max=iter_max,
+                  et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx, scr_offset=scr_offset,
+                  tbs_lbrm=tbs_lbrm, uci_bits=bits, uci_en=1, fh=fh, n_symb=len(symbols),
+                  symbols=list(symbols), ack_mode=ack_mode, q_ack=q_ack, q_rvd=q_rvd,
+                  q_csi1=q_csi1, q_csi2=q_csi2)
+    noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
+    job = Job(tx.desc, tx.beats, name or f"A={tbs} UCI {ack_bits}/{csi1_bits}/{csi2_bits} bits "
+              f"Q'={q_ack}/{q_rvd}/{q_csi1}/{q_csi2} FH{fh} Qm={2 * mod} NL={layers}",
+              tb=tb, noiseless=noiseless)
+    job.extra["tx"] = tx
+    return job
 
 
 def raw_job(desc, beats=None, name=""):

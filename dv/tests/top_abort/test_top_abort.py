@@ -5,10 +5,10 @@
 import cocotb
 
 from alm_model import record
-from alm_model.params import Descriptor
+from alm_model.params import DESC_BYTES, Descriptor
 from alm_model.ratematch import cb_address
 from alm_model.scenario import raw_job, tb_job
-from tb.driver import IRQ_DESC_ERR, IRQ_STATUS
+from tb.driver import IRQ_DESC_ERR, IRQ_STATUS, ring_address
 from tb.recovery import ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, MARGIN, RESUME, STATUS, Harness
 from tb.seeds import rng
 
@@ -385,8 +385,8 @@ async def abort_all_while_halted(dut):
     later = [first_transmission(SHAPES[2], contexts.take(), 9520)]
     for job in jobs + [held] + later:
         harness.place(job)
-    ring = block.layout.ring_base + 64 * held.index
-    harness.memory.fail_reads(ring, ring + 64)
+    ring = ring_address(block.layout, held.index)
+    harness.memory.fail_reads(ring, ring + DESC_BYTES)
     await harness.post()
     for job in jobs + [held] + later:
         await block.send(job)

@@ -7,10 +7,11 @@ from cocotbext.axi import AxiResp
 
 from alm_model import record
 from alm_model.ratematch import cb_address, writeback_length
+from alm_model.params import DESC_BYTES
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 from tb.driver import (COMPLETED_COUNT, IRQ_DESC_ERR, IRQ_DONE, IRQ_ENABLE, IRQ_RECORD_ERR,
-                       IRQ_STATUS, PAYLOAD_GUARD, RECORD_GUARD, RING_HEAD)
+                       IRQ_STATUS, PAYLOAD_GUARD, RECORD_GUARD, RING_HEAD, ring_address)
 from tb.recovery import (BUSY, CTRL, DESC_ERR, ENABLE, HALTED, RECORD_ERR, RESUME, SKIP, STATUS,
                          Harness)
 
@@ -105,13 +106,15 @@ async def halted_at(harness, job, response, before):
 
     # nothing past the failed index is fetched while halted
     ring = block.layout.ring_base
-    fetched = len(harness.log.reads_of(ring, ring + 64 * block.ring_size, 0))
+    fetched = len(harness.log.reads_of(ring, ring_address(block.layout, block.ring_size), 0))
     await harness.wait_cycles(300)
-    assert len(harness.log.reads_of(ring, ring + 64 * block.ring_size, 0)) == fetched, \
+    assert len(harness.log.reads_of(ring, ring_address(block.layout, block.ring_size), 0)) \
+        == fetched, \
         "descriptor read while halted"
     assert await regs.read_ok(COMPLETED_COUNT) == before
     assert await regs.read_ok(RING_HEAD) == job.index
-    failed = hits(harness, "read", ring + 64 * job.index, ring + 64 * job.index + 64)
+    failed = hits(harness, "read", ring_address(block.layout, job.index),
+                  ring_address(block.layout, job.index + 1))
     assert failed and failed[-1][4] == response
 
     # the flags clear only by a write of one
@@ -136,9 +139,10 @@ async def descriptor_read_error_then_resume(dut):
         jobs = before + [failing] + after
         for job in jobs:
             harness.place(job)
-        # the second round fails the descriptor's second beat only
-        ring = block.layout.ring_base + 64 * failing.index
-        harness.memory.fail_reads(ring + 32 * round_, ring + 64, response)
+        # the second round fails the descriptor's last beat only
+        ring = ring_address(block.layout, failing.index)
+        first = ring + (DESC_BYTES - 32 if round_ else 0)
+        harness.memory.fail_reads(first, ring + DESC_BYTES, response)
         await harness.post()
         for job in jobs:
             await block.send(job)
@@ -177,8 +181,8 @@ async def descriptor_read_error_then_skip(dut):
         for job in [retx] + later:
             harness.place(job)
         # the second round fails the descriptor's first beat only
-        ring = block.layout.ring_base + 64 * written_off.index
-        harness.memory.fail_reads(ring, ring + 64 - 32 * round_, response)
+        ring = ring_address(block.layout, written_off.index)
+        harness.memory.fail_reads(ring, ring + (32 if round_ else DESC_BYTES), response)
         await harness.post()
         for job in [first] + others + [written_off, retx] + later:
             await block.send(job)

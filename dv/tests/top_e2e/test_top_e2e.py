@@ -7,6 +7,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from alm_model import record, top, vectors
+from alm_model.params import DESC_BYTES
 from alm_model.ratematch import cb_address
 from tb.axi import AxiMemory, RegisterMaster, StreamSource
 from tb.clock_reset import reset, start_clock
@@ -74,7 +75,7 @@ class Bench:
             desc.record_addr = RECORDS + index * 0x1000
             desc.user_tag = 0x5EED0000 + index
             slot = index % ring_size
-            memory.write(RING + 64 * slot, desc.pack())
+            memory.write(RING + DESC_BYTES * slot, desc.pack())
             memory.write(desc.out_addr - 64, bytes([FILL]) * (desc.tbs // 8 + 128))
             memory.write(desc.record_addr, bytes([FILL]) * 256)
             expected.append(self.model.run_job(desc, tx.beats, desc_index=slot))

@@ -273,7 +273,7 @@ Four-layer TB of 152 CBs, and 161 CBs rejected     job_ctrl, top_four_layer_larg
 Rejected jobs retiring before their late packets   job_ctrl, fe, top_rejected_ahead
 Row start step q + E/Qm of 2^15 or more            top_rr_row_wrap
 LLR_CLIP written next to a descriptor fetch        top_clip_boundary
-Fifteen-fold repetition onto a stored buffer      top_max_repetition
+Fifteen-fold repetition onto a stored buffer       top_max_repetition
 Largest E and Ncb at Zc = 384                      top_full_size_buffers (perf)
 ABORT of an index held by two jobs                 top_abort_same_index
 Status clear in the cycle the bit is set           top_w1c_race
@@ -281,7 +281,104 @@ Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
+UCI mapping worked by hand (section 3.1)           ``make model``
+UCI mapping set form against the step table        ``make model``
+UCI regions and the guard bytes around them        every top-level test with a UCI job
 =================================================  ==============================================
+
+3.1 UCI mapping cases
+---------------------
+
+The model maps UCI in the set form of TS 38.212 section 6.2.7, with the sets
+of UCI, reserved and UL-SCH REs per symbol and the counters of the standard
+in bits. ``make model`` compares it with the step table of interface
+specification section 6.8 on 400 random sections, and with the three cases
+below, which were worked by hand from the standard's text. Each RE is one
+letter in packet order: S for UL-SCH, A for HARQ-ACK, P for CSI part 1 and Q
+for CSI part 2, in lower case where HARQ-ACK of at most two bits punctures
+the RE.
+
+The first case checks the spacing d. It has four symbols, DMRS on symbol 0
+with 6 data REs and 12 REs on each other symbol, no hopping, HARQ-ACK of more
+than two bits with Q'_ACK = 5, Q'_CSI1 = 4 and Q'_CSI2 = 10. On symbol 1
+HARQ-ACK takes every second RE (d = floor(12 / 5) = 2), CSI part 1 takes the
+first four of the seven REs left (d = 1) and CSI part 2 the last three.
+Symbol 2 holds the other seven CSI part 2 REs (d = floor(12 / 7) = 1). The
+map is the same for NL = 1, 2 and 4 with Qm = 2, 4 and 8, because d depends
+on RE counts only. The map is given in the following table.
+
+======  ====  ==============
+Symbol  DMRS  REs
+======  ====  ==============
+0       yes   SSSSSS
+1       no    APAPAPAPAQQQ
+2       no    QQQQQQQSSSSS
+3       no    SSSSSSSSSSSS
+======  ====  ==============
+
+The second case checks the start symbols. It has ten symbols, DMRS on
+symbols 2 and 6 with 4 data REs each and 8 REs on every other symbol, and
+HARQ-ACK of more than two bits with Q'_ACK = 9 and Q'_CSI1 = 7. With hopping
+the hops are symbols 0 to 4 and 5 to 9, so CSI part 1 starts on symbols 0 and
+5, ahead of each hop's DMRS, and HARQ-ACK on symbols 3 and 7. The counts
+split as 4 and 5 REs for HARQ-ACK and 3 and 4 for CSI part 1. Without hopping
+CSI part 1 takes seven of the eight REs of symbol 0 (d = 1), and HARQ-ACK all
+of symbol 3 and RE 0 of symbol 4. The maps are given in the following table.
+
+======  ====  ==========  ==========
+Symbol  DMRS  With FH     Without FH
+======  ====  ==========  ==========
+0       no    PSPSPSSS    PPPPPPPS
+1       no    SSSSSSSS    SSSSSSSS
+2       yes   SSSS        SSSS
+3       no    ASASASAS    AAAAAAAA
+4       no    SSSSSSSS    ASSSSSSS
+5       no    PSPSPSPS    SSSSSSSS
+6       yes   SSSS        SSSS
+7       no    AAAAASSS    SSSSSSSS
+8, 9    no    SSSSSSSS    SSSSSSSS
+======  ====  ==========  ==========
+
+The derived values of the hopping map, with two layers and 16-QAM, are given
+in the next table and are checked the same way. N_RE is 72 and N_RE_SCH is
+56.
+
+============================  ==========  ==========
+Value                         Hop 1       Hop 2
+============================  ==========  ==========
+Symbols                       0 to 4      5 to 9
+l_ACK, l_CSI                  3, 0        7, 5
+Q'_A, Q'_CSI1                 4, 3        5, 4
+Capacity of steps A, B and C  16, 28, 25  24, 27, 23
+============================  ==========  ==========
+
+The third case checks puncturing by HARQ-ACK of at most two bits. It has
+three symbols, DMRS on symbol 0 without data REs and 12 REs on symbols 1 and
+2, with Q'_RVD = 6, Q'_ACK = 4, Q'_CSI1 = 4 and Q'_CSI2 = 2. The reserved REs
+of symbol 1 are REs 0, 2, 4, 6, 8 and 10 (d = 2). CSI part 1 takes REs 1, 3,
+5 and 7, the first four REs outside the reserved ones. CSI part 2 chooses
+among the eight UCI REs left, reserved ones included, at d = floor(8 / 2) = 4,
+which gives REs 0 and 8. HARQ-ACK then takes reserved REs 0, 2, 4 and 6
+(d = floor(6 / 4) = 1), so it punctures CSI part 2 at RE 0 and UL-SCH at REs
+2, 4 and 6. N_RE_SCH is 24 - 4 - 2 = 18, and the four punctured REs carry
+ACK_KIND. The map is given in the following table.
+
+======  ====  ==============
+Symbol  DMRS  REs
+======  ====  ==============
+0       yes   (none)
+1       no    qPsPsPsPQSSS
+2       no    SSSSSSSSSSSS
+======  ====  ==============
+
+The same tests check the placeholders of TS 38.211 section 6.3.1.1 with
+py3gpp's ``nrPRBS`` as the sequence. Coded bits of one- and two-bit payloads
+at every Qm are scrambled bit by bit as the standard writes it, and the
+model's descrambled LLRs must favour each coded bit, be zero at each x and
+favour the bit before at each y. Noiseless jobs of every modulation on one to
+four layers, with and without hopping and in both HARQ-ACK modes, must give
+UCI LLRs that pass the same check, which does not use the model's
+demultiplexer.
 
 4. Coverage
 ===========

@@ -79,6 +79,16 @@ class UciParams:
         return not self.errors
 
     @property
+    def q_a(self):
+        """Q'_A, the REs per layer of step A over both hops."""
+        return self.hop[0].q_a + self.hop[1].q_a
+
+    @property
+    def q_d(self):
+        """Q'_D, the REs per layer of step D over both hops."""
+        return self.hop[0].q_d + self.hop[1].q_d
+
+    @property
     def symbols(self):
         return min(self.n_symb, SYMBOLS)
 
@@ -285,8 +295,8 @@ def re_classes(desc):
         for i, g in enumerate(_bits_per_hop(nlqm * q, nlqm, hops)):
             if not g:
                 continue
-            sets = [[k for k in phi_uci[l] if not (reserved_out and k in phi_rvd[l])]
-                    for l in range(count)]
+            reserved = [set(phi_rvd[l]) if reserved_out else set() for l in range(count)]
+            sets = [[k for k in phi_uci[l] if k not in reserved[l]] for l in range(count)]
             l = starts[i][1]
             while l < count and len(sets[l]) <= 0:
                 l += 1

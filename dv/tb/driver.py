@@ -53,8 +53,8 @@ SOFTBUF_STALE = 0x5A
 UCI_GUARD = 0x3C
 IGNORED_SALT = 0x1F11
 
-# guard bytes around a job's UCI regions, and a cap for rejected jobs whose
-# counts may be far out of range
+# guard bytes around a job's UCI regions, and a cap for an invalid UCI
+# section, whose counts may be far out of range
 UCI_MARGIN = 64
 UCI_GUARD_LIMIT = 1 << 16
 
@@ -65,10 +65,12 @@ def ring_address(layout, index):
 
 def uci_span(desc):
     """[start, end) of a UCI job's regions with guard bytes on both sides."""
-    regions = uci.derive(desc).regions()
+    section = uci.derive(desc)
+    regions = section.regions()
     end = max((address + length for _, address, length in regions), default=desc.uci_addr)
     start = desc.uci_addr - UCI_MARGIN
-    return start, min(end + UCI_MARGIN, start + UCI_GUARD_LIMIT)
+    end += UCI_MARGIN
+    return start, end if section.valid else min(end, start + UCI_GUARD_LIMIT)
 
 
 def idle_inputs(dut):

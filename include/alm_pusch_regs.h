@@ -27,7 +27,7 @@
 #define ALM_REG_MS_OFFSET        0x034u
 #define ALM_REG_CONFIG           0x038u
 
-#define ALM_ID_VALUE             0x414C4D01u
+#define ALM_ID_VALUE             0x414C4D02u
 
 /* -------------------------------------------------------------------------- */
 /* Register fields                                                            */
@@ -48,6 +48,8 @@
 #define ALM_IRQ_DESC_ERR         (1u << 1)
 #define ALM_IRQ_RECORD_ERR       (1u << 2)
 
+#define ALM_RING_BASE_LO_MASK    0xFFFFFF80u
+
 #define ALM_ABORT_INDEX_MASK     0xFFFFu
 #define ALM_ABORT_ALL            (1u << 31)
 
@@ -59,10 +61,10 @@
 #define ALM_CONFIG_HARQ_CTX(v)   (((v) >> 16) & 0xFFu)
 
 /* -------------------------------------------------------------------------- */
-/* Descriptor, 64 bytes, 64-byte aligned ring                                 */
+/* Descriptor, 128 bytes, 128-byte aligned ring                               */
 /* -------------------------------------------------------------------------- */
 
-#define ALM_DESC_BYTES           64u
+#define ALM_DESC_BYTES           128u
 #define ALM_CB_MAX               160u
 
 #define ALM_MOD_QPSK             1u
@@ -84,7 +86,14 @@ typedef struct {
   uint32_t record_hi;
   uint32_t user_tag;
   uint32_t scr_offset;    /* [23:0] first scrambling-sequence bit            */
-  uint32_t reserved[3];
+  uint32_t reserved0[3];
+  uint32_t uci;           /* see ALM_UCI_* below, 0 for a job without UCI    */
+  uint32_t uci_ack;       /* [15:0] Q_ACK, [31:16] Q_RVD                     */
+  uint32_t uci_csi;       /* [15:0] Q_CSI1, [31:16] Q_CSI2                   */
+  uint32_t uci_lo;        /* 32-byte aligned                                 */
+  uint32_t uci_hi;
+  uint32_t symbol[7];     /* two SYMBOL entries per word, see ALM_UCI_SYMBOL */
+  uint32_t reserved1[4];
 } alm_desc_t;
 
 /* Every reserved descriptor bit must be written as zero */
@@ -107,6 +116,42 @@ typedef struct {
 #define ALM_DESC_RNTI(v)         ((uint32_t)(v) & 0xFFFFu)
 #define ALM_DESC_N_ID(v)         (((uint32_t)(v) & 0x3FFu) << 16)
 #define ALM_DESC_SCR_OFFSET(v)   ((uint32_t)(v) & 0xFFFFFFu)
+
+/* -------------------------------------------------------------------------- */
+/* Descriptor UCI section, words 16 to 31                                     */
+/* -------------------------------------------------------------------------- */
+
+#define ALM_UCI_WORD             16u
+#define ALM_UCI_SYMBOLS          14u
+#define ALM_UCI_ADDR_ALIGN       32u
+
+#define ALM_UCI_EN               (1u << 0)
+#define ALM_UCI_FH               (1u << 1)
+#define ALM_UCI_N_SYMB(v)        (((uint32_t)(v) & 0xFu) << 4)
+#define ALM_UCI_ACK_MODE(v)      (((uint32_t)(v) & 0x3u) << 8)
+#define ALM_UCI_ACK_KIND(v)      (((uint32_t)(v) & 0x3u) << 10)
+#define ALM_UCI_CSI1_KIND(v)     (((uint32_t)(v) & 0x3u) << 12)
+#define ALM_UCI_CSI2_KIND(v)     (((uint32_t)(v) & 0x3u) << 14)
+
+#define ALM_ACK_MODE_NONE        0u
+#define ALM_ACK_MODE_RESERVED    1u  /* at most two bits on reserved REs    */
+#define ALM_ACK_MODE_FULL        2u  /* more than two bits                  */
+
+#define ALM_UCI_KIND_NONE        0u  /* coded without placeholders          */
+#define ALM_UCI_KIND_ONE         1u  /* one-bit payload                     */
+#define ALM_UCI_KIND_TWO         2u  /* two-bit payload                     */
+
+#define ALM_UCI_Q_ACK(v)         ((uint32_t)(v) & 0xFFFFu)
+#define ALM_UCI_Q_RVD(v)         (((uint32_t)(v) & 0xFFFFu) << 16)
+#define ALM_UCI_Q_CSI1(v)        ((uint32_t)(v) & 0xFFFFu)
+#define ALM_UCI_Q_CSI2(v)        (((uint32_t)(v) & 0xFFFFu) << 16)
+
+/* SYMBOL[l] sits in symbol[l / 2] at bit ALM_UCI_SYMBOL_SHIFT(l) */
+#define ALM_UCI_SYMBOL_RES_MASK  0xFFFu
+#define ALM_UCI_SYMBOL_DMRS      (1u << 15)
+#define ALM_UCI_SYMBOL_SHIFT(l)  (16u * ((uint32_t)(l) & 1u))
+#define ALM_UCI_SYMBOL(res, dmrs) \
+  ((((uint32_t)(res) & ALM_UCI_SYMBOL_RES_MASK) | ((dmrs) ? ALM_UCI_SYMBOL_DMRS : 0u)))
 
 /* -------------------------------------------------------------------------- */
 /* Completion record                                                          */
@@ -138,6 +183,7 @@ typedef struct {
 #define ALM_REC_OUT_WR_ERR       (1u << 7)
 #define ALM_REC_ABORTED          (1u << 8)
 #define ALM_REC_NEW_DATA         (1u << 9)
+#define ALM_REC_UCI_WR_ERR       (1u << 10)
 
 #define ALM_REC_CB_ITERATIONS(b) ((b) & 0x1Fu)
 #define ALM_REC_CB_SKIPPED       (1u << 6)

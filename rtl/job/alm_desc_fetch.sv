@@ -5,38 +5,38 @@
 module alm_desc_fetch
   import alm_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // registers
-    input  logic                                 enable,
-    input  logic                                 resume,
-    input  logic                                 skip,
-    input  logic                [AXI_ADDR_W-1:6] ring_base,
-    input  logic                [          15:0] ring_size,
-    input  logic                [          15:0] ring_tail,
-    input  logic                [          15:0] ring_head,
-    output logic                                 head_load,
-    output logic                [          15:0] head_value,
-    output logic                                 head_locked,
-    input  logic                [    CLIP_W-1:0] llr_clip,
-    input  logic                [  OFFSET_W-1:0] ms_offset,
-    output logic                                 halted,
-    output logic                                 reading,
-    output logic                                 desc_error,
+    input  logic                                    enable,
+    input  logic                                    resume,
+    input  logic                                    skip,
+    input  logic                [   AXI_ADDR_W-1:7] ring_base,
+    input  logic                [             15:0] ring_size,
+    input  logic                [             15:0] ring_tail,
+    input  logic                [             15:0] ring_head,
+    output logic                                    head_load,
+    output logic                [             15:0] head_value,
+    output logic                                    head_locked,
+    input  logic                [       CLIP_W-1:0] llr_clip,
+    input  logic                [     OFFSET_W-1:0] ms_offset,
+    output logic                                    halted,
+    output logic                                    reading,
+    output logic                                    desc_error,
     // slot allocation
-    input  logic                                 slot_free,
-    output logic                                 alloc,
-    output logic                [          15:0] alloc_index,
+    input  logic                                    slot_free,
+    output logic                                    alloc,
+    output logic                [             15:0] alloc_index,
     // descriptor reads
-           alm_axi_rd_if.master                  desc_rd,
+           alm_axi_rd_if.master                     desc_rd,
     // fetched descriptor to setup
-    output logic                                 desc_valid,
-    input  logic                                 desc_ready,
-    output logic                [         511:0] desc_words,
-    output logic                [          15:0] desc_index,
-    output logic                                 desc_skip,
-    output logic                [    CLIP_W-1:0] desc_llr_clip,
-    output logic                [  OFFSET_W-1:0] desc_ms_offset
+    output logic                                    desc_valid,
+    input  logic                                    desc_ready,
+    output logic                [DESC_WORDS*32-1:0] desc_words,
+    output logic                [             15:0] desc_index,
+    output logic                                    desc_skip,
+    output logic                [       CLIP_W-1:0] desc_llr_clip,
+    output logic                [     OFFSET_W-1:0] desc_ms_offset
 );
 
   typedef enum logic [1:0] {
@@ -46,13 +46,13 @@ module alm_desc_fetch
     FETCH_DONE
   } fetch_state_t;
 
-  fetch_state_t        state;
-  logic         [15:0] fetch_index;
-  logic         [15:0] next_index;
-  logic                beat;
-  logic                read_error;
-  logic                start;
-  logic         [15:0] head_plus_one;
+  fetch_state_t                          state;
+  logic         [                  15:0] fetch_index;
+  logic         [                  15:0] next_index;
+  logic         [$clog2(DESC_BEATS)-1:0] beat;
+  logic                                  read_error;
+  logic                                  start;
+  logic         [                  15:0] head_plus_one;
 
   // ---------------------------------------------------------------------------
   // Issue
@@ -63,7 +63,7 @@ module alm_desc_fetch
   assign start = (state == FETCH_IDLE) && enable && !halted && (ring_head != ring_tail)
       && (ring_size != '0) && slot_free && !desc_valid;
 
-  assign desc_rd.ar_len = AXI_LEN_W'(1);
+  assign desc_rd.ar_len = AXI_LEN_W'(DESC_BEATS - 1);
   assign desc_rd.r_ready = (state == FETCH_DATA);
   assign desc_rd.ar_valid = (state == FETCH_ADDR);
 
@@ -71,7 +71,7 @@ module alm_desc_fetch
     if (!rst_n) begin
       state      <= FETCH_IDLE;
       halted     <= 1'b0;
-      beat       <= 1'b0;
+      beat       <= '0;
       read_error <= 1'b0;
     end else begin
       unique case (state)
@@ -83,13 +83,13 @@ module alm_desc_fetch
         FETCH_ADDR: begin
           if (desc_rd.ar_ready) begin
             state      <= FETCH_DATA;
-            beat       <= 1'b0;
+            beat       <= '0;
             read_error <= 1'b0;
           end
         end
         FETCH_DATA: begin
           if (desc_rd.r_valid) begin
-            beat <= 1'b1;
+            beat <= beat + 1'b1;
             if (desc_rd.r_resp[1]) begin
               read_error <= 1'b1;
             end
@@ -118,7 +118,7 @@ module alm_desc_fetch
     if (start) begin
       fetch_index     <= ring_head;
       next_index      <= (head_plus_one == ring_size) ? '0 : head_plus_one;
-      desc_rd.ar_addr <= {ring_base, 6'd0} + AXI_ADDR_W'({ring_head, 6'd0});
+      desc_rd.ar_addr <= {ring_base, 7'd0} + AXI_ADDR_W'({ring_head, 7'd0});
     end
   end
 
@@ -154,11 +154,7 @@ module alm_desc_fetch
 
   always_ff @(posedge clk) begin
     if (desc_rd.r_valid && desc_rd.r_ready) begin
-      if (beat) begin
-        desc_words[511:256] <= desc_rd.r_data;
-      end else begin
-        desc_words[255:0] <= desc_rd.r_data;
-      end
+      desc_words[AXI_DATA_W*beat+:AXI_DATA_W] <= desc_rd.r_data;
     end
     if (alloc) begin
       desc_index     <= alloc_index;

@@ -31,7 +31,7 @@ module alm_regs
     output logic                   enable,
     output logic                   resume,
     output logic                   skip,
-    output logic [ AXI_ADDR_W-1:6] ring_base,
+    output logic [ AXI_ADDR_W-1:7] ring_base,
     output logic [           15:0] ring_size,
     output logic [           15:0] ring_tail,
     output logic [           15:0] ring_head,
@@ -75,7 +75,7 @@ module alm_regs
   localparam logic [11:0] AddrMsOffset = 12'h034;
   localparam logic [11:0] AddrConfig = 12'h038;
 
-  localparam logic [31:0] IdValue = 32'h414C_4D01;
+  localparam logic [31:0] IdValue = 32'h414C_4D02;
   localparam logic [31:0] ConfigValue = {8'd0, 8'(HARQ_CTX), 4'(JOB_SLOTS), 2'd0, 10'(P)};
 
   localparam int IrqDone = 0;
@@ -169,7 +169,7 @@ module alm_regs
   logic [ 2:0] irq_enable;
   logic [31:0] completed_count;
   logic [ 7:0] ring_base_hi;
-  logic [31:6] ring_base_lo;
+  logic [31:7] ring_base_lo;
 
   assign write_reg  = write_fire && write_full;
   assign write_word = {write_addr[11:2], 2'b00};
@@ -209,7 +209,7 @@ module alm_regs
             skip   <= write_data[2];
           end
           AddrIrqEnable: irq_enable <= write_data[2:0];
-          AddrBaseLo: if (!enable) ring_base_lo <= write_data[31:6];
+          AddrBaseLo: if (!enable) ring_base_lo <= write_data[31:7];
           AddrBaseHi: if (!enable) ring_base_hi <= write_data[7:0];
           AddrRingSize: if (!enable) ring_size <= write_data[15:0];
           AddrRingTail: ring_tail <= write_data[15:0];
@@ -269,7 +269,7 @@ module alm_regs
       read_value = {20'd0, jobs, 4'd0, status_record_err, status_desc_err, halted, busy};
       AddrIrqStatus: read_value = {29'd0, irq_status};
       AddrIrqEnable: read_value = {29'd0, irq_enable};
-      AddrBaseLo: read_value = {ring_base_lo, 6'd0};
+      AddrBaseLo: read_value = {ring_base_lo, 7'd0};
       AddrBaseHi: read_value = {24'd0, ring_base_hi};
       AddrRingSize: read_value = {16'd0, ring_size};
       AddrRingTail: read_value = {16'd0, ring_tail};

@@ -30,7 +30,9 @@ bind alm_job_ctrl alm_job_ctrl_sva u_alm_job_ctrl_sva (
     .desc_ar_ready (desc_rd.ar_ready),
     .desc_ar_addr  (desc_rd.ar_addr),
     .desc_ar_len   (desc_rd.ar_len),
-    .desc_valid    (desc_valid)
+    .desc_valid    (desc_valid),
+    .uci_write_slot(u_uci_store.write_slot),
+    .uci_entry     (u_uci_store.entry)
 );
 
 bind alm_job_slots alm_job_slots_sva u_alm_job_slots_sva (
@@ -117,5 +119,6 @@ bind alm_job_setup alm_job_setup_sva u_alm_job_setup_sva (
     .desc      (desc),
     .slot_write(slot_write),
     .slot_param(slot_param),
+    .uci_param (uci_param),
     .e1_wide   (e1[LlrsW-1])
 );

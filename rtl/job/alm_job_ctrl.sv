@@ -46,6 +46,8 @@ module alm_job_ctrl
            alm_slot_rd_if.provider                   burst_rd,
            alm_slot_rd_if.provider                   record_rd,
            alm_slot_rd_if.provider                   status_rd,
+           alm_slot_rd_if.provider                   uci_map_rd,
+           alm_slot_rd_if.provider                   uci_out_rd,
            alm_flag_if.sink                          fe_flag,
            alm_flag_if.sink                          harq_flag,
            alm_harq_if.contexts                      harq,
@@ -61,7 +63,7 @@ module alm_job_ctrl
   logic                  enable;
   logic                  resume;
   logic                  skip;
-  logic [AXI_ADDR_W-1:6] ring_base;
+  logic [AXI_ADDR_W-1:7] ring_base;
   logic [          15:0] ring_size;
   logic [          15:0] ring_tail;
   logic [          15:0] ring_head;
@@ -131,16 +133,16 @@ module alm_job_ctrl
   // Descriptor fetch
   // ---------------------------------------------------------------------------
 
-  logic                slot_free;
-  logic                alloc;
-  logic [        15:0] alloc_index;
-  logic                desc_valid;
-  logic                desc_ready;
-  logic [       511:0] desc_words;
-  logic [        15:0] desc_index;
-  logic                desc_skip;
-  logic [  CLIP_W-1:0] desc_llr_clip;
-  logic [OFFSET_W-1:0] desc_ms_offset;
+  logic                     slot_free;
+  logic                     alloc;
+  logic [             15:0] alloc_index;
+  logic                     desc_valid;
+  logic                     desc_ready;
+  logic [DESC_WORDS*32-1:0] desc_words;
+  logic [             15:0] desc_index;
+  logic                     desc_skip;
+  logic [       CLIP_W-1:0] desc_llr_clip;
+  logic [     OFFSET_W-1:0] desc_ms_offset;
 
   alm_desc_fetch u_desc_fetch (
       .clk           (clk),
@@ -191,6 +193,7 @@ module alm_job_ctrl
 
   logic                      setup_write;
   job_param_t                setup_param;
+  uci_param_t                setup_uci;
   logic                      classify_valid;
   logic       [   CTX_W-1:0] classify_ctx;
   logic                      classify_new_ctx;
@@ -233,7 +236,8 @@ module alm_job_ctrl
       .classify_hw_old (classify_hw_old),
       .classify_hw_new (classify_hw_new),
       .slot_write      (setup_write),
-      .slot_param      (setup_param)
+      .slot_param      (setup_param),
+      .uci_param       (setup_uci)
   );
 
   logic [JOB_SLOTS-1:0] slot_pending;
@@ -321,6 +325,19 @@ module alm_job_ctrl
       .burst_rd      (burst_rd),
       .record_rd     (record_rd),
       .status_rd     (status_rd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // UCI store
+  // ---------------------------------------------------------------------------
+
+  alm_uci_store u_uci_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (setup_write),
+      .write_param(setup_uci),
+      .uci_map_rd (uci_map_rd),
+      .uci_out_rd (uci_out_rd)
   );
 
 endmodule

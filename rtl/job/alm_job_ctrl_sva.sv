@@ -36,7 +36,10 @@ module alm_job_ctrl_sva
     input logic                         desc_ar_ready,
     input logic       [ AXI_ADDR_W-1:0] desc_ar_addr,
     input logic       [  AXI_LEN_W-1:0] desc_ar_len,
-    input logic                         desc_valid
+    input logic                         desc_valid,
+    // UCI store
+    input logic       [     SLOT_W-1:0] uci_write_slot,
+    input uci_param_t                   uci_entry      [JOB_SLOTS]
 );
 
   default clocking cb @(posedge clk);
@@ -116,8 +119,9 @@ module alm_job_ctrl_sva
       {desc_ar_addr, desc_ar_len}
   ));
 
-  a_desc_two_beats :
-  assert property (desc_ar_valid |-> desc_ar_len == AXI_LEN_W'(1) && desc_ar_addr[5:0] == '0);
+  a_desc_four_beats :
+  assert property (desc_ar_valid |-> desc_ar_len == AXI_LEN_W'(DESC_BEATS - 1)
+                   && desc_ar_addr[6:0] == '0);
 
   a_alloc_into_empty_stage :
   assert property (alloc |-> !desc_valid);
@@ -182,5 +186,27 @@ module alm_job_ctrl_sva
 
   a_fill_waits_for_reports : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
                                               fill_ack |-> !fill_owing);
+
+  // ===========================================================================
+  // UCI store against the slot table
+  // ===========================================================================
+
+  // A unit may read any slot of the store, ready or not, but setup must
+  // never overwrite a slot that holds a live job.
+  logic [JOB_SLOTS-1:0] uci_agrees;
+
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      uci_agrees[s] = !ready[s]
+          || ((uci_entry[s].reject == (param[s].param_err || param[s].no_record))
+              && (uci_entry[s].n_re == param[s].n_re)
+              && (uci_entry[s].layers_minus_1 == param[s].layers_minus_1)
+              && (uci_entry[s].qm == param[s].qm));
+    end
+  end
+
+  a_uci_write_free_slot : assert property (setup_write |-> !ready[uci_write_slot]);
+  a_uci_write_table_slot : assert property (setup_write |-> uci_write_slot == tag_slot(setup_count));
+  a_uci_entry_matches : assert property (uci_agrees == '1);
 
 endmodule

@@ -5,35 +5,36 @@
 module alm_job_setup
   import alm_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // fetched descriptor
-    input  logic                      desc_valid,
-    output logic                      desc_ready,
-    input  logic       [       511:0] desc_words,
-    input  logic       [        15:0] desc_index,
-    input  logic                      desc_skip,
-    input  logic       [  CLIP_W-1:0] desc_llr_clip,
-    input  logic       [OFFSET_W-1:0] desc_ms_offset,
+    input  logic                           desc_valid,
+    output logic                           desc_ready,
+    input  logic       [DESC_WORDS*32-1:0] desc_words,
+    input  logic       [             15:0] desc_index,
+    input  logic                           desc_skip,
+    input  logic       [       CLIP_W-1:0] desc_llr_clip,
+    input  logic       [     OFFSET_W-1:0] desc_ms_offset,
     // HARQ classification
-    output logic                      classify_valid,
-    output logic       [   CTX_W-1:0] classify_ctx,
-    output logic                      classify_new_ctx,
-    output logic       [        15:0] classify_rnti,
-    output logic                      classify_ndi,
-    output logic                      classify_bg2,
-    output logic       [    ZC_W-1:0] classify_zc,
-    output logic       [CB_CNT_W-1:0] classify_c,
-    output logic       [   NCB_W-1:0] classify_ncb,
-    output logic       [   COL_W-1:0] classify_hw,
-    input  logic                      classify_done,
-    input  logic                      classify_retx,
-    input  logic                      classify_lost,
-    input  logic       [   COL_W-1:0] classify_hw_old,
-    input  logic       [   COL_W-1:0] classify_hw_new,
+    output logic                           classify_valid,
+    output logic       [        CTX_W-1:0] classify_ctx,
+    output logic                           classify_new_ctx,
+    output logic       [             15:0] classify_rnti,
+    output logic                           classify_ndi,
+    output logic                           classify_bg2,
+    output logic       [         ZC_W-1:0] classify_zc,
+    output logic       [     CB_CNT_W-1:0] classify_c,
+    output logic       [        NCB_W-1:0] classify_ncb,
+    output logic       [        COL_W-1:0] classify_hw,
+    input  logic                           classify_done,
+    input  logic                           classify_retx,
+    input  logic                           classify_lost,
+    input  logic       [        COL_W-1:0] classify_hw_old,
+    input  logic       [        COL_W-1:0] classify_hw_new,
     // slot write
-    output logic                      slot_write,
-    output job_param_t                slot_param
+    output logic                           slot_write,
+    output job_param_t                     slot_param,
+    output uci_param_t                     uci_param
 );
 
   // ---------------------------------------------------------------------------
@@ -144,11 +145,41 @@ module alm_job_setup
   // Descriptor fields
   // ---------------------------------------------------------------------------
 
-  logic [31:0] word[16];
+  logic [31:0] word[DESC_WORDS];
 
   always_comb begin
-    for (int n = 0; n < 16; n++) begin
+    for (int n = 0; n < DESC_WORDS; n++) begin
       word[n] = desc_words[32*n+:32];
+    end
+  end
+
+  // UCI section, all zero for a job without UCI
+  logic                                 uci_en;
+  logic                                 fh;
+  logic [     SYMB_W-1:0]               n_symb;
+  logic [            1:0]               ack_mode;
+  logic [            1:0]               ack_kind;
+  logic [            1:0]               csi1_kind;
+  logic [            1:0]               csi2_kind;
+  logic [    UCI_Q_W-1:0]               q_ack;
+  logic [    UCI_Q_W-1:0]               q_rvd;
+  logic [    UCI_Q_W-1:0]               q_csi1;
+  logic [    UCI_Q_W-1:0]               q_csi2;
+  logic [ AXI_ADDR_W-1:0]               uci_addr;
+  logic [UCI_SYMBOLS-1:0][SYM_RE_W-1:0] sym_re;
+  logic [UCI_SYMBOLS-1:0]               sym_dmrs;
+  logic [      NRE_W-1:0]               n_re_sch;
+
+  logic                                 uci_on;
+  logic [            1:0]               uci_ack_mode;
+  logic [           15:0]               symbol_entry [UCI_SYMBOLS];
+
+  assign uci_on       = !desc_skip && word[UCI_WORD0][0];
+  assign uci_ack_mode = word[UCI_WORD0][9:8];
+
+  always_comb begin
+    for (int l = 0; l < UCI_SYMBOLS; l++) begin
+      symbol_entry[l] = word[UCI_WORD0+5+l/2][16*(l%2)+:16];
     end
   end
 
@@ -186,6 +217,35 @@ module alm_job_setup
     end
   end
 
+  // ACK_MODE 0 clears the HARQ-ACK fields and ACK_MODE 2 the reserved count.
+  // Symbol entries from N_SYMB on are kept as zero.
+  always_ff @(posedge clk) begin
+    if (desc_valid && desc_ready) begin
+      uci_en <= uci_on;
+      fh <= uci_on && word[UCI_WORD0][1];
+      n_symb <= uci_on ? word[UCI_WORD0][7:4] : '0;
+      ack_mode <= uci_on ? uci_ack_mode : '0;
+      ack_kind <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0][11:10] : '0;
+      csi1_kind <= uci_on ? word[UCI_WORD0][13:12] : '0;
+      csi2_kind <= uci_on ? word[UCI_WORD0][15:14] : '0;
+      q_ack <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0+1][15:0] : '0;
+      q_rvd     <= (uci_on && (uci_ack_mode != 2'd0) && (uci_ack_mode != 2'd2))
+          ? word[UCI_WORD0+1][31:16] : '0;
+      q_csi1 <= uci_on ? word[UCI_WORD0+2][15:0] : '0;
+      q_csi2 <= uci_on ? word[UCI_WORD0+2][31:16] : '0;
+      uci_addr <= uci_on ? {word[UCI_WORD0+4][7:0], word[UCI_WORD0+3]} : '0;
+      for (int l = 0; l < UCI_SYMBOLS; l++) begin
+        if (uci_on && (SYMB_W'(l) < word[UCI_WORD0][7:4])) begin
+          sym_re[l]   <= symbol_entry[l][SYM_RE_W-1:0];
+          sym_dmrs[l] <= symbol_entry[l][15];
+        end else begin
+          sym_re[l]   <= '0;
+          sym_dmrs[l] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -193,6 +253,10 @@ module alm_job_setup
   typedef enum logic [4:0] {
     SETUP_IDLE,
     SETUP_DECODE,
+    SETUP_UCI_COUNTS,
+    SETUP_UCI_SCAN,
+    SETUP_UCI_NEED,
+    SETUP_UCI_CHECK,
     SETUP_SIZES,
     SETUP_DIV_C,
     SETUP_SEGMENTS,
@@ -232,6 +296,8 @@ module alm_job_setup
   logic                             crc_start;
   logic                             crc_busy;
   crc_matrix_t                      crc_matrix;
+  logic                             setup_error;
+  logic                             uci_error;
   logic                             error;
 
   // Derived values
@@ -273,7 +339,40 @@ module alm_job_setup
   logic         [        COL_W-1:0] hw_new;
   logic         [        ROW_W-1:0] rows;
 
+  // UCI derivation
+  localparam int NeedW = UCI_Q_W + 2;
+
+  logic     [    UCI_Q_W-1:0] q_a_total;
+  logic     [    UCI_Q_W-1:0] q_d_total;
+  logic     [      NeedW-1:0] uci_res;
+  uci_hop_t [   UCI_HOPS-1:0] hop;
+  logic     [     SYMB_W-1:0] scan_symbol;
+  logic                       scan_valid;
+  logic                       scan_hop;
+  logic     [     SYMB_W-1:0] scan_index;
+  logic     [   SYM_RE_W-1:0] scan_res;
+  logic                       scan_dmrs;
+  logic     [   SYM_RE_W-1:0] scan_pick_res;
+  logic                       scan_pick_dmrs;
+  logic     [   SYM_RE_W-1:0] scan_uci_res;
+  logic     [      NRE_W-1:0] symbol_sum;
+  logic     [   UCI_HOPS-1:0] seen_dmrs;
+  logic     [   UCI_HOPS-1:0] ack_found;
+  logic     [   UCI_HOPS-1:0] csi_found;
+  logic     [      NRE_W-1:0] cap_ack        [UCI_HOPS];
+  logic     [      NRE_W-1:0] cap_csi        [UCI_HOPS];
+  logic     [      NeedW-1:0] need_b         [UCI_HOPS];
+  logic     [      NeedW-1:0] need_c         [UCI_HOPS];
+  logic     [      NeedW-1:0] n_re_sch_full;
+  logic     [RowSymbolsW-1:0] ack_symbols;
+  logic     [RowSymbolsW-1:0] csi1_symbols;
+  logic     [RowSymbolsW-1:0] csi2_symbols;
+  logic     [UCI_BYTES_W-1:0] ack_bytes;
+  logic     [UCI_BYTES_W-1:0] csi1_bytes;
+  logic     [UCI_BYTES_W-1:0] csi2_bytes;
+
   assign desc_ready = (state == SETUP_IDLE);
+  assign error = setup_error || uci_error;
   assign divide_state = (state == SETUP_DIV_C) || (state == SETUP_DIV_K)
       || (state == SETUP_DIV_NRE) || (state == SETUP_DIV_LBRM) || (state == SETUP_DIV_K0)
       || (state == SETUP_DIV_ROW0) || (state == SETUP_DIV_ROW1) || (state == SETUP_DIV_HW);
@@ -294,7 +393,7 @@ module alm_job_setup
           div_divisor  <= DivisorWidth'(c_full);
         end
         SETUP_DIV_NRE: begin
-          div_dividend <= DividendWidth'(desc.n_re);
+          div_dividend <= DividendWidth'(n_re_sch);
           div_divisor  <= DivisorWidth'(c_full);
         end
         SETUP_DIV_LBRM: begin
@@ -354,29 +453,34 @@ module alm_job_setup
   always_comb begin
     state_next = state;
     unique case (state)
-      SETUP_IDLE:      if (desc_valid) state_next = SETUP_DECODE;
-      SETUP_DECODE:    state_next = desc.no_record ? SETUP_FINISH : SETUP_SIZES;
-      SETUP_SIZES:     state_next = segmented ? SETUP_DIV_C : SETUP_SEGMENTS;
-      SETUP_DIV_C:     if (div_done) state_next = SETUP_SEGMENTS;
-      SETUP_SEGMENTS:  state_next = SETUP_DIV_K;
-      SETUP_DIV_K:     if (div_done) state_next = SETUP_FILLERS;
-      SETUP_FILLERS:   state_next = SETUP_DIV_NRE;
-      SETUP_DIV_NRE:   if (div_done) state_next = SETUP_E;
-      SETUP_E:         state_next = (desc.tbs_lbrm != '0) ? SETUP_DIV_LBRM : SETUP_NCB;
-      SETUP_DIV_LBRM:  if (div_done) state_next = SETUP_NCB;
-      SETUP_NCB:       state_next = SETUP_NCB_CHECK;
+      SETUP_IDLE: if (desc_valid) state_next = SETUP_DECODE;
+      SETUP_DECODE:
+      state_next = desc.no_record ? SETUP_FINISH : (uci_en ? SETUP_UCI_COUNTS : SETUP_SIZES);
+      SETUP_UCI_COUNTS: state_next = SETUP_UCI_SCAN;
+      SETUP_UCI_SCAN: if (scan_symbol == n_symb) state_next = SETUP_UCI_NEED;
+      SETUP_UCI_NEED: state_next = SETUP_UCI_CHECK;
+      SETUP_UCI_CHECK: state_next = SETUP_SIZES;
+      SETUP_SIZES: state_next = segmented ? SETUP_DIV_C : SETUP_SEGMENTS;
+      SETUP_DIV_C: if (div_done) state_next = SETUP_SEGMENTS;
+      SETUP_SEGMENTS: state_next = SETUP_DIV_K;
+      SETUP_DIV_K: if (div_done) state_next = SETUP_FILLERS;
+      SETUP_FILLERS: state_next = SETUP_DIV_NRE;
+      SETUP_DIV_NRE: if (div_done) state_next = SETUP_E;
+      SETUP_E: state_next = (desc.tbs_lbrm != '0) ? SETUP_DIV_LBRM : SETUP_NCB;
+      SETUP_DIV_LBRM: if (div_done) state_next = SETUP_NCB;
+      SETUP_NCB: state_next = SETUP_NCB_CHECK;
       SETUP_NCB_CHECK: state_next = (desc.rv != '0) ? SETUP_DIV_K0 : SETUP_Q0;
-      SETUP_DIV_K0:    if (div_done) state_next = SETUP_Q0;
-      SETUP_Q0:        state_next = SETUP_DIV_ROW0;
-      SETUP_DIV_ROW0:  if (div_done) state_next = SETUP_DIV_ROW1;
-      SETUP_DIV_ROW1:  if (div_done) state_next = SETUP_HW_LAST;
-      SETUP_HW_LAST:   state_next = SETUP_HW_POS;
-      SETUP_HW_POS:    state_next = SETUP_DIV_HW;
-      SETUP_DIV_HW:    if (div_done) state_next = SETUP_CLASSIFY;
-      SETUP_CLASSIFY:  if (classify_done) state_next = SETUP_ROWS;
-      SETUP_ROWS:      state_next = SETUP_FINISH;
-      SETUP_FINISH:    if (!crc_busy) state_next = SETUP_IDLE;
-      default:         state_next = SETUP_IDLE;
+      SETUP_DIV_K0: if (div_done) state_next = SETUP_Q0;
+      SETUP_Q0: state_next = SETUP_DIV_ROW0;
+      SETUP_DIV_ROW0: if (div_done) state_next = SETUP_DIV_ROW1;
+      SETUP_DIV_ROW1: if (div_done) state_next = SETUP_HW_LAST;
+      SETUP_HW_LAST: state_next = SETUP_HW_POS;
+      SETUP_HW_POS: state_next = SETUP_DIV_HW;
+      SETUP_DIV_HW: if (div_done) state_next = SETUP_CLASSIFY;
+      SETUP_CLASSIFY: if (classify_done) state_next = SETUP_ROWS;
+      SETUP_ROWS: state_next = SETUP_FINISH;
+      SETUP_FINISH: if (!crc_busy) state_next = SETUP_IDLE;
+      default: state_next = SETUP_IDLE;
     endcase
 
     // A rejected job stops at the first failed check
@@ -417,7 +521,7 @@ module alm_job_setup
   always_ff @(posedge clk) begin
     unique case (state)
       SETUP_IDLE: begin
-        error <= 1'b0;
+        setup_error <= 1'b0;
       end
 
       // Sizes from the descriptor alone
@@ -435,7 +539,7 @@ module alm_job_setup
         if ((desc.qm == 4'd0) || (desc.qm > 4'd8) || (desc.iter_max == '0) || (desc.tbs == '0)
             || (desc.tbs[2:0] != '0) || (desc.n_re == '0) || (desc.softbuf_addr[8:0] != '0)
             || (desc.out_addr[4:0] != '0)) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
@@ -443,7 +547,7 @@ module alm_job_setup
         cb_stride <= 20'({7'(((desc.bg2 ? 11'd50 : 11'd66) * 11'(groups) + 11'd15) >> 4), 9'd0});
         c_full    <= 14'd1;
         if (!lifting[3] || (desc.zc > ZC_W'(P))) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
@@ -457,7 +561,7 @@ module alm_job_setup
       SETUP_SEGMENTS: begin
         b_prime <= 26'(b_size) + (segmented ? 26'({c_full, 4'b0000} + {c_full, 3'b000}) : 26'd0);
         if (c_full > 14'(CB_MAX)) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
@@ -465,7 +569,7 @@ module alm_job_setup
         if (div_done) begin
           k_prime_full <= div_quotient;
           if (div_remainder != '0) begin
-            error <= 1'b1;
+            setup_error <= 1'b1;
           end
         end
       end
@@ -475,7 +579,7 @@ module alm_job_setup
         f          <= K_W'(26'(k_size) - k_prime_full);
         fill_start <= NCB_W'(k_prime_full - 26'(two_zc));
         if ((k_prime_full > 26'(k_size)) || (k_prime_full < 26'(two_zc))) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
@@ -485,7 +589,7 @@ module alm_job_setup
           re_ceil     <= NRE_W'(div_quotient) + NRE_W'(div_remainder != '0);
           first_e1    <= CB_CNT_W'(c_full - 14'(div_remainder));
           if (div_quotient == '0) begin
-            error <= 1'b1;
+            setup_error <= 1'b1;
           end
         end
       end
@@ -509,14 +613,14 @@ module alm_job_setup
         ncb_free <= ncb - NCB_W'(f);
         k0       <= '0;
         if (ncb < NCB_W'(k_size - 15'(two_zc))) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
       SETUP_NCB_CHECK: begin
         k0_product <= 21'(ncb) * 21'(k0_numerator(desc.bg2, desc.rv));
         if (e1 > (LlrsW'(ncb_free) << 4) - LlrsW'(ncb_free)) begin
-          error <= 1'b1;
+          setup_error <= 1'b1;
         end
       end
 
@@ -593,6 +697,146 @@ module alm_job_setup
   end
 
   // ---------------------------------------------------------------------------
+  // UCI hops, start symbols and capacities
+  // ---------------------------------------------------------------------------
+
+  // Q'_A is the reserved count with ACK_MODE 1 and the HARQ-ACK count with
+  // ACK_MODE 2; the fields cleared at capture make an OR enough.
+  assign q_a_total = q_rvd | ((ack_mode == 2'd2) ? q_ack : '0);
+  assign q_d_total = (ack_mode == 2'd1) ? q_ack : '0;
+
+  // First hop gets floor(Q' / 2) with FH
+  function automatic logic [UCI_Q_W-1:0] hop_share(logic [UCI_Q_W-1:0] count, logic hopping,
+                                                   logic second);
+    if (!hopping) begin
+      return second ? '0 : count;
+    end
+    return (count >> 1) + (second ? UCI_Q_W'(count[0]) : '0);
+  endfunction
+
+  always_comb begin
+    scan_pick_res  = '0;
+    scan_pick_dmrs = 1'b0;
+    for (int l = 0; l < UCI_SYMBOLS; l++) begin
+      if (scan_symbol == SYMB_W'(l)) begin
+        scan_pick_res  = sym_re[l];
+        scan_pick_dmrs = sym_dmrs[l];
+      end
+    end
+  end
+
+  assign scan_uci_res = scan_dmrs ? '0 : scan_res;
+
+  always_ff @(posedge clk) begin
+    unique case (state)
+      SETUP_IDLE: begin
+        uci_error <= 1'b0;
+      end
+
+      // Field checks of the UCI section
+      SETUP_DECODE: begin
+        n_re_sch <= desc.n_re;
+        if (uci_en && ((n_symb == '0) || (n_symb > SYMB_W'(UCI_SYMBOLS)) || (ack_mode == 2'd3)
+            || (ack_kind == 2'd3) || (csi1_kind == 2'd3) || (csi2_kind == 2'd3)
+            || (uci_addr[4:0] != '0))) begin
+          uci_error <= 1'b1;
+        end
+      end
+
+      // Hop bounds and per-hop counts; a start symbol stays at the hop's end
+      // until the scan finds one
+      SETUP_UCI_COUNTS: begin
+        for (int h = 0; h < UCI_HOPS; h++) begin
+          hop[h].first <= (h == 0) ? '0 : (fh ? (n_symb >> 1) : n_symb);
+          hop[h].stop  <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
+          hop[h].l_ack <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
+          hop[h].l_csi <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
+          hop[h].q_a   <= hop_share(q_a_total, fh, h != 0);
+          hop[h].q_b   <= hop_share(q_csi1, fh, h != 0);
+          hop[h].q_c   <= hop_share(q_csi2, fh, h != 0);
+          hop[h].q_d   <= hop_share(q_d_total, fh, h != 0);
+          cap_ack[h]   <= '0;
+          cap_csi[h]   <= '0;
+        end
+        uci_res     <= NeedW'(q_csi1) + NeedW'(q_csi2) + ((ack_mode == 2'd2) ? NeedW'(q_ack) : '0);
+        scan_symbol <= '0;
+        scan_valid  <= 1'b0;
+        symbol_sum  <= '0;
+        seen_dmrs   <= '0;
+        ack_found   <= '0;
+        csi_found   <= '0;
+        if (q_d_total > q_a_total) begin
+          uci_error <= 1'b1;
+        end
+      end
+
+      // One symbol per cycle: pick it, then add it to its hop
+      SETUP_UCI_SCAN: begin
+        scan_symbol <= scan_symbol + 1'b1;
+        scan_valid  <= (scan_symbol < n_symb);
+        scan_index  <= scan_symbol;
+        scan_hop    <= fh && (scan_symbol >= (n_symb >> 1));
+        scan_res    <= scan_pick_res;
+        scan_dmrs   <= scan_pick_dmrs;
+        if (scan_valid) begin
+          symbol_sum        <= symbol_sum + NRE_W'(scan_res);
+          cap_csi[scan_hop] <= cap_csi[scan_hop] + NRE_W'(scan_uci_res);
+          if (seen_dmrs[scan_hop]) begin
+            cap_ack[scan_hop] <= cap_ack[scan_hop] + NRE_W'(scan_uci_res);
+          end
+          if (scan_dmrs) begin
+            seen_dmrs[scan_hop] <= 1'b1;
+          end
+          if (!scan_dmrs && !csi_found[scan_hop]) begin
+            csi_found[scan_hop] <= 1'b1;
+            hop[scan_hop].l_csi <= scan_index;
+          end
+          if (!scan_dmrs && seen_dmrs[scan_hop] && !ack_found[scan_hop]) begin
+            ack_found[scan_hop] <= 1'b1;
+            hop[scan_hop].l_ack <= scan_index;
+          end
+        end
+      end
+
+      // REs each step needs in a hop, and the UL-SCH count
+      SETUP_UCI_NEED: begin
+        for (int h = 0; h < UCI_HOPS; h++) begin
+          need_b[h] <= NeedW'(hop[h].q_a) + NeedW'(hop[h].q_b);
+          need_c[h] <= NeedW'(hop[h].q_b) + NeedW'(hop[h].q_c)
+              + ((ack_mode == 2'd2) ? NeedW'(hop[h].q_a) : '0);
+          if (hop[h].q_a > cap_ack[h]) begin
+            uci_error <= 1'b1;
+          end
+        end
+        n_re_sch_full <= NeedW'(desc.n_re) - uci_res;
+        ack_symbols   <= times_layers(q_ack, desc.layers_minus_1);
+        csi1_symbols  <= times_layers(q_csi1, desc.layers_minus_1);
+        csi2_symbols  <= times_layers(q_csi2, desc.layers_minus_1);
+        if (symbol_sum != desc.n_re) begin
+          uci_error <= 1'b1;
+        end
+      end
+
+      SETUP_UCI_CHECK: begin
+        for (int h = 0; h < UCI_HOPS; h++) begin
+          if ((need_b[h] > NeedW'(cap_csi[h])) || (need_c[h] > NeedW'(cap_csi[h]))) begin
+            uci_error <= 1'b1;
+          end
+        end
+        n_re_sch   <= NRE_W'(n_re_sch_full);
+        ack_bytes  <= UCI_BYTES_W'(times_qm(ack_symbols, desc.qm));
+        csi1_bytes <= UCI_BYTES_W'(times_qm(csi1_symbols, desc.qm));
+        csi2_bytes <= UCI_BYTES_W'(times_qm(csi2_symbols, desc.qm));
+        if (n_re_sch_full[NeedW-1]) begin
+          uci_error <= 1'b1;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
   // Classification request
   // ---------------------------------------------------------------------------
 
@@ -647,6 +891,36 @@ module alm_job_setup
       slot_param.groups       = groups;
       slot_param.cb_stride    = cb_stride;
       slot_param.crc_azc      = crc_matrix;
+    end
+  end
+
+  // The UCI store entry follows the same rule: a rejected or written-off job
+  // keeps the descriptor fields, and N_RE_SCH and the derived UCI values are
+  // zero.
+  always_comb begin
+    uci_param                = '0;
+    uci_param.reject         = desc.no_record || error;
+    uci_param.n_re           = desc.n_re;
+    uci_param.layers_minus_1 = desc.layers_minus_1;
+    uci_param.qm             = desc.qm;
+    uci_param.uci_en         = uci_en;
+    uci_param.fh             = fh;
+    uci_param.n_symb         = n_symb;
+    uci_param.ack_mode       = ack_mode_t'(ack_mode);
+    uci_param.ack_kind       = uci_kind_t'(ack_kind);
+    uci_param.csi1_kind      = uci_kind_t'(csi1_kind);
+    uci_param.csi2_kind      = uci_kind_t'(csi2_kind);
+    uci_param.uci_addr       = uci_addr;
+    uci_param.sym_re         = sym_re;
+    uci_param.sym_dmrs       = sym_dmrs;
+    if (!desc.no_record && !error) begin
+      uci_param.n_re_sch = n_re_sch;
+      if (uci_en) begin
+        uci_param.hop        = hop;
+        uci_param.ack_bytes  = ack_bytes;
+        uci_param.csi1_bytes = csi1_bytes;
+        uci_param.csi2_bytes = csi2_bytes;
+      end
     end
   end
 

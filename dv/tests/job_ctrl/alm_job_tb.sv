@@ -34,8 +34,11 @@
 //   slot_status        out  16             status flags of that slot
 //   <port>_slot        in   3              slot index of read port <port>_rd,
 //                                          for each of the 14 parameter ports
+//                                          and the UCI store's uci_map and
+//                                          uci_out ports
 //   <port>_fields      out  $bits(T)       fields that <port>_rd returns,
 //                                          packed as its struct T
+//                                          (uci_param_t for the UCI ports)
 //   slots_ready        out  8              slot s holds a set-up job
 //   slots_lap          out  8              top bit of the job tag in slot s
 //   slots_abort        out  8              abort mark of slot s
@@ -113,7 +116,8 @@ module alm_job_tb
     localparam int PackBits        = $bits(pack_slot_t),
     localparam int FrontBits       = $bits(out_front_slot_t),
     localparam int BurstBits       = $bits(out_burst_slot_t),
-    localparam int RecordBits      = $bits(out_record_slot_t)
+    localparam int RecordBits      = $bits(out_record_slot_t),
+    localparam int UciBits         = $bits(uci_param_t)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -191,6 +195,11 @@ module alm_job_tb
     output logic [         FrontBits-1:0] front_fields,
     output logic [         BurstBits-1:0] burst_fields,
     output logic [        RecordBits-1:0] record_fields,
+    // UCI store read ports
+    input  logic [            SLOT_W-1:0] uci_map_slot,
+    input  logic [            SLOT_W-1:0] uci_out_slot,
+    output logic [           UciBits-1:0] uci_map_fields,
+    output logic [           UciBits-1:0] uci_out_fields,
     // flag reports
     input  logic                          fe_flag_valid,
     input  logic [             SEQ_W-1:0] fe_flag_job,
@@ -240,6 +249,8 @@ module alm_job_tb
   alm_slot_rd_if #(.T(out_burst_slot_t)) burst_rd ();
   alm_slot_rd_if #(.T(out_record_slot_t)) record_rd ();
   alm_slot_rd_if #(.T(status_t)) status_rd ();
+  alm_slot_rd_if #(.T(uci_param_t)) uci_map_rd ();
+  alm_slot_rd_if #(.T(uci_param_t)) uci_out_rd ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
   alm_harq_if harq ();
@@ -324,6 +335,8 @@ module alm_job_tb
       .burst_rd      (burst_rd),
       .record_rd     (record_rd),
       .status_rd     (status_rd),
+      .uci_map_rd    (uci_map_rd),
+      .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),
@@ -388,6 +401,11 @@ module alm_job_tb
   assign front_fields        = front_rd.fields;
   assign burst_fields        = burst_rd.fields;
   assign record_fields       = record_rd.fields;
+
+  assign uci_map_rd.slot     = uci_map_slot;
+  assign uci_out_rd.slot     = uci_out_slot;
+  assign uci_map_fields      = uci_map_rd.fields;
+  assign uci_out_fields      = uci_out_rd.fields;
 
   assign status_rd.slot      = slot_index;
 

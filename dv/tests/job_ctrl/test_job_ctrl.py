@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiReadBus, AxiSlaveRead
 
 from alm_model import params as P
+from alm_model import uci as U
 from alm_model.harq import HarqTable
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
@@ -29,8 +30,9 @@ ENABLE, RESUME, SKIP = 1, 2, 4
 BUSY, HALTED, DESC_ERR, RECORD_ERR = 1, 2, 4, 8
 IRQ_DONE, IRQ_DESC_ERR, IRQ_RECORD_ERR = 1, 2, 4
 
-ID_VALUE = 0x414C4D01
+ID_VALUE = 0x414C4D02
 P_BUILD = 384
+DESC_BYTES = P.DESC_BYTES
 SLOTS = 8
 RING_BASE = 0x12_3456_7000
 DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv", "ndi", "et_en",
@@ -45,7 +47,8 @@ READ_PORTS = (("layer_demap", "layer_demap_slot_t"), ("soft_demap", "soft_demap_
               ("writeback", "writeback_slot_t"), ("ldpc", "ldpc_slot_t"), ("crc", "crc_slot_t"),
               ("unpack", "unpack_slot_t"), ("pack", "pack_slot_t"), ("front", "out_front_slot_t"),
               ("burst", "out_burst_slot_t"), ("record", "out_record_slot_t"))
-READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS)
+READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS) + ("uci_map_slot",
+                                                                    "uci_out_slot")
 
 
 # =============================================================================
@@ -67,12 +70,12 @@ class DescriptorMemory:
             self.bytes[address + offset] = value
 
     def fail(self, address, times=None):
-        self.errors[address & ~63] = times
+        self.errors[address & ~(DESC_BYTES - 1)] = times
 
     async def read(self, address, length):
         await ClockCycles(self.clock, self.draw.randint(0, 6))
-        self.reads.append(address)
-        line = address & ~63
+        self.reads.append((address, length))
+        line = address & ~(DESC_BYTES - 1)
         if line in self.errors:
             times = self.errors[line]
             if times is not None:
@@ -141,7 +144,7 @@ class Bench:
 
     async def open_ring(self, size=16):
         self.ring_size = size
-        await self.write(RING_BASE_LO, RING_BASE & 0xFFFFFFC0)
+        await self.write(RING_BASE_LO, RING_BASE & 0xFFFFFF80)
         await self.write(RING_BASE_HI, RING_BASE >> 32)
         await self.write(RING_SIZE, size)
         await self.write(CTRL, ENABLE)
@@ -149,7 +152,7 @@ class Bench:
     def place(self, desc):
         """Write a descriptor at the tail and predict its slot contents."""
         index = self.tail
-        self.memory.write(RING_BASE + 64 * index, desc.pack())
+        self.memory.write(RING_BASE + DESC_BYTES * index, desc.pack())
         self.tail = (self.tail + 1) % self.ring_size
         params = P.derive(desc, desc_index=index, llr_clip=self.llr_clip,
                           ms_offset=self.ms_offset, p=P_BUILD)
@@ -338,6 +341,21 @@ async def run_batches(bench, descs, batch_limit=SLOTS, check_status=True):
     return failures
 
 
+def check_descriptor_reads(bench, count):
+    """Every descriptor is read as one burst of four beats at its own ring entry, in order.
+
+    The memory model sees one read per beat.
+    """
+    beats = DESC_BYTES // 32
+    reads = bench.memory.reads
+    assert len(reads) == beats * count, f"{len(reads)} beats read for {count} descriptors"
+    for number, (address, length) in enumerate(reads):
+        entry = RING_BASE + DESC_BYTES * (number // beats % bench.ring_size)
+        expected = entry + 32 * (number % beats)
+        assert (address, length) == (expected, 32), \
+            f"beat {number} read at {address:#x}, {length} bytes, expected {expected:#x}"
+
+
 def report(failures):
     lines = []
     for params, wrong in failures[:6]:
@@ -473,6 +491,11 @@ async def register_map(dut):
         await bench.write(address, 0xDEADBEEF)
         assert await bench.read(address) == 0
 
+    # the ring base is 128-byte aligned
+    await bench.write(RING_BASE_LO, 0xFFFFFFFF)
+    assert await bench.read(RING_BASE_LO) == 0xFFFFFF80
+    await bench.write(RING_BASE_LO, 0)
+
     # ring registers only while disabled
     await bench.write(RING_HEAD, 3)
     assert await bench.read(RING_HEAD) == 3
@@ -515,6 +538,7 @@ async def slot_contents_every_lifting_size(dut):
     failures = await run_batches(bench, descs)
     assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
     assert await bench.read(COMPLETED_COUNT) == len(descs)
+    check_descriptor_reads(bench, len(descs))
 
 
 @cocotb.test()
@@ -772,7 +796,7 @@ async def descriptor_read_error_resume_and_skip(dut):
     await bench.write(IRQ_ENABLE, IRQ_DESC_ERR)
     await bench.open_ring(16)
     descs = [random_descriptor(bench.draw, 0, 64) for _ in range(6)]
-    bench.memory.fail(RING_BASE + 64 * 2, times=1)
+    bench.memory.fail(RING_BASE + DESC_BYTES * 2, times=1)
     placed = await bench.post(descs[:4])
     for params in placed:
         bench.harq.setup(params, params.desc_index)
@@ -800,7 +824,7 @@ async def descriptor_read_error_resume_and_skip(dut):
         assert not wrong, wrong
 
     # SKIP writes index 4 off and a job without parameters takes its place
-    bench.memory.fail(RING_BASE + 64 * 4)
+    bench.memory.fail(RING_BASE + DESC_BYTES * 4)
     skipped_index = bench.tail
     placed += await bench.post(descs[4:])
     for _ in range(200):
@@ -941,7 +965,7 @@ async def enable_gates_fetch(dut):
     """No descriptor is fetched while ENABLE is clear; setting it fetches up to the tail."""
     bench = Bench(dut, 10)
     await bench.start()
-    await bench.write(RING_BASE_LO, RING_BASE & 0xFFFFFFC0)
+    await bench.write(RING_BASE_LO, RING_BASE & 0xFFFFFF80)
     await bench.write(RING_BASE_HI, RING_BASE >> 32)
     await bench.write(RING_SIZE, 4)
     bench.ring_size = 4
@@ -1276,3 +1300,313 @@ async def read_ports_follow_a_slot_freed_and_set_up_again(dut):
         assert freed, f"slot {victim} never left ready after its job retired"
         assert seen_tags.get(victim, 0) >= 5 and seen_tags.get(victim + SLOTS, 0) >= 5, seen_tags
     assert not failures, f"{len(failures)} fields differ:\n" + "\n".join(failures[:20])
+
+
+# =============================================================================
+# UCI section and UCI store
+# =============================================================================
+
+UCI_PORTS = ("uci_map", "uci_out")
+UCI_DERIVED = ("n_re_sch", "hop", "ack_bytes", "csi1_bytes", "csi2_bytes")
+SYMBOL_RES_MAX = 4095
+
+
+def uci_expected(params):
+    """uci_param_t fields of one job to compare, from the model.
+
+    Symbol entries from N_SYMB on are stored as zero. A rejected job keeps its
+    descriptor and section fields, and its derived values are not compared, as
+    in the slot checks.
+    """
+    values = U.uci_param_fields(params)
+    if values["uci_en"]:
+        count = params.uci.symbols
+        values["sym_re"] = [res if l < count else 0 for l, res in enumerate(values["sym_re"])]
+        values["sym_dmrs"] = [flag if l < count else 0 for l, flag in enumerate(values["sym_dmrs"])]
+    if params.param_err:
+        for name in UCI_DERIVED:
+            values.pop(name, None)
+    return values
+
+
+def flatten(value, prefix=""):
+    if isinstance(value, dict):
+        out = {}
+        for name, item in value.items():
+            out.update(flatten(item, f"{prefix}.{name}" if prefix else name))
+        return out
+    if isinstance(value, (list, tuple)):
+        out = {}
+        for index, item in enumerate(value):
+            out.update(flatten(item, f"{prefix}[{index}]"))
+        return out
+    return {prefix: int(value)}
+
+
+def uci_mismatches(port, word, params):
+    expected = flatten(uci_expected(params))
+    fields = P.unpack_struct("uci_param_t", word, P_BUILD)
+    fields["sym_dmrs"] = [fields["sym_dmrs"] >> l & 1 for l in range(U.SYMBOLS)]
+    seen = flatten(fields)
+    wrong = []
+    for name, value in expected.items():
+        if name not in seen:
+            wrong.append(f"{port}_rd.{name}: no such field")
+        elif seen[name] != value:
+            wrong.append(f"{port}_rd.{name}: expected {value}, seen {seen[name]}")
+    return wrong
+
+
+async def read_uci_ports(dut, chosen):
+    """Words of the UCI store's two read ports, each on its own slot."""
+    await FallingEdge(dut.clk)
+    for port, slot in chosen.items():
+        getattr(dut, f"{port}_slot").value = slot
+    await ReadOnly()
+    return {port: int(getattr(dut, f"{port}_fields").value) for port in chosen}
+
+
+async def check_uci_store(bench, by_slot):
+    """Both ports read every slot, on different slots in each pass.
+
+    Slots without a job of this batch are read as well, which the store
+    allows, but not compared.
+    """
+    wrong = []
+    for shift in range(SLOTS):
+        chosen = {"uci_map": shift, "uci_out": (shift + 3) % SLOTS}
+        words = await read_uci_ports(bench.dut, chosen)
+        for port, slot in chosen.items():
+            if slot in by_slot:
+                params = by_slot[slot]
+                wrong += [f"slot {slot} (index {params.desc_index}): {text}"
+                          for text in uci_mismatches(port, words[port], params)]
+    return wrong
+
+
+async def run_uci_batches(bench, descs, batch_limit=SLOTS):
+    """run_batches with the UCI store read through both ports before retirement."""
+    failures = []
+    store_failures = []
+    position = 0
+    while position < len(descs):
+        count = min(batch_limit, len(descs) - position, bench.draw.randint(1, batch_limit))
+        placed = await bench.post(descs[position:position + count])
+        position += count
+        for params in placed:
+            bench.harq.setup(params, params.desc_index)
+        await bench.wait_slots(count)
+        slots = await bench.ready_slots()
+        for params in placed:
+            _, tag, fields, status = slots[params.desc_index]
+            wrong = compare_slot(params, fields)
+            if wrong:
+                failures.append((params, wrong))
+            assert bool(status >> 1 & 1) == bool(params.param_err), \
+                f"PARAM_ERR status of {params.desc} is {status:#x}"
+        by_slot = {slots[p.desc_index][0]: p for p in placed}
+        store_failures += await check_uci_store(bench, by_slot)
+        for params in placed:
+            _, tag, fields, _ = slots[params.desc_index]
+            await bench.finish(tag, fields)
+        await bench.wait_slots(0)
+    return failures, store_failures
+
+
+def symbol_table(draw, n_re):
+    """(REs, DMRS) per symbol adding up to n_re, or None when it does not fit."""
+    for _ in range(50):
+        n_symb = draw.randint(1, 14)
+        period = draw.choice((2, 3, 4, 7, 14))
+        phase = draw.choice((0, 0, 1))
+        dmrs = [int(l % period == phase or draw.random() < 0.05) for l in range(n_symb)]
+        weights = [draw.choice((0.0, 0.1)) * draw.random() if flag
+                   else draw.choice((1.0, 1.0, 0.5, 0.05, 0.0)) for flag in dmrs]
+        total = sum(weights)
+        if total == 0:
+            continue
+        res = [int(n_re * w / total) for w in weights]
+        res[weights.index(max(weights))] += n_re - sum(res)
+        if max(res) <= SYMBOL_RES_MAX:
+            return list(zip(res, dmrs))
+    return None
+
+
+def fill_uci_counts(draw, desc):
+    """Draw RE counts up to the capacities; counts over a capacity are halved until they fit."""
+    section = U.derive(desc)
+    room_a = sum(hop.cap_a for hop in section.hop)
+    room = sum(section.m_uci)
+
+    def pick(limit):
+        if limit <= 0:
+            return 0
+        return draw.choice((0, draw.randint(0, limit), limit, draw.randint(0, max(1, limit // 8))))
+
+    if desc.ack_mode == U.ACK_MODE_RESERVED:
+        desc.q_rvd = pick(room_a)
+        desc.q_ack = pick(desc.q_rvd)
+    elif desc.ack_mode == U.ACK_MODE_FULL:
+        desc.q_ack = pick(room_a)
+    desc.q_csi1 = pick(room // 2)
+    desc.q_csi2 = pick(room // 2)
+    for _ in range(60):
+        steps = {name[-2] for name in U.derive(desc).errors if name.startswith("UCI_STEP_")}
+        if not steps:
+            return
+        if "A" in steps:
+            if desc.ack_mode == U.ACK_MODE_RESERVED:
+                desc.q_rvd //= 2
+                desc.q_ack = min(desc.q_ack, desc.q_rvd)
+            else:
+                desc.q_ack //= 2
+        if "B" in steps:
+            desc.q_csi1 //= 2
+        if "C" in steps:
+            desc.q_csi2 //= 2
+    raise AssertionError(f"no fitting counts for {desc}")
+
+
+def uci_descriptor(draw, layers=None, mod=None):
+    """A valid job with a random UCI section."""
+    while True:
+        desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                 layers=draw.randint(1, 4) if layers is None else layers, mod=mod)
+        if desc is None:
+            continue
+        if desc.n_re > 10 * SYMBOL_RES_MAX:
+            desc.n_re = draw.randint(1, 10 * SYMBOL_RES_MAX)
+        table = symbol_table(draw, desc.n_re)
+        if table is None:
+            continue
+        desc.uci_en, desc.fh, desc.n_symb, desc.symbols = 1, draw.getrandbits(1), len(table), table
+        desc.ack_mode = draw.randint(0, 2)
+        desc.ack_kind, desc.csi1_kind, desc.csi2_kind = (draw.randint(0, 2) for _ in range(3))
+        desc.uci_addr = draw.getrandbits(35) << 5
+        fill_uci_counts(draw, desc)
+        if not P.derive(desc, p=P_BUILD).param_err:
+            return desc
+
+
+@cocotb.test()
+async def uci_section_derived_and_stored(dut):
+    """Jobs with random UCI sections: slot contents and both UCI store ports against the model.
+
+    The UCI jobs use every ACK mode, with and without hopping, on one to four
+    layers and every modulation, between jobs without UCI.
+    """
+    bench = Bench(dut, 19)
+    await bench.start(watchdog_cycles=2_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    descs = [uci_descriptor(draw, layers=1 + n % 4, mod=1 + n // 4 % 4) for n in range(48)]
+    descs += [d for d in (random_descriptor(draw, draw.getrandbits(1),
+                                            draw.choice(P.LIFTING_SIZES)) for _ in range(12)) if d]
+    draw.shuffle(descs)
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    with_uci = [j.uci for j in jobs if j.uci.uci_en]
+    assert {u.ack_mode for u in with_uci} == {0, 1, 2} and {u.fh for u in with_uci} == {0, 1}
+    assert sum(j.n_re_sch != j.desc.n_re for j in jobs) >= 20
+    assert sum(j.uci.ack_mode == 1 and j.uci.q_ack > 0 for j in jobs) >= 3
+    dut._log.info("%d descriptors, %d with UCI", len(descs), len(with_uci))
+    failures, store_failures = await run_uci_batches(bench, descs)
+    assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
+    assert not store_failures, (f"{len(store_failures)} UCI store fields differ:\n"
+                                + "\n".join(store_failures[:20]))
+
+
+def uci_error_descriptors():
+    """(descriptor, errors the model must give) per UCI rule, with passing cases at each limit.
+
+    Every hop has data symbols before and after its DMRS symbol, so the start
+    symbols of steps A and C differ. The rejected job of another geometry is
+    on the context of the good jobs around the list.
+    """
+    half = [(40, 0), (40, 0), (6, 1), (40, 0), (40, 0), (40, 0), (40, 0)]
+    symbols = half + half
+    base = dict(tbs=1000, bg2=1, mod=2, iter_max=8, zc=104, ctx=1, rnti=5, softbuf_addr=0x2000,
+                out_addr=0x4000, record_addr=0x8000, uci_en=1, fh=1, n_symb=14, symbols=symbols,
+                n_re=sum(res for res, _ in symbols), uci_addr=0x12_3456_7800)
+
+    def desc(**change):
+        values = dict(base)
+        values.update(change)
+        return P.Descriptor(**values)
+
+    one_hop = U.derive(desc(fh=0)).hop[0]
+    two_hops = U.derive(desc()).hop
+    cap_a1, cap_csi1 = one_hop.cap_a, one_hop.cap_b
+    cap_a2, cap_csi2 = two_hops[1].cap_a, two_hops[1].cap_b
+    assert cap_a1 < cap_csi1 and two_hops[0].cap_a == cap_a2 and two_hops[0].cap_b == cap_csi2
+
+    many_cbs = dict(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, fh=0, n_symb=2,
+                    symbols=[(4, 1), (20, 0)], n_re=24, ctx=4)
+    cases = [
+        # section fields
+        (desc(n_symb=0), ("UCI_N_SYMB",)),
+        (desc(n_symb=15), ("UCI_N_SYMB",)),
+        (desc(ack_mode=3), ("UCI_ACK_MODE",)),
+        (desc(ack_mode=2, q_ack=4, ack_kind=3), ("UCI_KIND",)),
+        (desc(csi1_kind=3, q_csi1=4), ("UCI_KIND",)),
+        (desc(csi2_kind=3, q_csi2=4), ("UCI_KIND",)),
+        (desc(ack_mode=0, ack_kind=3, q_ack=900, q_rvd=900), ()),
+        (desc(ack_mode=2, q_ack=8, q_rvd=9000), ()),
+        (desc(n_re=base["n_re"] + 1), ("UCI_SYMBOLS",)),
+        (desc(n_re=base["n_re"] - 1), ("UCI_SYMBOLS",)),
+        (desc(n_symb=13, n_re=base["n_re"] - 40), ()),
+        (desc(uci_addr=0x12_3456_7810), ("UCI_ADDR",)),
+        (desc(uci_addr=0x12_3456_7804), ("UCI_ADDR",)),
+        (desc(ack_mode=1, q_rvd=10, q_ack=11), ("UCI_Q_D",)),
+        (desc(ack_mode=1, q_rvd=10, q_ack=10, ack_kind=2), ()),
+        # step A in the first hop without hopping and in the second with it
+        (desc(fh=0, ack_mode=2, q_ack=cap_a1), ()),
+        (desc(fh=0, ack_mode=2, q_ack=cap_a1 + 1), ("UCI_STEP_A1",)),
+        (desc(fh=0, ack_mode=1, q_rvd=cap_a1 + 1, q_ack=2), ("UCI_STEP_A1",)),
+        (desc(ack_mode=2, q_ack=2 * cap_a2), ()),
+        (desc(ack_mode=2, q_ack=2 * cap_a2 + 1), ("UCI_STEP_A2",)),
+        (desc(ack_mode=1, q_rvd=2 * cap_a2 + 1, q_ack=1), ("UCI_STEP_A2",)),
+        # step B after the REs of step A
+        (desc(fh=0, ack_mode=2, q_ack=20, q_csi1=cap_csi1 - 20), ()),
+        (desc(fh=0, ack_mode=2, q_ack=20, q_csi1=cap_csi1 - 19), ("UCI_STEP_B1",)),
+        (desc(fh=0, ack_mode=1, q_rvd=20, q_csi1=cap_csi1 - 19), ("UCI_STEP_B1",)),
+        (desc(ack_mode=2, q_ack=40, q_csi1=2 * (cap_csi2 - 20)), ()),
+        (desc(ack_mode=2, q_ack=40, q_csi1=2 * (cap_csi2 - 20) + 1), ("UCI_STEP_B2",)),
+        # step C: reserved REs stay open to CSI part 2, HARQ-ACK REs do not
+        (desc(fh=0, ack_mode=1, q_rvd=30, q_csi1=50, q_csi2=cap_csi1 - 50), ()),
+        (desc(fh=0, ack_mode=1, q_rvd=30, q_csi1=50, q_csi2=cap_csi1 - 49), ("UCI_STEP_C1",)),
+        (desc(fh=0, ack_mode=2, q_ack=30, q_csi1=50, q_csi2=cap_csi1 - 80), ()),
+        (desc(fh=0, ack_mode=2, q_ack=30, q_csi1=50, q_csi2=cap_csi1 - 79), ("UCI_STEP_C1",)),
+        (desc(ack_mode=2, q_ack=30, q_csi1=40, q_csi2=2 * (cap_csi2 - 35)), ()),
+        (desc(ack_mode=2, q_ack=30, q_csi1=40, q_csi2=2 * (cap_csi2 - 35) + 1),
+         ("UCI_STEP_C2",)),
+        # UL-SCH of eight CBs on N_RE_SCH = 8 and 7 REs, and no UL-SCH at all
+        (desc(**many_cbs, q_csi1=16), ()),
+        (desc(**{**many_cbs, "ctx": 1}, q_csi1=17), ("N_RE_LT_C",)),
+        (desc(tbs=0, q_csi1=10), ("TBS",)),
+    ]
+    for descriptor, errors in cases:
+        seen = P.derive(descriptor, p=P_BUILD).errors
+        assert set(errors) <= set(seen) and bool(seen) == bool(errors), (descriptor, errors, seen)
+    return [descriptor for descriptor, _ in cases]
+
+
+@cocotb.test()
+async def uci_parameter_errors(dut):
+    """Every UCI rule of the parameter checks, with the passing case at each capacity.
+
+    Rejected jobs carry reject in the UCI store and leave the HARQ context
+    alone, and a good job on the same context before and after keeps its class.
+    """
+    bench = Bench(dut, 20)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    descs = uci_error_descriptors()
+    good = P.Descriptor(tbs=1000, n_re=600, bg2=1, mod=2, iter_max=8, zc=104, ctx=1, rnti=5,
+                        softbuf_addr=0x2000, out_addr=0x4000, record_addr=0x8000)
+    descs = [good] + descs + [good]
+    failures, store_failures = await run_uci_batches(bench, descs)
+    assert not failures, report(failures)
+    assert not store_failures, "\n".join(store_failures[:20])
+    jobs = bench.jobs
+    assert sum(j.param_err for j in jobs) >= 20 and sum(not j.param_err for j in jobs) >= 12
+    assert jobs[-1].harq_retx == 1

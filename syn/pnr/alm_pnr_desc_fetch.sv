@@ -13,7 +13,7 @@ module alm_pnr_desc_fetch
     input  logic                                 enable,
     input  logic                                 resume,
     input  logic                                 skip,
-    input  logic                [AXI_ADDR_W-1:6] ring_base,
+    input  logic                [AXI_ADDR_W-1:7] ring_base,
     input  logic                [          15:0] ring_size,
     input  logic                [          15:0] ring_tail,
     input  logic                [          15:0] ring_head,
@@ -34,7 +34,7 @@ module alm_pnr_desc_fetch
     // fetched descriptor to setup
     output logic                                 desc_valid,
     input  logic                                 desc_ready,
-    output logic                [         511:0] desc_words,
+    output logic                [DESC_WORDS*32-1:0] desc_words,
     output logic                [          15:0] desc_index,
     output logic                                 desc_skip,
     output logic                [    CLIP_W-1:0] desc_llr_clip,

@@ -45,6 +45,8 @@ module alm_pnr_job_ctrl
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(burst_rd, out_burst_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(record_rd, out_record_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(status_rd, status_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(uci_map_rd, uci_param_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(uci_out_rd, uci_param_t),
     `ALM_PNR_FLAG_SINK_PORTS(fe_flag),
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
     `ALM_PNR_HARQ_CONTEXTS_PORTS(harq),
@@ -71,6 +73,8 @@ module alm_pnr_job_ctrl
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(burst_rd, out_burst_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(record_rd, out_record_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(status_rd, status_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(uci_map_rd, uci_param_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(uci_out_rd, uci_param_t)
   `ALM_PNR_FLAG_SINK_WIRES(fe_flag)
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
   `ALM_PNR_HARQ_CONTEXTS_WIRES(harq)
@@ -117,6 +121,8 @@ module alm_pnr_job_ctrl
       .burst_rd      (burst_rd),
       .record_rd     (record_rd),
       .status_rd     (status_rd),
+      .uci_map_rd    (uci_map_rd),
+      .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),

@@ -31,7 +31,7 @@ module alm_pnr_regs
     output logic                   enable,
     output logic                   resume,
     output logic                   skip,
-    output logic [ AXI_ADDR_W-1:6] ring_base,
+    output logic [ AXI_ADDR_W-1:7] ring_base,
     output logic [           15:0] ring_size,
     output logic [           15:0] ring_tail,
     output logic [           15:0] ring_head,

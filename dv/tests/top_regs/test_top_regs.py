@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from alm_model import record
-from alm_model.params import Descriptor
+from alm_model.params import DESC_BYTES, Descriptor
 from tb.axi import AxiMemory, RegisterMaster, StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.watchdog import Watchdog
@@ -31,7 +31,7 @@ LLR_CLIP        = 0x030
 MS_OFFSET       = 0x034
 CONFIG          = 0x038
 
-ID_VALUE = 0x414C4D01
+ID_VALUE = 0x414C4D02
 ENABLE, RESUME, SKIP = 1, 2, 4
 BUSY, HALTED, DESC_ERR, RECORD_ERR = 1, 2, 4, 8
 IRQ_DONE, IRQ_DESC_ERR, IRQ_RECORD_ERR = 1, 2, 4
@@ -44,7 +44,7 @@ RESET_VALUES = {
 
 # read-write fields: (offset, mask)
 RW_FIELDS = [
-    (CTRL, 0x1), (IRQ_ENABLE, 0x7), (RING_BASE_LO, 0xFFFFFFC0), (RING_BASE_HI, 0xFF),
+    (CTRL, 0x1), (IRQ_ENABLE, 0x7), (RING_BASE_LO, 0xFFFFFF80), (RING_BASE_HI, 0xFF),
     (RING_SIZE, 0xFFFF), (RING_TAIL, 0xFFFF), (RING_HEAD, 0xFFFF), (LLR_CLIP, 0x7F),
     (MS_OFFSET, 0xF),
 ]
@@ -342,9 +342,9 @@ async def descriptor_error_w1c_resume_and_skip(dut):
     regs, memory = top.regs, top.memory
 
     memory.write(RING, descriptor_bytes(tbs=0, user_tag=0xCAFE0001))
-    memory.write(RING + 64, descriptor_bytes(tbs=0, user_tag=0xCAFE0002))
+    memory.write(RING + DESC_BYTES, descriptor_bytes(tbs=0, user_tag=0xCAFE0002))
     memory.write(RECORDS, bytes([0xEE]) * 256)
-    memory.fail_reads(RING, RING + 64)
+    memory.fail_reads(RING, RING + DESC_BYTES)
     await regs.write_ok(RING_BASE_LO, RING)
     await regs.write_ok(RING_BASE_HI, 0)
     await regs.write_ok(RING_SIZE, 4)
@@ -390,7 +390,7 @@ async def descriptor_error_w1c_resume_and_skip(dut):
 
     # SKIP writes the failed descriptor off: its packet is consumed and no record written
     memory.write(RECORDS, bytes([0xEE]) * 256)
-    memory.fail_reads(RING + 64, RING + 128)
+    memory.fail_reads(RING + DESC_BYTES, RING + 2 * DESC_BYTES)
     await regs.write_ok(RING_TAIL, 2)
     await top.poll(STATUS, HALTED, HALTED)
     assert await regs.read_ok(RING_HEAD) == 1

@@ -1610,3 +1610,51 @@ async def uci_parameter_errors(dut):
     jobs = bench.jobs
     assert sum(j.param_err for j in jobs) >= 20 and sum(not j.param_err for j in jobs) >= 12
     assert jobs[-1].harq_retx == 1
+
+
+async def setup_cycles(dut, durations):
+    """Cycles from each descriptor taken by job setup to its slot write, in job order."""
+    ctrl = dut.u_job_ctrl
+    start = None
+    cycle = 0
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        cycle += 1
+        if int(ctrl.setup_write.value) and start is not None:
+            durations.append(cycle - start)
+            start = None
+        if int(ctrl.desc_valid.value) and int(ctrl.desc_ready.value):
+            start = cycle
+
+
+@cocotb.test()
+async def uci_setup_time(dut):
+    """Setup cycles of the same TBs without UCI, with 14 symbols of UCI and with one.
+
+    The cycles are logged for the architecture description; the slot and
+    store contents are checked as in the other UCI tests.
+    """
+    bench = Bench(dut, 21)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    durations = []
+    cocotb.start_soon(setup_cycles(dut, durations))
+    plain = [four_layer_descriptor(), four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0,
+                                                            zc=384, n_re=4000, rv=2, tbs_lbrm=60000)]
+    descs = []
+    for desc in plain:
+        long_section = dict(uci_en=1, fh=1, n_symb=14, ack_mode=2, q_ack=20, q_csi1=30, q_csi2=40,
+                            symbols=[(desc.n_re - 13 * (desc.n_re // 14), 0)]
+                            + [(desc.n_re // 14, int(l in (2, 9))) for l in range(1, 14)])
+        short_section = dict(uci_en=1, n_symb=1, q_csi1=10, symbols=[(desc.n_re, 0)])
+        descs += [desc, P.Descriptor(**{**desc.__dict__, **long_section}),
+                  P.Descriptor(**{**desc.__dict__, **short_section})]
+    failures, store_failures = await run_uci_batches(bench, descs, batch_limit=1)
+    assert not failures, report(failures)
+    assert not store_failures, "\n".join(store_failures[:20])
+    assert len(durations) == len(descs) and not any(j.param_err for j in bench.jobs)
+    for number in range(0, len(descs), 3):
+        base, with_long, with_short = durations[number:number + 3]
+        dut._log.info("setup of C = %d: %d cycles, %d more with 14 UCI symbols, %d with one",
+                      bench.jobs[number].c, base, with_long - base, with_short - base)

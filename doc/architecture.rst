@@ -44,8 +44,9 @@ Unit                        Modules                            Job
 ==========================  =================================  ===================================
 Job control                 alm_job_ctrl, alm_regs,            registers, ring fetch, parameter
                             alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts,
-                            alm_harq_table, alm_job_slots      abort, interrupt, slot table,
-                                                               read ports, retirement
+                            alm_harq_table, alm_job_slots,     abort, interrupt, slot table,
+                            alm_uci_store                      read ports, retirement, UCI
+                                                               store
 AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for four requesters
                             alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
@@ -190,6 +191,74 @@ may arrive in any cycle before the record is written. The whole table is also sh
 ``alm_slot_view_if``, which the units pass to their bound checkers only.
 Synthesis removes it, and the unit layouts tie it off rather than give it
 pins.
+
+3.2 UCI setup and store
+-----------------------
+
+The descriptor fetch reads a 128-byte descriptor as one burst of four beats
+at RING_BASE + 128 * index and hands its 32 words to job setup. The copy of
+``LLR_CLIP`` and ``MS_OFFSET`` depends only on the last beat, so its edge is
+unchanged.
+
+Job setup captures words 16 to 27 with the rest of the descriptor when
+``UCI_EN`` is set, and holds the section as zero otherwise. At capture it
+clears the fields that ``ACK_MODE`` leaves unused (Q_ACK, Q_RVD and ACK_KIND
+with mode 0, Q_RVD with mode 2), and stores the symbol entries from N_SYMB on
+as zero. The field checks of N_SYMB, ``ACK_MODE``, the three kinds and the
+UCI_ADDR alignment are made in the decode state. Four states then derive the
+section before the CB sizes, because N_RE_SCH takes the place of N_RE in the
+division by C. They are given in the next table.
+
+=================  ============  ==================================================
+State              Cycles        Work
+=================  ============  ==================================================
+SETUP_UCI_COUNTS   1             hop bounds, per-hop split of Q'_A, Q'_CSI1,
+                                 Q'_CSI2 and Q'_D, REs of all UCI classes,
+                                 check of Q'_D against Q'_A
+SETUP_UCI_SCAN     N_SYMB + 1    one symbol per cycle, selected in one cycle and
+                                 added to its hop in the next: symbol sum, S_CSI
+                                 and S_ACK per hop, l_CSI and l_ACK
+SETUP_UCI_NEED     1             REs that steps B and C need per hop, check of step
+                                 A and of the symbol sum, N_RE_SCH, NL * Q'
+SETUP_UCI_CHECK    1             checks of steps B and C, byte counts Qm * NL * Q'
+=================  ============  ==================================================
+
+S_CSI(h) is the sum of M_UCI over the whole hop, because every symbol before
+l_CSI(h) carries DMRS and has M_UCI = 0. S_ACK(h) sums the hop's symbols
+after its first DMRS symbol in the same way. The capacity rules are checked
+in additive form, for example Q'_A(h) + Q'_CSI1(h) against S_CSI(h) for step
+B, so no difference can wrap. Each path holds at most one 18-bit add or
+compare behind a register. A job without FH has an empty second hop
+[N_SYMB, N_SYMB) with zero counts and both start symbols at N_SYMB.
+
+A UCI job therefore spends N_SYMB + 4 more cycles in setup, 18 at most, and
+a job without UCI none. ``make test T=job_ctrl`` logs 160 setup cycles for a
+TB of one CB and 247 for a TB of eight CBs with limited-buffer rate
+matching, and 18 more for either with fourteen UCI symbols. Setup overlaps
+the packets of earlier jobs, so with eight jobs in flight it stays far ahead
+of the input.
+
+``alm_uci_store`` in job control holds one ``uci_param_t`` of 501 bits per
+slot, 4,008 bits of flops, which is below the 4,096-bit limit for an array
+outside a RAM wrapper. It is written in the cycle in which setup writes the
+slot table, for every slot, with ``reject`` set for a rejected or
+written-off job. Such an entry keeps the descriptor and section fields and
+has N_RE_SCH, the hops and the byte counts at zero, as the slot table does
+with derived fields. The store counts its writes to find the slot, as the
+table does. Its two read ports are combinational and are read only by the
+UCI units, as listed in the next table.
+
+==========  ========================  ===========================================
+Port        Type                      Reader
+==========  ========================  ===========================================
+uci_map_rd  ``uci_param_t``           UCI RE map, job being planned
+uci_out_rd  ``uci_param_t``           UCI writer, job being written
+==========  ========================  ===========================================
+
+A unit may read any slot, ready or not. The job-control checker asserts that
+setup never writes a ready slot, that the store and the table write the same
+slot, and that every ready slot's entry agrees with the table on reject,
+N_RE, the layer count and Qm.
 
 4. Front end
 ============

@@ -390,7 +390,7 @@ async def descriptor_error_w1c_resume_and_skip(dut):
 
     # SKIP writes the failed descriptor off: its packet is consumed and no record written
     memory.write(RECORDS, bytes([0xEE]) * 256)
-    memory.fail_reads(RING + 64, RING + 128)
+    memory.fail_reads(RING + DESC_BYTES, RING + 2 * DESC_BYTES)
     await regs.write_ok(RING_TAIL, 2)
     await top.poll(STATUS, HALTED, HALTED)
     assert await regs.read_ok(RING_HEAD) == 1

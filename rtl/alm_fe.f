@@ -3,3 +3,4 @@ fe/alm_soft_demap.sv
 fe/alm_descrambler_ladder_pkg.sv
 fe/alm_descrambler.sv
 fe/alm_cb_split.sv
+fe/alm_uci_map.sv

@@ -29,6 +29,7 @@ fe/alm_layer_demap_sva.sv
 fe/alm_soft_demap_sva.sv
 fe/alm_descrambler_sva.sv
 fe/alm_cb_split_sva.sv
+fe/alm_uci_map_sva.sv
 fe/alm_fe_bind.sv
 ldpc/alm_ldpc_seq_sva.sv
 ldpc/alm_ldpc_dp_sva.sv

@@ -77,3 +77,25 @@ bind alm_cb_split alm_cb_split_sva u_alm_cb_split_sva (
     .push_cb      (beat.cb),
     .push_cb_last (beat.last)
 );
+
+bind alm_uci_map alm_uci_map_sva #(
+    .STEPS(Steps)
+) u_alm_uci_map_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slots       (slots),
+    .walk_job    (walk_job),
+    .accept      (accept),
+    .entry       (entry),
+    .plan_push   (plan_push),
+    .plan_ready  (plan_ready),
+    .tag_push    (tag_push),
+    .tag_ready   (tag_ready),
+    .div_start   (div_start),
+    .div_busy    (div_busy),
+    .div_dividend(div_dividend),
+    .div_divisor (div_divisor),
+    .out_valid   (tag_out.valid),
+    .out_ready   (tag_out.ready),
+    .out_data    (tag_out.data)
+);

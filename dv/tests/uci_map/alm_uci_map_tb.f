@@ -1,0 +1,1 @@
+alm_uci_map_tb.sv

@@ -1,0 +1,504 @@
+# =============================================================================
+# test_uci_map.py : UCI RE classes and beat tags against the model
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from alm_model import params as P
+from alm_model import uci as U
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.slots import FlatSink, job_tag
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a tag
+PROGRESS_LIMIT = 2_000
+
+SLOTS = 8
+RE_PER_PRB = 12
+
+# A transport block that every packet of this bench fits: one CB of graph 1 at
+# Zc = 384, so N_RE_SCH >= C and E1 stays far below the combining limit
+TB = dict(tbs=8000, bg2=0, zc=384, iter_max=4)
+
+# Planning may stall the input only where the symbol before is this short
+SHORT_SYMBOL_BEATS = 64
+
+TAG_FIELDS = {"job": "tag_job", "cls": "tag_cls", "punct": "tag_punct", "kind": "tag_kind",
+              "qm": "tag_qm", "sch_last": "tag_sch_last", "last": "tag_last"}
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+
+class Job:
+    """One descriptor, its store entry and the model's tags."""
+
+    def __init__(self, number, desc, skipped=False):
+        self.number = number
+        self.tag = job_tag(number)
+        self.desc = desc
+        self.params = P.derive(desc)
+        fields = U.uci_param_fields(self.params)
+        if skipped:
+            fields["reject"] = 1
+        self.entry = P.pack_struct("uci_param_t", fields)
+        self.rejected = bool(fields["reject"])
+        self.expected = [] if self.rejected else U.tags(desc)
+        self.qm = self.params.uci.qm
+
+    def describe(self):
+        u = self.params.uci
+        if not u.uci_en:
+            return f"job {self.number}: no UCI, {u.n_re} REs, {u.layers} layers"
+        return (f"job {self.number}: FH {u.fh}, {u.n_symb} symbols {list(u.sym_re[:u.n_symb])}, "
+                f"DMRS {list(u.sym_dmrs[:u.n_symb])}, {u.layers} layers, ACK mode {u.ack_mode}, "
+                f"Q_ACK {u.q_ack}, Q_RVD {u.q_rvd}, Q_CSI1 {u.q_csi1}, Q_CSI2 {u.q_csi2}")
+
+
+def descriptor(**change):
+    values = dict(TB, mod=2, layers_minus_1=1, rnti=1, n_id=1)
+    values.update(change)
+    if values.get("uci_en"):
+        values["n_re"] = sum(res for res, _ in values["symbols"][:values["n_symb"]])
+    return P.Descriptor(**values)
+
+
+def largest_fit(caps, fh):
+    """Largest count whose per-hop split fits the hop capacities."""
+    if not fh:
+        return max(caps[0], 0)
+    low, high = caps
+    even = 2 * min(low, high)
+    odd = 2 * min(low, high - 1) + 1
+    return max(0, even, odd)
+
+
+def pick(draw, most, mode):
+    if most <= 0 or mode == "none":
+        return 0
+    if mode == "fill":
+        return most
+    if mode == "small":
+        return draw.randint(1, min(most, 3))
+    return draw.randint(0, most)
+
+
+def hop_caps(desc, name):
+    u = U.derive(desc)
+    return [getattr(hop, name) for hop in u.hop]
+
+
+def uci_counts(draw, desc, ack_mode, shape):
+    """Step counts that fit, chosen from the model's capacities in step order.
+
+    shape names how full each step is: none, small, fill or any.
+    """
+    fh = desc.fh
+    desc.ack_mode = ack_mode
+    q_a = pick(draw, largest_fit(hop_caps(desc, "cap_a"), fh), shape["a"]) if ack_mode else 0
+    if ack_mode == U.ACK_MODE_RESERVED:
+        desc.q_rvd = q_a
+        if shape["d"] == "zero":
+            desc.q_ack = 0
+        elif shape["d"] == "below" and q_a > 1:
+            desc.q_ack = draw.randint(1, q_a - 1)
+        else:
+            desc.q_ack = draw.randint(0, q_a)
+    elif ack_mode == U.ACK_MODE_FULL:
+        desc.q_ack = q_a
+    desc.q_csi1 = pick(draw, largest_fit(hop_caps(desc, "cap_b"), fh), shape["b"])
+    desc.q_csi2 = pick(draw, largest_fit(hop_caps(desc, "cap_c"), fh), shape["c"])
+    return desc
+
+
+def dmrs_pattern(draw, n_symb, fh, style):
+    """DMRS flags: type A at symbol 2 or 3, type B at each hop's first
+    symbol, or random, with an additional DMRS symbol now and then."""
+    dmrs = [0] * n_symb
+    hops = [(0, n_symb // 2), (n_symb // 2, n_symb)] if fh else [(0, n_symb)]
+    for first, stop in hops:
+        if stop <= first:
+            continue
+        if style == "A" and first == 0:
+            position = draw.choice((2, 3))
+        elif style == "random":
+            position = draw.randrange(first, stop)
+        else:
+            position = first
+        if position < stop:
+            dmrs[position] = 1
+        if stop - first >= 6 and draw.random() < 0.4:
+            dmrs[draw.randrange(position + 2, stop) if position + 2 < stop else stop - 1] = 1
+    if style == "none":
+        dmrs = [0] * n_symb
+    return dmrs
+
+
+def random_uci_desc(draw, prbs_max=6, **fixed):
+    for _ in range(200):
+        n_symb = fixed.get("n_symb", draw.randint(1, 14))
+        fh = fixed.get("fh", draw.getrandbits(1) if n_symb > 1 else 0)
+        style = fixed.get("style", draw.choice(("A", "B", "random", "none")))
+        dmrs = dmrs_pattern(draw, n_symb, fh, style)
+        prbs = draw.randint(1, prbs_max)
+        symbols = []
+        for l in range(n_symb):
+            res = RE_PER_PRB * prbs
+            if dmrs[l]:
+                res = draw.choice((0, 0, RE_PER_PRB * prbs // 2, draw.randint(1, res)))
+            elif draw.random() < 0.2:
+                res = draw.randint(1, res)
+            symbols.append((res, dmrs[l]))
+        symbols += [(draw.randint(0, 40), draw.getrandbits(1))
+                    for _ in range(14 - n_symb)]
+        if not any(res for res, _ in symbols[:n_symb]):
+            continue
+        desc = descriptor(uci_en=1, fh=fh, n_symb=n_symb, symbols=symbols,
+                          layers_minus_1=fixed.get("layers_minus_1", draw.randint(0, 3)),
+                          mod=fixed.get("mod", draw.randint(1, 4)),
+                          ack_kind=draw.randint(0, 2), csi1_kind=draw.randint(0, 2),
+                          csi2_kind=draw.randint(0, 2), uci_addr=32 * draw.randint(0, 1000))
+        ack_mode = fixed.get("ack_mode", draw.randint(0, 2))
+        steps = ("none", "small", "fill", "any", "any", "any")
+        shape = {"a": draw.choice(steps), "b": draw.choice(steps), "c": draw.choice(steps),
+                 "d": draw.choice(("zero", "below", "any", "any"))}
+        shape.update(fixed.get("shape", {}))
+        uci_counts(draw, desc, ack_mode, shape)
+        if not P.derive(desc).param_err:
+            return desc
+    raise AssertionError("no valid UCI configuration drawn")
+
+
+def plain_desc(draw, n_re=None):
+    return descriptor(n_re=n_re or draw.randint(1, 300), layers_minus_1=draw.randint(0, 3),
+                      mod=draw.randint(1, 4))
+
+
+def invalid_uci_desc(draw):
+    """A UCI section with more CSI part 1 REs than its hop holds."""
+    desc = random_uci_desc(draw, ack_mode=0)
+    desc.q_csi1 = sum(res for res, dmrs in desc.symbols[:desc.n_symb]) + 1
+    assert P.derive(desc).param_err
+    return desc
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+
+class Store:
+    """Slot levels and the UCI store, as job control would drive them."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.ready = 0
+        self.lap = 0
+
+    def idle(self):
+        self.dut.uci_write.value = 0
+        self.dut.uci_slot.value = 0
+        self.dut.uci_entry.value = 0
+        self.reset()
+
+    def reset(self):
+        self.ready = self.lap = 0
+        self._drive()
+
+    def _drive(self):
+        self.dut.slot_ready.value = self.ready
+        self.dut.slot_lap.value = self.lap
+
+    def busy(self, number):
+        return bool(self.ready >> (number % SLOTS) & 1)
+
+    async def load(self, job):
+        slot = job.number % SLOTS
+        assert not self.busy(job.number), f"slot {slot} still busy"
+        await FallingEdge(self.dut.clk)
+        self.dut.uci_write.value = 1
+        self.dut.uci_slot.value = slot
+        self.dut.uci_entry.value = job.entry
+        await FallingEdge(self.dut.clk)
+        self.dut.uci_write.value = 0
+        self.ready |= 1 << slot
+        if (job.number // SLOTS) & 1:
+            self.lap |= 1 << slot
+        else:
+            self.lap &= ~(1 << slot)
+        self._drive()
+
+    def free(self, number):
+        self.ready &= ~(1 << (number % SLOTS))
+        self._drive()
+
+
+class Bench:
+    def __init__(self, dut, salt, stall=0.3):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.store = Store(dut)
+        self.sink = FlatSink(dut, "tag_valid", "tag_ready", TAG_FIELDS, self.draw, stall)
+        self.number = 0
+
+    async def start(self, cycles=2_000_000):
+        start_clock(self.dut.clk, reset_n=self.dut.rst_n)
+        self.store.idle()
+        self.dut.tag_ready.value = 0
+        await reset(self.dut.clk, self.dut.rst_n)
+        Watchdog(self.dut.clk, cycles).start()
+        self.progress = ProgressCheck(self.dut.clk, handshakes(self.dut, "tag_"), PROGRESS_LIMIT,
+                                      log=self.dut._log).start()
+
+    def jobs(self, descs, skipped=()):
+        out = []
+        for position, desc in enumerate(descs):
+            out.append(Job(self.number, desc, position in skipped))
+            self.number += 1
+        return out
+
+    async def run(self, descs, skipped=(), sink=True):
+        """Load the jobs in order as slots free up, and check every tag."""
+        jobs = self.jobs(descs, skipped)
+        self.sink.beats.clear()
+        if sink:
+            self.sink.start()
+        finished = [False] * len(jobs)
+        loader = cocotb.start_soon(self._load(jobs, finished))
+        await self._check(jobs, finished)
+        await loader
+        self.sink.stop()
+
+    async def _load(self, jobs, finished):
+        for index, job in enumerate(jobs):
+            while self.store.busy(job.number):
+                await FallingEdge(self.dut.clk)
+            await self.store.load(job)
+            if job.rejected:
+                cocotb.start_soon(self._drop(jobs, index, finished))
+
+    async def _drop(self, jobs, index, finished):
+        """A rejected job holds its slot until the packets before it have
+        passed, as the layer demapper frees it after dropping its packet."""
+        while not all(finished[:index]):
+            await FallingEdge(self.dut.clk)
+        for _ in range(self.draw.randint(0, 20)):
+            await FallingEdge(self.dut.clk)
+        finished[index] = True
+        self.store.free(jobs[index].number)
+
+    async def _retire(self, job):
+        for _ in range(self.draw.randint(0, 30)):
+            await FallingEdge(self.dut.clk)
+        self.store.free(job.number)
+
+    async def _check(self, jobs, finished):
+        for index, job in enumerate(jobs):
+            if job.rejected:
+                continue
+            seen = []
+            while len(seen) < len(job.expected):
+                if self.sink.beats:
+                    seen.append(self.sink.beats.pop(0))
+                else:
+                    await FallingEdge(self.dut.clk)
+            compare(job, seen)
+            finished[index] = True
+            cocotb.start_soon(self._retire(job))
+        while not all(finished):
+            await FallingEdge(self.dut.clk)
+        for _ in range(40):
+            await FallingEdge(self.dut.clk)
+        assert not self.sink.beats, f"{len(self.sink.beats)} tags past the last job"
+
+
+def compare(job, seen):
+    for beat, (got, want) in enumerate(zip(seen, job.expected)):
+        fields = {"job": job.tag, "cls": want.cls, "punct": int(want.punct), "kind": want.kind,
+                  "qm": job.qm, "sch_last": int(want.sch_last), "last": int(want.last)}
+        wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
+        assert not wrong, (f"{job.describe()}: beat {beat} of {len(job.expected)}, "
+                           f"(seen, expected) {wrong}")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def random_configurations(dut):
+    """Random UCI sections, jobs without UCI and rejected jobs back to back,
+    with backpressure on the tags."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    draw = bench.draw
+    descs = []
+    skipped = set()
+    for n in range(36):
+        roll = draw.random()
+        if roll < 0.12:
+            descs.append(plain_desc(draw))
+        elif roll < 0.18:
+            descs.append(invalid_uci_desc(draw))
+        elif roll < 0.22:
+            skipped.add(n)
+            descs.append(random_uci_desc(draw))
+        else:
+            descs.append(random_uci_desc(draw))
+    for desc in descs:
+        dut._log.debug("%s", Job(0, desc).describe())
+    await bench.run(descs, skipped)
+
+
+@cocotb.test()
+async def dmrs_and_count_cases(dut):
+    """Type A with data ahead of the first DMRS, type B on symbol 0, DMRS
+    symbols with and without data, every ACK mode, Q'_ACK = 0 and below
+    Q'_RVD, and counts that fill a hop exactly."""
+    bench = Bench(dut, 2, stall=0.5)
+    await bench.start()
+    draw = bench.draw
+    descs = []
+    for style in ("A", "B"):
+        for ack_mode in (0, 1, 2):
+            for fh in (0, 1):
+                descs.append(random_uci_desc(draw, style=style, ack_mode=ack_mode, fh=fh,
+                                             n_symb=draw.randint(4, 14)))
+    fill = {"a": "fill", "b": "fill", "c": "fill", "d": "any"}
+    for ack_mode in (1, 2):
+        for fh in (0, 1):
+            descs.append(random_uci_desc(draw, ack_mode=ack_mode, fh=fh, shape=fill,
+                                         n_symb=draw.randint(2, 14)))
+    descs.append(random_uci_desc(draw, ack_mode=1, shape={"a": "any", "d": "zero"}))
+    descs.append(random_uci_desc(draw, ack_mode=1, shape={"a": "fill", "d": "below"}))
+    descs.append(random_uci_desc(draw, n_symb=1, fh=0))
+    descs.append(random_uci_desc(draw, n_symb=2, fh=1))
+    descs.append(random_uci_desc(draw, n_symb=14, style="none"))
+    await bench.run(descs)
+
+
+@cocotb.test()
+async def interleaved_classes(dut):
+    """HARQ-ACK of more than two bits, CSI part 1 and CSI part 2 sharing a
+    symbol: type B, DMRS on symbol 0 only, 120 REs a symbol, two layers,
+    256-QAM, Q'_ACK = 40, Q'_CSI1 = 40 and Q'_CSI2 = 120, then the same with
+    four layers and reserved REs."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    symbols = [(120, 1)] + [(120, 0)] * 13
+    full = descriptor(uci_en=1, n_symb=14, symbols=symbols, layers_minus_1=1, mod=4,
+                      ack_mode=2, q_ack=40, q_csi1=40, q_csi2=120, ack_kind=2, csi1_kind=1)
+    reserved = descriptor(uci_en=1, n_symb=14, fh=1, symbols=symbols, layers_minus_1=3, mod=3,
+                          ack_mode=1, q_rvd=60, q_ack=25, q_csi1=40, q_csi2=230, ack_kind=1,
+                          csi2_kind=2)
+    await bench.run([full, reserved, full])
+
+
+def stall_case(res, layers, staggered=False):
+    """FH over 14 symbols with DMRS only on symbols 0 and 7 and res REs on
+    every other symbol. Every step of a hop ends inside the hop's first data
+    symbol (1 and 8), or when staggered, A and D on the first, B on the
+    second and C on the third."""
+    symbols = [(0, 1)] + [(res, 0)] * 6 + [(0, 1)] + [(res, 0)] * 6
+    if staggered:
+        half = res // 2
+        q_a, q_d = half, max(1, half // 3)
+        q_b = (res - q_a) + half
+        q_c = q_a + (res - half) + half
+    else:
+        q_a, q_b, q_c, q_d = res // 3, res // 3 + 1, res // 4 + 1, max(1, res // 7)
+        assert q_b < res - q_a and q_c < res - q_b
+    assert 0 < q_d < q_a < res
+    desc = descriptor(uci_en=1, fh=1, n_symb=14, symbols=symbols, layers_minus_1=layers - 1,
+                      mod=4, ack_mode=1, q_rvd=2 * q_a, q_ack=2 * q_d, q_csi1=2 * q_b,
+                      q_csi2=2 * q_c, ack_kind=1, csi1_kind=2)
+    params = P.derive(desc)
+    assert not params.param_err, params.errors
+    assert all((hop.q_a, hop.q_b, hop.q_c, hop.q_d) == (q_a, q_b, q_c, q_d)
+               for hop in params.uci.hop)
+    return desc
+
+
+@cocotb.test()
+async def planning_stalls(dut):
+    """With every tag taken at once, no cycle goes without a tag after the
+    first symbol where the symbol before has at least 64 beats. The first
+    case is 30 PRBs on two layers at 256-QAM; the others put 64 beats in a
+    symbol on two and on four layers, with the steps ending on one symbol or
+    on three in a row. Stalls behind shorter symbols are logged, not
+    judged."""
+    bench = Bench(dut, 4, stall=0.0)
+    await bench.start()
+    judged = {}
+    cases = [(30 * RE_PER_PRB, 2, False), (64, 2, False), (32, 4, False), (64, 2, True),
+             (32, 4, True), (12, 2, False), (24, 1, False), (12, 2, True), (24, 2, True),
+             (16, 4, True)]
+    for res, layers, staggered in cases:
+        stalls, first = await measure(bench, stall_case(res, layers, staggered))
+        beats = res * (2 if layers > 2 else 1)
+        dut._log.info("%d-beat symbols%s: first tag %d cycles after the slot is ready, "
+                      "stall cycles per symbol %s", beats, ", steps staggered" if staggered else "",
+                      first, stalls)
+        if beats >= SHORT_SYMBOL_BEATS:
+            judged[(res, layers, staggered)] = {l: n for l, n in stalls.items() if l > 1}
+    assert not any(judged.values()), f"stall cycles per symbol {judged}"
+
+
+async def measure(bench, desc):
+    """Run one job with ready held high; return the cycles without a tag in
+    each symbol after the first tag, and the cycles to the first tag."""
+    dut = bench.dut
+    job = bench.jobs([desc])[0]
+    dut.tag_ready.value = 1
+    starts = []
+    begin = 0
+    for l, (res, _) in enumerate(desc.symbols[:desc.n_symb]):
+        beats = res * (2 if desc.layers > 2 else 1)
+        starts += [l] * beats
+    await bench.store.load(job)
+    seen = []
+    stalls = {}
+    cycle = 0
+    while len(seen) < len(job.expected):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        cycle += 1
+        if int(dut.tag_valid.value):
+            if not seen:
+                begin = cycle
+            seen.append({name: int(getattr(dut, signal).value)
+                         for name, signal in TAG_FIELDS.items()})
+        elif seen:
+            symbol = starts[len(seen)]
+            stalls[symbol] = stalls.get(symbol, 0) + 1
+        assert cycle < 100_000, "job did not finish"
+    compare(job, seen)
+    await FallingEdge(dut.clk)
+    dut.tag_ready.value = 0
+    bench.store.free(job.number)
+    return stalls, begin
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-job drops it; the jobs after the reset are exact."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    job = bench.jobs([random_uci_desc(bench.draw, prbs_max=10, n_symb=14)])[0]
+    await bench.store.load(job)
+    bench.sink.start()
+    for _ in range(97):
+        await FallingEdge(dut.clk)
+    bench.sink.stop()
+    dut.rst_n.value = 0
+    bench.store.reset()
+    await ReadOnly()
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.tag_valid.value) == 0, "tags offered in reset"
+    await reset(dut.clk, dut.rst_n, cycles=2)
+    bench.number = 0
+    await bench.run([random_uci_desc(bench.draw), plain_desc(bench.draw),
+                     random_uci_desc(bench.draw)])

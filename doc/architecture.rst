@@ -291,6 +291,81 @@ CB_MAX is 160, because the largest four-layer TB (273 PRBs, 256-QAM, rate
 count nine. The record holds five lines of CB status after its header, so it
 is at most six beats and stays inside its 256-byte block.
 
+4.3 UCI RE map
+--------------
+
+With UCI on the PUSCH, ``alm_uci_map`` gives every beat that leaves the layer
+demapper a tag (``uci_tag_t``) with its RE's class, puncture bit and
+placeholder kind, by the steps A to D of the interface specification,
+section 6.8. Its work depends only on the job's UCI store entry, never on the
+data, so it runs ahead of the packet through a tag FIFO and across jobs. The
+map walks the job tags in order like the descrambler. It passes over a
+rejected tag in one cycle, emits no tag for it, and gives a job without UCI
+one record of N_RE UL-SCH REs without planning. A rejected job cannot free
+its slot before the walk reaches it, because jobs retire in order and every
+earlier job with CBs retires only after its tags have left the map.
+
+A planner turns each symbol that carries REs into a record of two numbers per
+step: the REs the step takes in the symbol and the available REs it passes
+over between two takes. A step with r REs still to place in the hop and M
+available takes min(r, M), so the available counts of B, C and D follow from
+the takes before them in one cycle each. Only a step that ends inside the
+symbol (0 < r < M) divides, and each step has its own ``alm_seq_div`` with a
+12-bit quotient, so the four divisions of a symbol run side by side. Symbols
+without REs, DMRS symbols without data among them, take one cycle and
+produce no record. The counts of each step are reloaded at the first symbol
+of a hop. The planning times are given in the next table.
+
+==============================================  ==========
+Symbol                                          Cycles
+==============================================  ==========
+Without REs                                     1
+With REs, no step ending inside it              6
+With REs, one or more steps ending inside it    18
+==============================================  ==========
+
+Records wait in a two-entry queue, so the planner works up to two symbols
+ahead of the one being classified. The classifier takes one beat per cycle
+through five registered stages: the beat source, then one stage for each of
+steps A to D. Each step stage keeps a down-counter of REs to pass over and a
+count of takes left, both loaded from the record at the symbol's first RE,
+and takes an RE when it is available to the step and the down-counter is
+zero. Availability follows the takes of the stages before: B never takes an
+RE of A, C takes reserved REs but no HARQ-ACK ones, and D takes only reserved
+REs. Both beats of a three- or four-layer RE see the same counters, which
+move on the RE's last beat. The last stage forms the tag. It marks
+``sch_last`` by counting UL-SCH REs down from N_RE_SCH, which equals the
+number of UL-SCH-class REs whenever the UCI section passed the capacity
+checks of the interface specification, section 4.3.
+
+Every stage moves only when the 32-entry tag FIFO has room, so a beat in
+flight always lands and no ready path runs back from the descrambler. The
+FIFO holds 32 tags of 15 bits in flops.
+
+The map offers a tag every cycle wherever the symbol before has at least 64
+beats, so the input keeps one beat per cycle there. ``make test T=uci_map``
+counts the cycles without a tag after the first symbol, with every tag taken
+at once, on jobs with frequency hopping, 256-QAM and DMRS only on symbols 0
+and 7, and judges the cases of 64 beats or more. The steps end either on the
+first data symbol of each hop (1 and 8) or on three symbols in a row (1 to 3
+and 8 to 10). The results are given in the next table.
+
+=================================================  ===========================
+Case                                               Cycles without a tag
+=================================================  ===========================
+360 beats (30 PRBs, two layers), steps on one      0
+symbol
+64 beats (two or four layers), steps on one        0
+symbol or on three
+12 or 24 beats, steps on one symbol                0
+24 or 32 beats, steps on three                     0
+12 beats, steps on three                           4, 5 and 5, before symbols
+                                                   2, 3 and 10
+=================================================  ===========================
+
+In every case the first tag is offered 26 cycles after the job's slot is
+ready, most of it the 18-cycle plan of the first symbol.
+
 5. Rate recovery, CB buffers and HARQ
 =====================================
 

@@ -140,7 +140,7 @@ def dmrs_pattern(draw, n_symb, fh, style):
 def random_uci_desc(draw, prbs_max=6, **fixed):
     for _ in range(200):
         n_symb = fixed.get("n_symb", draw.randint(1, 14))
-        fh = fixed.get("fh", draw.getrandbits(1) if n_symb > 1 else 0)
+        fh = fixed.get("fh", draw.getrandbits(1))
         style = fixed.get("style", draw.choice(("A", "B", "random", "none")))
         dmrs = dmrs_pattern(draw, n_symb, fh, style)
         prbs = draw.randint(1, prbs_max)
@@ -345,6 +345,8 @@ async def random_configurations(dut):
         elif roll < 0.22:
             skipped.add(n)
             descs.append(random_uci_desc(draw))
+        elif roll < 0.28:
+            descs.append(random_uci_desc(draw, prbs_max=25))
         else:
             descs.append(random_uci_desc(draw))
     for desc in descs:

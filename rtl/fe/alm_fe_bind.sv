@@ -101,3 +101,25 @@ bind alm_uci_demux alm_uci_demux_sva u_alm_uci_demux_sva (
     .uci_beat (uci_beat),
     .second   (second)
 );
+
+bind alm_uci_map alm_uci_map_sva #(
+    .STEPS(Steps)
+) u_alm_uci_map_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .slots       (slots),
+    .walk_job    (walk_job),
+    .accept      (accept),
+    .entry       (entry),
+    .plan_push   (plan_push),
+    .plan_ready  (plan_ready),
+    .tag_push    (tag_push),
+    .tag_ready   (tag_ready),
+    .div_start   (div_start),
+    .div_busy    (div_busy),
+    .div_dividend(div_dividend),
+    .div_divisor (div_divisor),
+    .out_valid   (tag_out.valid),
+    .out_ready   (tag_out.ready),
+    .out_data    (tag_out.data)
+);

@@ -14,6 +14,7 @@ job/alm_axi_wr_mux_sva.sv
 job/alm_job_bind.sv
 out/alm_crc_deseg_sva.sv
 out/alm_out_dma_sva.sv
+out/alm_uci_out_sva.sv
 out/alm_out_bind.sv
 rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv

@@ -57,3 +57,41 @@ bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (
     .retire_valid  (retire.valid),
     .retire_job    (retire.job)
 );
+
+bind alm_uci_out alm_uci_out_sva #(
+    .SEGMENT_BEATS(SEGMENT_BEATS)
+) u_alm_uci_out_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .aw_valid  (aw_valid),
+    .aw_ready  (aw_ready),
+    .aw_addr   (aw_addr),
+    .aw_len    (aw_len),
+    .w_valid   (w_valid),
+    .w_ready   (w_ready),
+    .w_data    (w_data),
+    .w_strb    (w_strb),
+    .w_last    (w_last),
+    .b_valid   (b_valid),
+    .in_valid  (uci_in.valid),
+    .in_ready  (uci_in.ready),
+    .beat_take (beat_take),
+    .beat      (beat),
+    .job_tag   (job_tag),
+    .job_run   (job_state == JOB_RUN),
+    .job_place (job_state == JOB_PLACE),
+    .job_live  ((job_state != JOB_WAIT) || tag_live(job_tag, slots.ready, slots.lap)),
+    .active    (active),
+    .job_bytes ({job_bytes[2], job_bytes[1], job_bytes[0]}),
+    .seg_used  (seg_used),
+    .aw_waiting(aw_waiting),
+    .aw_open   (aw_open),
+    .aw_issue  (aw_issue),
+    .aw_commit (aw_commit),
+    .pend_room (pend_room),
+    .done_valid(done_out.valid),
+    .done_ready(done_out.ready),
+    .done      (done_out.data),
+    .slot_ready(slots.ready),
+    .slot_lap  (slots.lap)
+);

@@ -1,0 +1,684 @@
+# =============================================================================
+# test_uci_out.py : UCI buffer layout, bursts, errors and abort of the UCI writer
+# =============================================================================
+
+import logging
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiRamWrite, AxiWriteBus
+
+from tb.clock_reset import reset, start_clock
+from tb.seeds import rng
+from tb.watchdog import ProgressCheck, Watchdog, handshakes
+
+# A hang shows as a long run of cycles without a handshake on any channel
+PROGRESS_LIMIT = 2_000
+
+SLOTS = 8
+TAGS = 16
+UCI_ID = 4
+BEAT = 32
+PAGE = 4096
+MAX_BEATS = 16
+FILL = 0xA5
+ACK, CSI1, CSI2 = 1, 2, 3
+CLASSES = (ACK, CSI1, CSI2)
+NAMES = {ACK: "HARQ-ACK", CSI1: "CSI part 1", CSI2: "CSI part 2"}
+
+# Interface specification, section 6.9: bursts raised this many cycles after
+# an error response or an abort mark are never issued
+ERROR_BOUND = 2
+ABORT_BOUND = 4
+
+# Cycles the intake spends on a job before its first beat, and on each class
+# whose last beat leaves bytes for a second line
+JOB_START_CYCLES = 4
+
+# With three classes filling in lock-step, a class whose segment is full waits
+# for the oldest queued segment to leave on W (about 16 cycles per 96 beats)
+LOCKSTEP_STALL_SHARE = 0.15
+
+INPUTS = ("entry_we", "entry_slot", "entry_reject", "entry_uci_en", "entry_uci_addr",
+          "entry_ack_bytes", "entry_csi1_bytes", "entry_csi2_bytes", "slot_ready", "slot_lap",
+          "slot_abort", "in_valid", "in_job", "in_cls", "in_count", "in_llr", "done_ready")
+
+
+# =============================================================================
+# Memory with response latency, backpressure and error ranges
+# =============================================================================
+
+
+class DelayedResponses:
+    """Stands in for the B channel source: every response leaves after a fixed delay."""
+
+    def __init__(self, channel, bench, latency):
+        self.channel = channel
+        self.bench = bench
+        self.latency = latency
+        self.queue = deque()
+        self._transaction_obj = channel._transaction_obj
+        cocotb.start_soon(self._drain())
+
+    async def send(self, response):
+        self.queue.append((self.bench.cycle + self.latency, response))
+
+    def clear(self):
+        self.queue.clear()
+        self.channel.clear()
+
+    async def _drain(self):
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            while self.queue and self.queue[0][0] <= self.bench.cycle:
+                await self.channel.send(self.queue.popleft()[1])
+
+
+class LatencyRam(AxiRamWrite):
+    """Write memory whose bursts touching an error range answer SLVERR."""
+
+    def __init__(self, bench, latency):
+        dut = bench.dut
+        super().__init__(AxiWriteBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                         reset_active_level=False, size=2 ** 40)
+        self.log.setLevel(logging.WARNING)
+        self.b_source = self.b_channel
+        self.b_channel = DelayedResponses(self.b_channel, bench, latency)
+        self.error_ranges = []
+
+    async def _write(self, address, data):
+        for low, high in self.error_ranges:
+            if address < high and low < address + len(data):
+                raise IOError("injected write error")
+        self.write(address, data)
+
+
+def pauses(draw, busy):
+    while True:
+        yield draw.random() < busy
+
+
+# =============================================================================
+# Jobs and the expected buffer layout
+# =============================================================================
+
+
+@dataclass
+class Job:
+    number: int
+    addr: int = 0
+    layers: int = 2
+    qm: int = 8
+    res: tuple = (0, 0, 0)          # Q'_ACK, Q'_CSI1, Q'_CSI2
+    reject: bool = False
+    uci_en: bool = True
+    order: str = "random"
+    error_class: int = 0
+    abort_after: int = -1
+    llrs: dict = field(default_factory=dict)
+    beats: list = field(default_factory=list)
+    seen: dict = field(default_factory=dict)
+
+    @property
+    def tag(self):
+        return self.number % TAGS
+
+    @property
+    def slot(self):
+        return self.number % SLOTS
+
+    @property
+    def has_uci(self):
+        return not self.reject and self.uci_en and any(self.sizes)
+
+    @property
+    def sizes(self):
+        """G_ACK, G_CSI1 and G_CSI2 in bytes: NL * Qm * Q' (Interface specification, 4.3)."""
+        return tuple(self.layers * self.qm * q for q in self.res)
+
+    def regions(self):
+        """Start and size of each class: ACK at UCI_ADDR, each next class from the
+        first 32-byte boundary at or after the end of the one before."""
+        start = self.addr
+        regions = {}
+        for cls, size in zip(CLASSES, self.sizes):
+            regions[cls] = (start, size)
+            start += -(-size // BEAT) * BEAT
+        return regions
+
+    def extent(self):
+        start = self.addr
+        end = max(a + -(-s // BEAT) * BEAT for a, s in self.regions().values())
+        return start, end
+
+
+def re_beats(job):
+    """LLR counts of the beats of one RE: two layers per beat, one RE is one or two beats."""
+    if job.layers <= 2:
+        return [job.layers * job.qm]
+    return [2 * job.qm, (job.layers - 2) * job.qm]
+
+
+def build_stream(job, draw):
+    """Random LLRs per class and the beat sequence in RE order."""
+    left = {cls: q for cls, q in zip(CLASSES, job.res)}
+    job.llrs = {cls: bytes(draw.getrandbits(8) for _ in range(size))
+                for cls, size in zip(CLASSES, job.sizes)}
+    if not job.has_uci:
+        job.llrs = {cls: b"" for cls in CLASSES}
+        job.beats = []
+        return
+    taken = {cls: 0 for cls in CLASSES}
+    order = []
+    turn = 0
+    while any(left.values()):
+        if job.order == "interleave":
+            # ACK, CSI1 and CSI2 in turn, skipping a class that has ended
+            while not left[CLASSES[turn % 3]]:
+                turn += 1
+            cls = CLASSES[turn % 3]
+            turn += 1
+        elif job.order == "runs" and order and left[order[-1]] and draw.random() < 0.9:
+            cls = order[-1]
+        else:
+            weights = [left[c] for c in CLASSES]
+            cls = draw.choices(CLASSES, weights)[0]
+        left[cls] -= 1
+        order.append(cls)
+    job.beats = []
+    for cls in order:
+        for count in re_beats(job):
+            data = job.llrs[cls][taken[cls]:taken[cls] + count]
+            taken[cls] += count
+            job.beats.append((cls, count, data))
+    assert all(taken[cls] == len(job.llrs[cls]) for cls in CLASSES)
+
+
+def random_job(number, draw, base, page_offset=None):
+    job = Job(number)
+    job.layers = draw.randint(1, 4)
+    job.qm = draw.choice((2, 4, 6, 8))
+    big = draw.random() < 0.3
+    job.res = tuple(0 if draw.random() < 0.15 else draw.randint(1, 400 if big else 60)
+                    for _ in CLASSES)
+    job.order = draw.choice(("random", "interleave", "runs"))
+    if page_offset is None:
+        page_offset = draw.choice((0, PAGE - BEAT, PAGE - 8 * BEAT, draw.randrange(PAGE // BEAT) * BEAT))
+    job.addr = base + page_offset
+    return job
+
+
+# =============================================================================
+# Testbench
+# =============================================================================
+
+
+class Bench:
+    def __init__(self, dut, salt, aw_busy=0.3, w_busy=0.3, b_busy=0.3, latency=60,
+                 gap=0.2, done_busy=0.3):
+        self.dut = dut
+        self.draw = rng(salt)
+        self.cycle = 0
+        self.errors = []
+        self.latency = latency
+        self.busy = (aw_busy, w_busy, b_busy)
+        self.gap = gap
+        self.done_busy = done_busy
+        self.done = []              # (edge, tag, wr_err)
+        self.aw_log = []            # dicts: raise, accept, addr, beats
+        self.b_log = []             # (edge, resp)
+        self.w_bursts = []          # strobes of each W burst, WLAST to WLAST
+        self.stalls = 0
+        self.stall_by_job = {}
+
+    def fail(self, text):
+        if len(self.errors) < 30:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+
+    async def start(self):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        self.watchdog = Watchdog(dut.clk, 400_000).start()
+        cocotb.start_soon(self.clock_counter())
+        self.ram = LatencyRam(self, self.latency)
+        aw_busy, w_busy, b_busy = self.busy
+        self.ram.aw_channel.set_pause_generator(pauses(rng(self.draw.getrandbits(20)), aw_busy))
+        self.ram.w_channel.set_pause_generator(pauses(rng(self.draw.getrandbits(20)), w_busy))
+        self.ram.b_source.set_pause_generator(pauses(rng(self.draw.getrandbits(20)), b_busy))
+        await reset(dut.clk, dut.rst_n, cycles=5)
+        channels = handshakes(dut, "in_", "done_", "m_axi_aw", "m_axi_w", "m_axi_b")
+        self.progress = ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
+        cocotb.start_soon(self.monitor())
+
+    async def clock_counter(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    # -------------------------------------------------------------------------
+    # AXI and report monitor, sampled before each rising edge
+    # -------------------------------------------------------------------------
+
+    async def monitor(self):
+        dut = self.dut
+        strobes = []
+        presented = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            edge = self.cycle + 1
+            awvalid = int(dut.m_axi_awvalid.value)
+            awready = int(dut.m_axi_awready.value)
+            if awvalid:
+                fields = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1)
+                if presented is None:
+                    presented = (edge, fields)
+                elif presented[1] != fields:
+                    self.fail("AW changed before its handshake")
+            elif presented is not None:
+                self.fail("AWVALID dropped before its handshake")
+            if awvalid and awready:
+                address, beats = presented[1]
+                ids = (int(dut.m_axi_awid.value), int(dut.m_axi_awsize.value),
+                       int(dut.m_axi_awburst.value), int(dut.m_axi_awcache.value),
+                       int(dut.m_axi_awprot.value))
+                if ids != (UCI_ID, 5, 1, 3, 0):
+                    self.fail(f"AW id/size/burst/cache/prot {ids}")
+                if beats > MAX_BEATS:
+                    self.fail(f"burst of {beats} beats at {address:#x}")
+                if address % BEAT:
+                    self.fail(f"burst address {address:#x} not on a beat boundary")
+                if address % PAGE + beats * BEAT > PAGE:
+                    self.fail(f"burst at {address:#x} of {beats} beats crosses 4 KB")
+                self.aw_log.append(dict(raise_edge=presented[0], accept=edge, addr=address,
+                                        beats=beats))
+                presented = None
+            # W may lead its AW on the unit's own port, so W bursts are paired
+            # with the AWs by position
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                strobes.append(int(dut.m_axi_wstrb.value))
+                if int(dut.m_axi_wlast.value):
+                    self.w_bursts.append(strobes)
+                    strobes = []
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.b_log.append((edge, int(dut.m_axi_bresp.value)))
+            if int(dut.done_valid.value) and int(dut.done_ready.value):
+                self.done.append((edge, int(dut.done_job.value), int(dut.done_wr_err.value)))
+            if int(dut.in_valid.value) and not int(dut.in_ready.value):
+                self.stalls += 1
+                job = self.streaming
+                if job is not None:
+                    self.stall_by_job[job.number] = self.stall_by_job.get(job.number, 0) + 1
+
+    # -------------------------------------------------------------------------
+    # Stimulus: UCI store, slot levels, beats and report ready, at falling edges
+    # -------------------------------------------------------------------------
+
+    async def run(self, jobs, ahead=6):
+        dut = self.dut
+        for job in jobs:
+            build_stream(job, self.draw)
+            self.prefill(job)
+            if job.error_class:
+                start, size = job.regions()[job.error_class]
+                line = error_line(job)
+                self.ram.error_ranges.append((line, line + BEAT))
+        ready = lap = abort = 0
+        loaded = 0                  # jobs whose slot is ready
+        streaming = 0               # job whose beats are offered
+        sent = 0                    # beats of that job taken
+        reported = 0
+        self.streaming = None
+        pending_ready = None
+        offered = None
+        while reported < len(jobs):
+            await FallingEdge(dut.clk)
+            dut.entry_we.value = 0
+
+            # reports free their slots
+            while reported < len(self.done):
+                edge, tag, wr_err = self.done[reported]
+                if reported < len(jobs):
+                    job = jobs[reported]
+                    job.seen["done"] = (edge, tag, wr_err)
+                    ready &= ~(1 << job.slot)
+                    abort &= ~(1 << job.slot)
+                reported += 1
+
+            # a written entry becomes ready one cycle later
+            if pending_ready is not None:
+                job = jobs[pending_ready]
+                ready |= 1 << job.slot
+                lap = (lap & ~(1 << job.slot)) | (((job.number // SLOTS) & 1) << job.slot)
+                job.seen["ready"] = self.cycle + 1
+                loaded = pending_ready + 1
+                pending_ready = None
+            elif loaded < len(jobs) and loaded - reported < ahead \
+                    and not ready >> jobs[loaded].slot & 1:
+                job = jobs[loaded]
+                dut.entry_we.value = 1
+                dut.entry_slot.value = job.slot
+                dut.entry_reject.value = int(job.reject)
+                dut.entry_uci_en.value = int(job.uci_en)
+                dut.entry_uci_addr.value = job.addr
+                dut.entry_ack_bytes.value = job.sizes[0]
+                dut.entry_csi1_bytes.value = job.sizes[1]
+                dut.entry_csi2_bytes.value = job.sizes[2]
+                pending_ready = loaded
+
+            # beats, in job order, once the job's slot is ready
+            while streaming < loaded and sent == len(jobs[streaming].beats):
+                streaming += 1
+                sent = 0
+            self.streaming = jobs[streaming] if streaming < loaded else None
+            if offered is None:
+                if self.streaming is not None and self.draw.random() >= self.gap:
+                    cls, count, data = self.streaming.beats[sent]
+                    offered = (cls, count, data)
+                    dut.in_valid.value = 1
+                    dut.in_job.value = self.streaming.tag
+                    dut.in_cls.value = cls
+                    dut.in_count.value = count
+                    padded = data + bytes(self.draw.getrandbits(8) for _ in range(16 - count))
+                    dut.in_llr.value = int.from_bytes(padded, "little")
+                else:
+                    dut.in_valid.value = 0
+
+            job = self.streaming
+            if job is not None and job.abort_after >= 0 and sent >= job.abort_after \
+                    and not abort >> job.slot & 1:
+                abort |= 1 << job.slot
+                job.seen["abort"] = self.cycle + 1
+
+            dut.slot_ready.value = ready
+            dut.slot_lap.value = lap
+            dut.slot_abort.value = abort
+            dut.done_ready.value = int(self.draw.random() >= self.done_busy)
+
+            await ReadOnly()
+            if offered is not None and int(dut.in_ready.value):
+                sent += 1
+                offered = None
+        await FallingEdge(dut.clk)
+        dut.in_valid.value = 0
+
+    def prefill(self, job):
+        start, end = job.extent()
+        self.ram.write(start - 2 * BEAT, bytes([FILL]) * (end - start + 4 * BEAT))
+
+    async def settle(self, cycles=100):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+
+    # -------------------------------------------------------------------------
+    # Checks against the layout of the specification
+    # -------------------------------------------------------------------------
+
+    def owner(self, jobs, address):
+        for job in jobs:
+            for cls, (start, size) in job.regions().items():
+                if size and start <= address < start + -(-size // BEAT) * BEAT:
+                    return job, cls
+        return None, None
+
+    def check(self, jobs):
+        # one report per job, in job order, with the job's error flag
+        tags = [tag for _, tag, _ in self.done]
+        if tags != [job.tag for job in jobs]:
+            self.fail(f"reports {tags}, expected {[job.tag for job in jobs]}")
+        for job in jobs:
+            if "done" not in job.seen:
+                continue
+            _, _, wr_err = job.seen["done"]
+            if wr_err != int(bool(job.error_class) and job.abort_after < 0):
+                self.fail(f"job {job.number}: wr_err {wr_err}")
+
+        # W bursts: one per AW, with its length
+        if len(self.w_bursts) != len(self.aw_log):
+            self.fail(f"{len(self.w_bursts)} W bursts for {len(self.aw_log)} AWs")
+        for burst, strobes in zip(self.aw_log, self.w_bursts):
+            burst["strobes"] = strobes
+            if len(strobes) != burst["beats"]:
+                self.fail(f"burst at {burst['addr']:#x}: {len(strobes)} W beats for "
+                          f"{burst['beats']}")
+
+        # bursts: inside one class region, in address order per class
+        by_class = {}
+        for burst in self.aw_log:
+            job, cls = self.owner(jobs, burst["addr"])
+            if job is None:
+                self.fail(f"burst at {burst['addr']:#x} outside every UCI region")
+                continue
+            start, size = job.regions()[cls]
+            end = start + -(-size // BEAT) * BEAT
+            if burst["addr"] + burst["beats"] * BEAT > end:
+                self.fail(f"job {job.number}: burst at {burst['addr']:#x} runs past {NAMES[cls]}")
+            final_line = start + (size - 1) // BEAT * BEAT
+            for index, strobe in enumerate(burst.get("strobes", [])):
+                line = burst["addr"] + index * BEAT
+                tail = size - (line - start)
+                expected = (1 << min(tail, BEAT)) - 1 if line == final_line else (1 << BEAT) - 1
+                if strobe != expected:
+                    self.fail(f"job {job.number}: strobe {strobe:#x} at {line:#x}, "
+                              f"expected {expected:#x}")
+            by_class.setdefault((job.number, cls), []).append(burst)
+        for (number, cls), bursts in by_class.items():
+            job = jobs[number - jobs[0].number]
+            start, size = job.regions()[cls]
+            clean = not job.error_class and job.abort_after < 0
+            expected = start
+            for burst in bursts:
+                if burst["addr"] < expected or (clean and burst["addr"] != expected):
+                    self.fail(f"job {number}: {NAMES[cls]} burst at {burst['addr']:#x} "
+                              f"out of order, expected {expected:#x}")
+                expected = burst["addr"] + burst["beats"] * BEAT
+            if clean and expected != start + -(-size // BEAT) * BEAT:
+                self.fail(f"job {number}: {NAMES[cls]} bursts end at {expected:#x}")
+
+        # memory: each class's LLRs in order, nothing else written
+        for job in jobs:
+            start, end = job.extent()
+            seen = self.ram.read(start - 2 * BEAT, end - start + 4 * BEAT)
+            expected = bytearray([FILL]) * len(seen)
+            for cls, (region, size) in job.regions().items():
+                offset = region - start + 2 * BEAT
+                expected[offset:offset + size] = job.llrs[cls]
+            clean = not job.error_class and job.abort_after < 0
+            for index, (got, want) in enumerate(zip(seen, expected)):
+                if got != want and (clean or got != FILL or index < 2 * BEAT
+                                    or index >= len(seen) - 2 * BEAT):
+                    self.fail(f"job {job.number}: byte at {start - 2 * BEAT + index:#x} is "
+                              f"{got:#04x}, expected {want:#04x}")
+                    break
+            if not job.has_uci and any(self.owner([job], b["addr"])[0] for b in self.aw_log):
+                self.fail(f"job {job.number} without UCI wrote a burst")
+
+    def check_stops(self, jobs):
+        """No burst of a job rises more than the bound after its error or abort."""
+        for job in jobs:
+            mine = [b for b in self.aw_log if self.owner([job], b["addr"])[0] is job]
+            if job.error_class:
+                line = error_line(job)
+                failing = [b for b in mine if b["addr"] <= line < b["addr"] + b["beats"] * BEAT]
+                if job.abort_after < 0 and len(failing) != 1:
+                    self.fail(f"job {job.number}: {len(failing)} bursts over the failing line")
+                    continue
+                # responses return in AW order, so the failing burst's is at its index
+                index = self.aw_log.index(failing[0]) if failing else len(self.b_log)
+                after = [self.b_log[index][0]] if index < len(self.b_log) else []
+                if after and not self.b_log[index][1] & 2:
+                    self.fail(f"job {job.number}: the failing burst was answered OKAY")
+                if after:
+                    late = [b for b in mine if b["raise_edge"] > after[0] + ERROR_BOUND]
+                    if late:
+                        self.fail(f"job {job.number}: {len(late)} bursts raised after the "
+                                  f"error response of cycle {after[0]}")
+                lines = sum(-(-size // BEAT) for size in job.sizes)
+                job.seen["unwritten"] = lines - sum(b["beats"] for b in mine)
+            if job.abort_after >= 0 and "abort" in job.seen:
+                late = [b for b in mine if b["raise_edge"] > job.seen["abort"] + ABORT_BOUND]
+                if late:
+                    self.fail(f"job {job.number}: {len(late)} bursts raised after the abort "
+                              f"of cycle {job.seen['abort']}")
+
+    def verdict(self, jobs):
+        self.watchdog.stop()
+        self.check(jobs)
+        self.check_stops(jobs)
+        self.dut._log.info(f"{len(jobs)} jobs, {len(self.aw_log)} bursts, "
+                           f"{sum(b['beats'] for b in self.aw_log)} beats, {self.cycle} cycles, "
+                           f"{self.stalls} input stall cycles")
+        assert not self.errors, "\n".join(self.errors)
+
+
+def error_line(job):
+    """The line that answers SLVERR: the third line of the failing class."""
+    start, size = job.regions()[job.error_class]
+    return start + min(2, (size - 1) // BEAT) * BEAT
+
+
+def placed(jobs, base, stride=0x10000):
+    for index, job in enumerate(jobs):
+        job.addr = base + index * stride + job.addr % PAGE
+    return jobs
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+
+@cocotb.test()
+async def interleave_one_one_one(dut):
+    """ACK, CSI1 and CSI2 in turn on one symbol, 16 LLRs per RE, with memory backpressure."""
+    bench = Bench(dut, 1, aw_busy=0.4, w_busy=0.4, b_busy=0.4, latency=150, gap=0.0)
+    await bench.start()
+    jobs = [Job(n, layers=2, qm=8, res=(40, 40, 120), order="interleave") for n in range(3)]
+    jobs += [Job(n, layers=2, qm=8, res=(300, 300, 500), order="interleave") for n in range(3, 5)]
+    jobs.append(Job(5, layers=4, qm=8, res=(97, 131, 65), order="interleave"))
+    placed(jobs, 0x10_0000_0000 + 0x40)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def interleave_full_rate(dut):
+    """One beat per cycle into a ready memory: two classes never wait, three in lock-step
+    wait only while every segment is taken."""
+    bench = Bench(dut, 2, aw_busy=0.0, w_busy=0.0, b_busy=0.0, latency=200, gap=0.0,
+                  done_busy=0.0)
+    await bench.start()
+    pairs = [Job(n, layers=2, qm=8, res=(300, 0, 900), order="interleave") for n in range(2)]
+    pairs += [Job(2, layers=4, qm=6, res=(0, 200, 200), order="interleave")]
+    triples = [Job(n, layers=2, qm=8, res=(300, 300, 900), order="interleave") for n in range(3, 5)]
+    jobs = placed(pairs + triples, 0x11_0000_0000)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+    for job in pairs:
+        stalls = bench.stall_by_job.get(job.number, 0)
+        assert stalls <= JOB_START_CYCLES + 3, \
+            f"job {job.number}: input waited {stalls} cycles with two classes and a ready memory"
+    beats = sum(len(job.beats) for job in triples)
+    stalls = sum(bench.stall_by_job.get(job.number, 0) for job in triples)
+    dut._log.info(f"three classes in lock-step: {stalls} stall cycles for {beats} beats")
+    assert stalls <= beats * LOCKSTEP_STALL_SHARE, f"{stalls} stall cycles for {beats} beats"
+
+
+@cocotb.test()
+async def random_jobs(dut):
+    """Random layers, modulation, class sizes and orders, with jobs without UCI and rejected jobs."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    for n in range(28):
+        job = random_job(n, draw, 0x12_0000_0000 + n * 0x10000)
+        kind = draw.random()
+        if kind < 0.12:
+            job.reject = True
+        elif kind < 0.24:
+            job.uci_en = False
+        jobs.append(job)
+    jobs[3].res = (0, 0, 0)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def page_crossings(dut):
+    """Regions that start just below a 4 KB boundary and classes that span several pages."""
+    bench = Bench(dut, 4, aw_busy=0.2, w_busy=0.5)
+    await bench.start()
+    jobs = []
+    for n, offset in enumerate((PAGE - BEAT, PAGE - 3 * BEAT, PAGE - 16 * BEAT, 0, PAGE - 17 * BEAT)):
+        job = Job(n, addr=0x13_0000_0000 + n * 0x10000 + offset, layers=3, qm=6,
+                  res=(170, 23, 250), order="runs" if n % 2 else "interleave")
+        jobs.append(job)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+
+
+@cocotb.test()
+async def write_errors(dut):
+    """An error response in each class stops the job's later bursts and sets wr_err."""
+    bench = Bench(dut, 5, latency=20)
+    await bench.start()
+    jobs = []
+    for n in range(7):
+        job = Job(n, addr=0x14_0000_0000 + n * 0x10000, layers=2, qm=8, res=(200, 250, 300),
+                  order="interleave" if n % 2 else "random")
+        job.error_class = (0, ACK, 0, CSI1, 0, CSI2, ACK)[n]
+        jobs.append(job)
+    await bench.run(jobs, ahead=3)
+    await bench.settle()
+    bench.verdict(jobs)
+    unwritten = [job.seen.get("unwritten", 0) for job in jobs if job.error_class]
+    dut._log.info(f"lines left unwritten by the error jobs: {unwritten}")
+    assert all(unwritten), f"an error job wrote every line: {unwritten}"
+
+
+@cocotb.test()
+async def abort_mid_job(dut):
+    """An abort mark in the middle of a job's beats: later bursts are dropped, the job reports."""
+    bench = Bench(dut, 6, latency=80)
+    await bench.start()
+    jobs = []
+    for n in range(8):
+        job = Job(n, addr=0x15_0000_0000 + n * 0x10000, layers=2, qm=4, res=(150, 200, 250),
+                  order="interleave")
+        if n in (1, 4, 6):
+            job.abort_after = (20, 150, 1)[(1, 4, 6).index(n)]
+        jobs.append(job)
+    jobs[5].uci_en = False
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+    for job in jobs:
+        if job.abort_after >= 0:
+            mine = [b for b in bench.aw_log if bench.owner([job], b["addr"])[0] is job]
+            total = sum(-(-size // BEAT) for size in job.sizes)
+            assert sum(b["beats"] for b in mine) < total, f"job {job.number} wrote every line"
+
+
+@cocotb.test()
+async def reports_in_order(dut):
+    """Jobs without UCI and rejected jobs between UCI jobs are reported at once, in order."""
+    bench = Bench(dut, 7, latency=300)
+    await bench.start()
+    jobs = []
+    for n in range(20):
+        job = Job(n, addr=0x16_0000_0000 + n * 0x10000, layers=1, qm=2, res=(5, 9, 12))
+        job.reject = n % 4 == 1
+        job.uci_en = n % 4 != 2
+        jobs.append(job)
+    await bench.run(jobs, ahead=8)
+    await bench.settle()
+    bench.verdict(jobs)

@@ -95,6 +95,7 @@ module alm_top
   alm_axi_rd_if harq_rd ();
   alm_axi_wr_if harq_wr ();
   alm_axi_wr_if out_wr ();
+  alm_axi_wr_if uci_wr ();
   alm_cbb_col_if dec_col ();
   alm_readout_if readout ();
 
@@ -218,11 +219,22 @@ module alm_top
       .m_axi_rready (m_axi_rready)
   );
 
+  // UCI writer port idle until the writer is wired in
+  assign uci_wr.aw_valid = 1'b0;
+  assign uci_wr.aw_addr  = '0;
+  assign uci_wr.aw_len   = '0;
+  assign uci_wr.w_valid  = 1'b0;
+  assign uci_wr.w_data   = '0;
+  assign uci_wr.w_strb   = '0;
+  assign uci_wr.w_last   = 1'b0;
+  assign uci_wr.b_ready  = 1'b1;
+
   alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),
       .rst_n        (rst_n),
       .harq         (harq_wr),
       .out          (out_wr),
+      .uci          (uci_wr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

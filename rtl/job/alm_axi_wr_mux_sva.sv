@@ -15,7 +15,11 @@ module alm_axi_wr_mux_sva
     input logic                  out_aw_ready,
     input logic [AXI_ADDR_W-1:0] out_aw_addr,
     input logic [ AXI_LEN_W-1:0] out_aw_len,
-    input logic                  w_from_out,
+    input logic                  uci_aw_valid,
+    input logic                  uci_aw_ready,
+    input logic [AXI_ADDR_W-1:0] uci_aw_addr,
+    input logic [ AXI_LEN_W-1:0] uci_aw_len,
+    input logic [           1:0] w_from,
     input logic [  AXI_ID_W-1:0] m_axi_awid,
     input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic [ AXI_LEN_W-1:0] m_axi_awlen,
@@ -107,10 +111,10 @@ module alm_axi_wr_mux_sva
   ));
 
   a_w_not_interleaved :
-  assert property (w_beat && !m_axi_wlast |=> $stable(w_from_out));
+  assert property (w_beat && !m_axi_wlast |=> $stable(w_from));
 
   a_w_source_held :
-  assert property (in_burst |-> $stable(w_from_out));
+  assert property (in_burst |-> $stable(w_from));
 
   a_w_continuous :
   assert property (w_beat && !m_axi_wlast |=> m_axi_wvalid);
@@ -128,7 +132,8 @@ module alm_axi_wr_mux_sva
   ));
 
   a_aw_known_id :
-  assert property (m_axi_awvalid |-> (m_axi_awid == ID_HARQ_WR) || (m_axi_awid == ID_OUT));
+  assert property (m_axi_awvalid
+                   |-> (m_axi_awid == ID_HARQ_WR) || (m_axi_awid == ID_OUT) || (m_axi_awid == ID_UCI));
 
   a_aw_burst_length :
   assert property (m_axi_awvalid |-> m_axi_awlen < AXI_LEN_W'(BURST_BEATS));
@@ -150,15 +155,21 @@ module alm_axi_wr_mux_sva
       {out_aw_addr, out_aw_len}
   ));
 
+  a_uci_request_stable :
+  assert property (uci_aw_valid && !uci_aw_ready |=> uci_aw_valid && $stable(
+      {uci_aw_addr, uci_aw_len}
+  ));
+
   a_single_grant :
-  assert property (!(harq_aw_ready && out_aw_ready));
+  assert property ($onehot0({harq_aw_ready, out_aw_ready, uci_aw_ready}));
 
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
 
   a_b_known_id :
-  assert property (m_axi_bvalid |-> (m_axi_bid == ID_HARQ_WR) || (m_axi_bid == ID_OUT));
+  assert property (m_axi_bvalid
+                   |-> (m_axi_bid == ID_HARQ_WR) || (m_axi_bid == ID_OUT) || (m_axi_bid == ID_UCI));
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -180,27 +191,38 @@ module alm_axi_wr_mux_sva
 
   logic [1:0] passed_harq;
   logic [1:0] passed_out;
+  logic [1:0] passed_uci;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       passed_harq <= '0;
       passed_out  <= '0;
+      passed_uci  <= '0;
     end else begin
-      passed_harq <= (!harq_aw_valid || harq_aw_ready) ? '0 : passed_harq + 2'(out_aw_ready);
-      passed_out  <= (!out_aw_valid || out_aw_ready) ? '0 : passed_out + 2'(harq_aw_ready);
+      passed_harq <= (!harq_aw_valid || harq_aw_ready) ? '0
+                     : passed_harq + 2'(out_aw_ready) + 2'(uci_aw_ready);
+      passed_out  <= (!out_aw_valid || out_aw_ready) ? '0
+                     : passed_out + 2'(harq_aw_ready) + 2'(uci_aw_ready);
+      passed_uci  <= (!uci_aw_valid || uci_aw_ready) ? '0
+                     : passed_uci + 2'(harq_aw_ready) + 2'(out_aw_ready);
     end
   end
 
   // A free slot with queue room is never idle while a request waits
-  a_progress_serve : assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
-                                      (harq_aw_valid || out_aw_valid)
+  a_progress_serve :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
+                                      (harq_aw_valid || out_aw_valid || uci_aw_valid)
                                       && (!m_axi_awvalid || m_axi_awready)
                                       && (pending + CountWidth'(m_axi_awvalid)
                                           < CountWidth'(MuxQueue))
-                                      |-> harq_aw_ready || out_aw_ready);
+                                      |-> harq_aw_ready || out_aw_ready || uci_aw_ready);
 
-  // A waiting request is passed over at most once
-  a_progress_harq  : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_harq <= 2'd1);
-  a_progress_out   : assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_out <= 2'd1);
+  // A waiting request is passed over at most once by each other requester
+  a_progress_harq :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_harq <= 2'd2);
+  a_progress_out :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_out <= 2'd2);
+  a_progress_uci :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low) passed_uci <= 2'd2);
 
 endmodule

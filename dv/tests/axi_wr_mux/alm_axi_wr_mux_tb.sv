@@ -2,7 +2,7 @@
 // alm_axi_wr_mux_tb.sv : flat-port test wrapper for the AXI write sharing
 // =============================================================================
 
-// Two requester ports (harq_*, out_*), the alm_axi_wr_if channels flat,
+// Three requester ports (harq_*, out_*, uci_*), the alm_axi_wr_if channels flat,
 // and the AXI4 master write channels. Every port is sampled on the rising
 // edge of clk.
 //
@@ -25,6 +25,7 @@
 //   harq_b_ready     in   1      response taken
 //   harq_b_resp      out  2      response code
 //   out_*            ...         the same for the output DMA (ID 3)
+//   uci_*            ...         the same for the UCI writer (ID 4)
 //   m_axi_aw*        out  40     AXI4 write address (awid, awaddr, awlen,
 //                                awsize, awburst, awcache, awprot, awvalid,
 //                                awready in)
@@ -63,6 +64,19 @@ module alm_axi_wr_mux_tb
     output logic                  out_b_valid,
     input  logic                  out_b_ready,
     output logic [           1:0] out_b_resp,
+    // UCI writer requester
+    input  logic                  uci_aw_valid,
+    output logic                  uci_aw_ready,
+    input  logic [AXI_ADDR_W-1:0] uci_aw_addr,
+    input  logic [ AXI_LEN_W-1:0] uci_aw_len,
+    input  logic                  uci_w_valid,
+    output logic                  uci_w_ready,
+    input  logic [AXI_DATA_W-1:0] uci_w_data,
+    input  logic [AXI_STRB_W-1:0] uci_w_strb,
+    input  logic                  uci_w_last,
+    output logic                  uci_b_valid,
+    input  logic                  uci_b_ready,
+    output logic [           1:0] uci_b_resp,
     // AXI4 master write channels
     output logic [  AXI_ID_W-1:0] m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -86,6 +100,7 @@ module alm_axi_wr_mux_tb
 
   alm_axi_wr_if harq ();
   alm_axi_wr_if out ();
+  alm_axi_wr_if uci ();
 
   alm_tb_axi_wr_requester u_harq (
       .aw_valid(harq_aw_valid),
@@ -119,11 +134,28 @@ module alm_axi_wr_mux_tb
       .port    (out)
   );
 
+  alm_tb_axi_wr_requester u_uci (
+      .aw_valid(uci_aw_valid),
+      .aw_ready(uci_aw_ready),
+      .aw_addr (uci_aw_addr),
+      .aw_len  (uci_aw_len),
+      .w_valid (uci_w_valid),
+      .w_ready (uci_w_ready),
+      .w_data  (uci_w_data),
+      .w_strb  (uci_w_strb),
+      .w_last  (uci_w_last),
+      .b_valid (uci_b_valid),
+      .b_ready (uci_b_ready),
+      .b_resp  (uci_b_resp),
+      .port    (uci)
+  );
+
   alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),
       .rst_n        (rst_n),
       .harq         (harq),
       .out          (out),
+      .uci          (uci),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

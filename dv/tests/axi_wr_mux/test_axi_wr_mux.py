@@ -24,12 +24,13 @@ AW_FIELDS      = (5, 1, 0b0011, 0)      # awsize, awburst, awcache, awprot
 ERROR_BIT      = 1 << 39
 MEMORY_AW_SLOTS = 8
 W_START_BOUND  = 4
-GRANT_BOUND    = 2
+GRANT_BOUND    = 2            # grants to others while one request waits
 WATCHDOG       = 200_000
 
 REQUESTERS = {
     "harq": dict(id=2, base=0x01_0000_0000),
     "out":  dict(id=3, base=0x02_0000_0000),
+    "uci":  dict(id=4, base=0x03_0000_0000),
 }
 
 
@@ -232,11 +233,11 @@ class Bench:
 
     def clear_counters(self):
         self.accepted = {r.id: 0 for r in self.requesters}
-        self.streak = {r.id: 0 for r in self.requesters}
+        self.passed = {r.id: 0 for r in self.requesters}
         self.last_w_end = 0
         self.in_burst = False
         self.held = {}
-        self.max_streak = 0
+        self.max_passed = 0
         self.max_w_start = 0
 
     def fail(self, text):
@@ -324,17 +325,21 @@ class Bench:
         for requester in self.requesters:
             if requester.aw is not None and int(requester.port("aw_ready").value):
                 granted.append(requester)
+        if len(granted) > 1:
+            self.fail(f"{len(granted)} requesters granted in one cycle")
         for requester in granted:
-            other = [r for r in self.requesters if r is not requester][0]
-            if other.aw is not None:
-                self.streak[requester.id] += 1
-                self.max_streak = max(self.max_streak, self.streak[requester.id])
-                if self.streak[requester.id] > GRANT_BOUND:
-                    self.fail(f"{requester.name} granted {self.streak[requester.id]} times "
-                              f"in a row while {other.name} waited")
-            else:
-                self.streak[requester.id] = 0
-            self.streak[other.id] = 0
+            for other in self.requesters:
+                if other is requester:
+                    continue
+                if other.aw is not None:
+                    self.passed[other.id] += 1
+                    self.max_passed = max(self.max_passed, self.passed[other.id])
+                    if self.passed[other.id] > GRANT_BOUND:
+                        self.fail(f"{other.name} passed over {self.passed[other.id]} times "
+                                  "while it waited")
+                else:
+                    self.passed[other.id] = 0
+            self.passed[requester.id] = 0
             requester.b_queue.append(requester.aw)
             requester.aw = None
 
@@ -468,8 +473,8 @@ class Bench:
         if extra:
             self.fail(f"{len(extra)} bytes written outside the bursts, first at {extra[0]:#x}")
         self.dut._log.info(f"{label}: {sum(len(r.issued) for r in self.requesters)} bursts, "
-                           f"{len(expected)} bytes, {self.cycle} cycles, longest grant run "
-                           f"{self.max_streak}, longest W start {self.max_w_start} cycles")
+                           f"{len(expected)} bytes, {self.cycle} cycles, most grants to others "
+                           f"while one waited {self.max_passed}, longest W start {self.max_w_start} cycles")
         assert not self.errors, "\n".join(self.errors)
 
 
@@ -490,12 +495,12 @@ async def random_traffic(dut):
 
 @cocotb.test()
 async def both_busy(dut):
-    """Back-to-back bursts on both requesters: fairness and W hand-over."""
+    """Back-to-back bursts on every requester: fairness and W hand-over."""
     bench = Bench(dut, salt=2, aw_busy=0.1, w_busy=0.1, b_busy=0.1, latency=(0, 8), depth=4)
     await bench.start()
     bench.load(120, error_rate=0.05, gap_rate=0.0)
     await bench.run()
-    assert bench.max_streak >= 1, "the two requesters never competed for AW"
+    assert bench.max_passed >= 2, "no request waited through both other requesters' grants"
     bench.finish("both busy")
 
 

@@ -606,7 +606,7 @@ alm_axi_wr_mux             AW carries the granted request, W follows AW     unbo
                            full
 alm_axi_wr_mux_beats       Every burst on the master side has exactly its   bounded, depth 10
                            AWLEN + 1 beats
-alm_axi_wr_mux_progress    A write request is granted within 10 cycles      unbounded
+alm_axi_wr_mux_progress    A write request is granted within 15 cycles      unbounded
 alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
                            duplicated, for both output styles
 =========================  ===============================================  ==========================
@@ -638,14 +638,16 @@ The sizes and environment of the new jobs are as follows.
   within two stalled cycles, that requesters hold a request until it is
   granted, and that while bursts are outstanding one of them completes (RLAST
   or WLAST taken) at least every four stalled cycles. Under these
-  assumptions a request waits fewer than 10 cycles. The bound is tight: the
-  same jobs fail with a bound of 9.
+  assumptions a read request waits fewer than 10 cycles and a write request,
+  among the three write requesters, fewer than 15. Both bounds are tight:
+  the jobs fail with bounds of 9 and 14. The write bound was 10 with two
+  requesters.
 * ``alm_axi_rd_mux`` compares the R data of each beat on its first and last
   byte, with ID, RRESP and RLAST in full. Every data bit takes the same path
   through the response slice, and with the whole 256-bit word the proof took
   over three minutes. The unit test compares every bit.
-* The response slices leave both grant bounds at 10 cycles, because a read's
-  credit still returns at the RLAST handshake on the port.
+* The response slices leave the read grant bound at 10 cycles, because a
+  read's credit still returns at the RLAST handshake on the port.
 * ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
   three minutes, and pdr did not close the property within two minutes.
 
@@ -722,8 +724,8 @@ longest quiet stretch of the passing cases in ``make test``.
 Testbench               Channels                                       Limit     Longest
 ======================  =============================================  ========  =========
 axi_rd_mux              AR and R of both requesters and of the memory  2,000     165
-axi_wr_mux              AW, W and B of both requesters and of the      2,000     23
-                        memory
+axi_wr_mux              AW, W and B of the three requesters and of     2,000     22
+                        the memory
 crc_deseg               columns, CRC results, decisions, payload,      5,000     419
                         status
 descrambler             input and output                               2,000     29

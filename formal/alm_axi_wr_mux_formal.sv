@@ -89,6 +89,14 @@ module alm_axi_wr_mux_formal
     input logic [AXI_STRB_W-1:0] out_w_strb,
     input logic                  out_w_last,
     input logic                  out_b_ready,
+    input logic                  uci_aw_valid,
+    input logic [AXI_ADDR_W-1:0] uci_aw_addr,
+    input logic [ AXI_LEN_W-1:0] uci_aw_len,
+    input logic                  uci_w_valid,
+    input logic [AXI_DATA_W-1:0] uci_w_data,
+    input logic [AXI_STRB_W-1:0] uci_w_strb,
+    input logic                  uci_w_last,
+    input logic                  uci_b_ready,
     input logic                  m_axi_awready,
     input logic                  m_axi_wready,
     input logic [  AXI_ID_W-1:0] m_axi_bid,
@@ -100,6 +108,7 @@ module alm_axi_wr_mux_formal
 
   alm_axi_wr_if harq ();
   alm_axi_wr_if out ();
+  alm_axi_wr_if uci ();
 
   logic [  AXI_ID_W-1:0] m_axi_awid;
   logic [AXI_ADDR_W-1:0] m_axi_awaddr;
@@ -131,6 +140,14 @@ module alm_axi_wr_mux_formal
   assign out.w_strb    = out_w_strb;
   assign out.w_last    = out_w_last;
   assign out.b_ready   = out_b_ready;
+  assign uci.aw_valid  = uci_aw_valid;
+  assign uci.aw_addr   = uci_aw_addr;
+  assign uci.aw_len    = uci_aw_len;
+  assign uci.w_valid   = uci_w_valid;
+  assign uci.w_data    = uci_w_data;
+  assign uci.w_strb    = uci_w_strb;
+  assign uci.w_last    = uci_w_last;
+  assign uci.b_ready   = uci_b_ready;
 
   alm_axi_wr_mux dut (.*);
 
@@ -156,6 +173,17 @@ module alm_axi_wr_mux_formal
       .w_ready (out.w_ready),
       .w_last  (out.w_last)
   );
+
+  alm_axi_wr_requester_formal uci_model (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .aw_valid(uci.aw_valid),
+      .aw_ready(uci.aw_ready),
+      .aw_len  (uci.aw_len),
+      .w_valid (uci.w_valid),
+      .w_ready (uci.w_ready),
+      .w_last  (uci.w_last)
+  );
 `endif
 
   // ---------------------------------------------------------------------------
@@ -172,36 +200,51 @@ module alm_axi_wr_mux_formal
   // Bursts in AW order on the master side
   // ---------------------------------------------------------------------------
 
-  logic                            grant_out;
+  // Requesters numbered 0 HARQ, 1 output DMA, 2 UCI writer
+  logic [                1:0]      grant_from;
   logic [ AXI_LEN_W-1:0]           grant_len;
-  logic [Depth-1:0]                queue_out;
+  logic [Depth-1:0][1:0]           queue_from;
   logic [Depth-1:0][AXI_LEN_W-1:0] queue_len;
   logic [        1:0]              head;
   logic [        1:0]              tail;
   logic [        2:0]              pending;
   logic [ AXI_LEN_W-1:0]           beat;
   logic                            in_burst;
-  logic                            burst_out;
+  logic [                1:0]      burst_from;
   logic                            aw_sent;
   logic                            w_beat;
   logic                            w_done;
   logic                            beat_out;
   logic                            beat_harq;
+  logic                            beat_uci;
+  logic [                1:0]      beat_from;
+  logic [                1:0]      awid_from;
 
   assign aw_sent   = m_axi_awvalid && m_axi_awready;
   assign w_beat    = m_axi_wvalid && m_axi_wready;
   assign w_done    = w_beat && m_axi_wlast;
   assign beat_out  = out.w_valid && out.w_ready;
   assign beat_harq = harq.w_valid && harq.w_ready;
+  assign beat_uci  = uci.w_valid && uci.w_ready;
+  assign beat_from = beat_uci ? 2'd2 : (beat_out ? 2'd1 : 2'd0);
+  assign awid_from = (m_axi_awid == ID_UCI) ? 2'd2 : ((m_axi_awid == ID_OUT) ? 2'd1 : 2'd0);
+
+  function automatic logic [AXI_ID_W-1:0] id_of(logic [1:0] from);
+    return (from == 2'd2) ? ID_UCI : ((from == 2'd1) ? ID_OUT : ID_HARQ_WR);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (harq.aw_valid && harq.aw_ready) begin
-      grant_out <= 1'b0;
-      grant_len <= harq.aw_len;
+      grant_from <= 2'd0;
+      grant_len  <= harq.aw_len;
     end
     if (out.aw_valid && out.aw_ready) begin
-      grant_out <= 1'b1;
-      grant_len <= out.aw_len;
+      grant_from <= 2'd1;
+      grant_len  <= out.aw_len;
+    end
+    if (uci.aw_valid && uci.aw_ready) begin
+      grant_from <= 2'd2;
+      grant_len  <= uci.aw_len;
     end
   end
 
@@ -214,18 +257,18 @@ module alm_axi_wr_mux_formal
       in_burst <= 1'b0;
     end else begin
       if (aw_sent) begin
-        queue_out[tail] <= (m_axi_awid == ID_OUT);
-        queue_len[tail] <= m_axi_awlen;
-        tail            <= tail + 1'b1;
+        queue_from[tail] <= awid_from;
+        queue_len[tail]  <= m_axi_awlen;
+        tail             <= tail + 1'b1;
       end
       if (w_done) begin
         head <= head + 1'b1;
       end
       pending <= pending + 3'(aw_sent) - 3'(w_done);
       if (w_beat) begin
-        beat      <= m_axi_wlast ? '0 : beat + 1'b1;
-        in_burst  <= !m_axi_wlast;
-        burst_out <= beat_out;
+        beat       <= m_axi_wlast ? '0 : beat + 1'b1;
+        in_burst   <= !m_axi_wlast;
+        burst_from <= beat_from;
       end
     end
   end
@@ -243,7 +286,9 @@ module alm_axi_wr_mux_formal
 
   assign response_in  = m_axi_bvalid && m_axi_bready;
   assign response_out = (harq.b_valid && harq.b_ready) || (out.b_valid && out.b_ready)
-                     || (held_responses != '0 && held_id[0] != ID_HARQ_WR && held_id[0] != ID_OUT);
+                     || (uci.b_valid && uci.b_ready)
+                     || (held_responses != '0 && held_id[0] != ID_HARQ_WR && held_id[0] != ID_OUT
+                         && held_id[0] != ID_UCI);
 
   always_ff @(posedge clk) begin
     just_reset <= !rst_n;
@@ -267,27 +312,32 @@ module alm_axi_wr_mux_formal
   // ---------------------------------------------------------------------------
 
   // AW carries the granted request
-  a_aw_single_grant : assert property (@(posedge clk) !rst_n || !(harq.aw_ready && out.aw_ready));
+  a_aw_single_grant : assert property (@(posedge clk) !rst_n
+                                       || (2'(harq.aw_ready) + 2'(out.aw_ready)
+                                           + 2'(uci.aw_ready) <= 2'd1));
   a_aw_id_len       : assert property (@(posedge clk) !rst_n || !m_axi_awvalid
-                                       || (m_axi_awid == (grant_out ? ID_OUT : ID_HARQ_WR)
+                                       || (m_axi_awid == id_of(grant_from)
                                            && m_axi_awlen == grant_len));
   a_aw_held         : assert property (@(posedge clk) !rst_n || pending <= 3'(Depth));
 
   // W beats come from exactly one requester and carry its data
-  a_w_one_source    : assert property (@(posedge clk) !rst_n || (w_beat == (beat_out ^ beat_harq)));
+  a_w_one_source    : assert property (@(posedge clk) !rst_n
+                                       || (3'(w_beat) == 3'(beat_out) + 3'(beat_harq)
+                                                         + 3'(beat_uci)));
   a_w_data          : assert property (@(posedge clk) !rst_n || !w_beat
                                        || ({m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-                                           == (beat_out ? {out.w_data, out.w_strb, out.w_last}
+                                           == (beat_uci ? {uci.w_data, uci.w_strb, uci.w_last}
+                                               : beat_out ? {out.w_data, out.w_strb, out.w_last}
                                                         : {harq.w_data, harq.w_strb, harq.w_last})));
 
   // W never interleaves bursts
   a_w_no_interleave : assert property (@(posedge clk) !rst_n || !(w_beat && in_burst
-                                                                   && beat_out != burst_out));
+                                                                   && beat_from != burst_from));
 
   // W follows AW order
   a_w_after_aw      : assert property (@(posedge clk) !rst_n || !w_beat || pending != '0);
   a_w_order         : assert property (@(posedge clk) !rst_n || !w_beat
-                                       || beat_out == queue_out[head]);
+                                       || beat_from == queue_from[head]);
 
 `ifdef FORMAL_BEATS
   // Every AW gets exactly its beats
@@ -299,12 +349,13 @@ module alm_axi_wr_mux_formal
   // another ID is dropped
   a_b_held          : assert property (@(posedge clk) !rst_n || held_responses <= 2'd2);
   a_b_valid         : assert property (@(posedge clk) !rst_n
-                                       || ({harq.b_valid, out.b_valid}
+                                       || ({harq.b_valid, out.b_valid, uci.b_valid}
                                            == {held_responses != '0 && held_id[0] == ID_HARQ_WR,
-                                               held_responses != '0 && held_id[0] == ID_OUT}));
+                                               held_responses != '0 && held_id[0] == ID_OUT,
+                                               held_responses != '0 && held_id[0] == ID_UCI}));
   a_b_resp          : assert property (@(posedge clk) !rst_n || held_responses == '0
-                                       || ({harq.b_resp, out.b_resp}
-                                           == {held_resp[0], held_resp[0]}));
+                                       || ({harq.b_resp, out.b_resp, uci.b_resp}
+                                           == {held_resp[0], held_resp[0], held_resp[0]}));
 
   // BREADY is low in the cycle after reset, then refuses a response only
   // with two responses held
@@ -328,6 +379,7 @@ module alm_axi_wr_mux_formal
   logic [WaitW-1:0] w_stall;
   logic [WaitW-1:0] wait_harq;
   logic [WaitW-1:0] wait_out;
+  logic [WaitW-1:0] wait_uci;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -335,11 +387,13 @@ module alm_axi_wr_mux_formal
       w_stall   <= '0;
       wait_harq <= '0;
       wait_out  <= '0;
+      wait_uci  <= '0;
     end else begin
       aw_stall  <= (m_axi_awvalid && !m_axi_awready) ? aw_stall + 1'b1 : '0;
       w_stall   <= (pending != '0 && !w_done) ? w_stall + 1'b1 : '0;
       wait_harq <= (harq.aw_valid && !harq.aw_ready) ? wait_harq + 1'b1 : '0;
       wait_out  <= (out.aw_valid && !out.aw_ready) ? wait_out + 1'b1 : '0;
+      wait_uci  <= (uci.aw_valid && !uci.aw_ready) ? wait_uci + 1'b1 : '0;
     end
   end
 
@@ -347,6 +401,8 @@ module alm_axi_wr_mux_formal
                                     || harq.aw_valid);
   m_out_aw_hold  : assume property (@(posedge clk) first || !$past(out.aw_valid && !out.aw_ready)
                                     || out.aw_valid);
+  m_uci_aw_hold  : assume property (@(posedge clk) first || !$past(uci.aw_valid && !uci.aw_ready)
+                                    || uci.aw_valid);
   m_aw_ready     : assume property (@(posedge clk) !m_axi_awvalid || m_axi_awready
                                     || aw_stall < WaitW'(ReadyWait));
   m_w_burst      : assume property (@(posedge clk) pending == '0 || w_done
@@ -358,6 +414,7 @@ module alm_axi_wr_mux_formal
 
   a_harq_grant   : assert property (@(posedge clk) !rst_n || wait_harq < WaitW'(GrantBound));
   a_out_grant    : assert property (@(posedge clk) !rst_n || wait_out < WaitW'(GrantBound));
+  a_uci_grant    : assert property (@(posedge clk) !rst_n || wait_uci < WaitW'(GrantBound));
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-# asserts: 15
+# asserts: 16
 [options]
 mode prove
 
@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL_PROGRESS -D FORMAL_GRANT_BOUND=10 --top alm_axi_wr_mux_formal alm_pkg.sv alm_axi_wr_if.sv alm_skid.sv alm_axi_resp_slice.sv alm_axi_wr_mux.sv alm_axi_wr_mux_formal.sv
+read_slang -D FORMAL_PROGRESS -D FORMAL_GRANT_BOUND=15 --top alm_axi_wr_mux_formal alm_pkg.sv alm_axi_wr_if.sv alm_skid.sv alm_axi_resp_slice.sv alm_axi_wr_mux.sv alm_axi_wr_mux_formal.sv
 prep -top alm_axi_wr_mux_formal
 
 [files]

@@ -107,7 +107,23 @@ module alm_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  alm_stream_if #(.T(uci_tag_t)) uci_tag (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(llr_tag_beat_t)) llr_tagged (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   alm_stream_if #(.T(llr_beat_t)) llr_descrambled (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(uci_beat_t)) uci_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(uci_done_t)) uci_done (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -144,6 +160,10 @@ module alm_top
   alm_slot_rd_if #(.T(out_burst_slot_t))   burst_rd ();
   alm_slot_rd_if #(.T(out_record_slot_t))  record_rd ();
   alm_slot_rd_if #(.T(status_t))           status_rd ();
+
+  // UCI store read ports
+  alm_slot_rd_if #(.T(uci_param_t))        uci_map_rd ();
+  alm_slot_rd_if #(.T(uci_param_t))        uci_out_rd ();
 
   // ---------------------------------------------------------------------------
   // Job control and AXI sharing
@@ -189,6 +209,8 @@ module alm_top
       .burst_rd      (burst_rd),
       .record_rd     (record_rd),
       .status_rd     (status_rd),
+      .uci_map_rd    (uci_map_rd),
+      .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
       .harq          (harq),
@@ -218,16 +240,6 @@ module alm_top
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready)
   );
-
-  // UCI writer port idle until the writer is wired in
-  assign uci_wr.aw_valid = 1'b0;
-  assign uci_wr.aw_addr  = '0;
-  assign uci_wr.aw_len   = '0;
-  assign uci_wr.w_valid  = 1'b0;
-  assign uci_wr.w_data   = '0;
-  assign uci_wr.w_strb   = '0;
-  assign uci_wr.w_last   = 1'b0;
-  assign uci_wr.b_ready  = 1'b1;
 
   alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),
@@ -284,6 +296,14 @@ module alm_top
       .llr_out  (llr_demapped)
   );
 
+  alm_uci_map u_uci_map (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .uci_rd (uci_map_rd),
+      .tag_out(uci_tag)
+  );
+
   alm_descrambler u_descrambler (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -291,7 +311,16 @@ module alm_top
       .slot_rd  (descrambler_rd),
       .slot_view(slot_view),
       .llr_in   (llr_demapped),
-      .llr_out  (llr_descrambled)
+      .tag_in   (uci_tag),
+      .llr_out  (llr_tagged)
+  );
+
+  alm_uci_demux u_uci_demux (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .llr_in (llr_tagged),
+      .sch_out(llr_descrambled),
+      .uci_out(uci_llr)
   );
 
   alm_cb_split u_cb_split (
@@ -356,6 +385,16 @@ module alm_top
       .cb_status(cb_status)
   );
 
+  alm_uci_out u_uci_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .slots   (slots),
+      .uci_rd  (uci_out_rd),
+      .uci_in  (uci_llr),
+      .uci_wr  (uci_wr),
+      .done_out(uci_done)
+  );
+
   alm_out_dma u_out_dma (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -367,6 +406,7 @@ module alm_top
       .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
+      .uci_done (uci_done),
       .out_wr   (out_wr),
       .retire   (retire)
   );

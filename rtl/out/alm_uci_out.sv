@@ -208,6 +208,7 @@ module alm_uci_out
   logic                      beat_word;
   logic                      flush_pending;
   logic [          1:0]      flush_class;
+  logic [          1:0]      write_class;
   logic                      flush_write;
   logic [SpanBytes-1:0][7:0] placed;
   logic [SpanBytes-1:0][7:0] merged;
@@ -219,16 +220,57 @@ module alm_uci_out
   // A beat of the SCH class or of a class already ended is taken and dropped
   // (the checker flags it).
   assign beat_class = (beat.cls == UCI_CLASS_SCH) ? 2'd0 : 2'(beat.cls - 2'd1);
-  assign beat_known = (beat.cls != UCI_CLASS_SCH) && active[beat_class];
-  assign fill = class_fill[beat_class];
+  // The class registers are read through one-hot selects, because a two-bit
+  // index into three entries could read past the end
+  logic [    Classes-1:0] beat_onehot;
+  logic [    Classes-1:0] flush_onehot;
+  logic [    Classes-1:0] write_onehot;
+  logic [      FillW-1:0] beat_fill;
+  logic [UCI_BYTES_W-1:0] beat_left;
+  logic [ AXI_DATA_W-1:0] beat_word_q;
+  logic [ AXI_DATA_W-1:0] flush_word;
+  logic [   SegmentW-1:0] write_class_seg;
+  logic [  LineAddrW-1:0] write_class_line;
+  logic [      FillW-1:0] write_class_tail;
+
+  always_comb begin
+    beat_fill        = '0;
+    beat_left        = '0;
+    beat_word_q      = '0;
+    flush_word       = '0;
+    write_class_seg  = '0;
+    write_class_line = '0;
+    write_class_tail = '0;
+    for (int c = 0; c < Classes; c++) begin
+      beat_onehot[c]  = (beat_class == 2'(c));
+      flush_onehot[c] = (flush_class == 2'(c));
+      write_onehot[c] = (write_class == 2'(c));
+      if (beat_onehot[c]) begin
+        beat_fill   = class_fill[c];
+        beat_left   = class_left[c];
+        beat_word_q = class_word[c];
+      end
+      if (flush_onehot[c]) begin
+        flush_word = class_word[c];
+      end
+      if (write_onehot[c]) begin
+        write_class_seg  = class_seg[c];
+        write_class_line = class_line[c];
+        write_class_tail = class_tail[c];
+      end
+    end
+  end
+
+  assign beat_known = (beat.cls != UCI_CLASS_SCH) && |(active & beat_onehot);
+  assign fill = beat_fill;
   assign fill_sum = (FillW + 1)'(fill) + (FillW + 1)'(beat.count);
   assign beat_spill = fill_sum[FillW];
-  assign beat_ending = (UCI_BYTES_W'(beat.count) >= class_left[beat_class]);
+  assign beat_ending = (UCI_BYTES_W'(beat.count) >= beat_left);
   assign beat_word = beat_known && (beat_spill || beat_ending);
 
   assign beat_take   = beat_valid && (job_state == JOB_RUN) && (active != '0) && !flush_pending
-                       && (!beat_word || has_segment[beat_class]);
-  assign flush_write = flush_pending && has_segment[flush_class];
+                       && (!beat_word || |(has_segment & beat_onehot));
+  assign flush_write = flush_pending && |(has_segment & flush_onehot);
 
   // Bytes of the beat placed after the class's partial line
   always_comb begin
@@ -236,7 +278,7 @@ module alm_uci_out
     merged = placed;
     for (int index = 0; index < LineBytes; index++) begin
       if (FillW'(index) < fill) begin
-        merged[index] = class_word[beat_class][8*index+:8];
+        merged[index] = beat_word_q[8*index+:8];
       end
     end
   end
@@ -246,7 +288,6 @@ module alm_uci_out
   // ===========================================================================
 
   logic                  write;
-  logic [           1:0] write_class;
   logic [AXI_DATA_W-1:0] write_data;
   logic                  write_final;
   logic [  SegmentW-1:0] write_seg;
@@ -263,14 +304,14 @@ module alm_uci_out
 
   assign write = (beat_take && beat_word) || flush_write;
   assign write_class = flush_pending ? flush_class : beat_class;
-  assign write_data = flush_pending ? class_word[flush_class] : AXI_DATA_W'(merged);
+  assign write_data = flush_pending ? flush_word : AXI_DATA_W'(merged);
   assign write_final = flush_pending || (beat_ending && (fill_sum <= (FillW + 1)'(LineBytes)));
-  assign write_seg = class_seg[write_class];
+  assign write_seg = write_class_seg;
 
   // A segment leaves for writing when full, at its class's end, or at a page end
   assign write_queue = write && (write_final
                                  || (seg_beats[write_seg] == SegCountW'(SEGMENT_BEATS - 1))
-                                 || (class_line[write_class][PageLineW-1:0] == '1));
+                                 || (write_class_line[PageLineW-1:0] == '1));
 
   // Class registers
   always_ff @(posedge clk) begin
@@ -311,8 +352,7 @@ module alm_uci_out
       end
     end else begin
       if (beat_take && beat_known) begin
-        class_left[beat_class] <= beat_ending ? '0
-                                  : class_left[beat_class] - UCI_BYTES_W'(beat.count);
+        class_left[beat_class] <= beat_ending ? '0 : beat_left - UCI_BYTES_W'(beat.count);
         class_fill[beat_class] <= fill_sum[FillW-1:0];
         if (beat_spill) begin
           class_word[beat_class] <= AXI_DATA_W'(merged[SpanBytes-1:LineBytes]);
@@ -321,7 +361,7 @@ module alm_uci_out
         end
       end
       if (write) begin
-        class_line[write_class] <= class_line[write_class] + 1'b1;
+        class_line[write_class] <= write_class_line + 1'b1;
       end
     end
   end
@@ -409,11 +449,11 @@ module alm_uci_out
       end else if (write && (write_seg == SegmentW'(s))) begin
         seg_beats[s] <= seg_beats[s] + 1'b1;
         if (seg_beats[s] == '0) begin
-          seg_line[s] <= class_line[write_class];
+          seg_line[s] <= write_class_line;
         end
         if (write_queue) begin
           seg_final[s] <= write_final;
-          seg_tail[s]  <= class_tail[write_class];
+          seg_tail[s]  <= write_class_tail;
         end
       end
     end

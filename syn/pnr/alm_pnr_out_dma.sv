@@ -16,6 +16,7 @@ module alm_pnr_out_dma
     `ALM_PNR_SLOT_RD_READER_PORTS(status_rd, status_t),
     `ALM_PNR_STREAM_SINK_PORTS(payload, payload_beat_t),
     `ALM_PNR_STREAM_SINK_PORTS(cb_status, cb_status_t),
+    `ALM_PNR_STREAM_SINK_PORTS(uci_done, uci_done_t),
     `ALM_PNR_AXI_WR_MASTER_PORTS(out_wr),
     `ALM_PNR_RETIRE_SOURCE_PORTS(retire)
 );
@@ -28,6 +29,7 @@ module alm_pnr_out_dma
   `ALM_PNR_SLOT_VIEW_MONITOR_WIRES(slot_view)
   `ALM_PNR_STREAM_SINK_WIRES(payload, payload_beat_t)
   `ALM_PNR_STREAM_SINK_WIRES(cb_status, cb_status_t)
+  `ALM_PNR_STREAM_SINK_WIRES(uci_done, uci_done_t)
   `ALM_PNR_AXI_WR_MASTER_WIRES(out_wr)
   `ALM_PNR_RETIRE_SOURCE_WIRES(retire)
 
@@ -42,6 +44,7 @@ module alm_pnr_out_dma
       .slot_view(slot_view),
       .payload  (payload),
       .cb_status(cb_status),
+      .uci_done (uci_done),
       .out_wr   (out_wr),
       .retire   (retire)
   );

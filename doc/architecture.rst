@@ -51,7 +51,9 @@ AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master f
                             alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
 Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
-Descrambler                 alm_descrambler                    Gold sequence with jump-ahead
+Descrambler                 alm_descrambler                    Gold sequence with jump-ahead,
+                                                               placeholders
+UCI demultiplexer           alm_uci_demux                      UL-SCH and UCI split, puncturing
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
                             alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic
@@ -260,6 +262,33 @@ setup never writes a ready slot, that the store and the table write the same
 slot, and that every ready slot's entry agrees with the table on reject,
 N_RE, the layer count and Qm.
 
+3.3 Records and UCI reports
+---------------------------
+
+The UCI writer reports every job that got a slot once, in job order, on
+``uci_done`` (``uci_done_t``). A job without UCI, a rejected job and a
+written-off job are reported as soon as their slot is live and every earlier
+job has been reported, and a UCI job once its UCI LLRs have been taken or
+dropped and every write response of its UCI bursts has returned.
+
+The output DMA takes a report only while its record walker has none, and
+holds it in a register with its ``wr_err`` bit until the walker grants the
+record of its job. Because reports and records both come in job order, the
+report in the register is always that of the job at the walker, and no tag
+comparison is needed. A record is requested only with the report present, in
+addition to the conditions of release 1.1 (intake complete, payload
+responses returned, write-back done). The grant clears the register, so the
+next report is taken one cycle later at the earliest. ``UCI_WR_ERR`` (bit 10)
+of the record status is the OR of the slot's status bit and the report's
+``wr_err``. A job without a record retires through the same grant, so its
+retirement waits for its report as well.
+
+A rejected job is still written and retired before its packet arrives,
+because the writer reports it as soon as its slot is live. ``make test
+T=out_dma`` checks that every record and every retirement follows its job's
+report, including reports that arrive long after the payload, and that
+``wr_err`` sets ``UCI_WR_ERR`` in the record of its own job only.
+
 4. Front end
 ============
 
@@ -434,6 +463,70 @@ symbol or on three
 
 In every case the first tag is offered 26 cycles after the job's slot is
 ready, most of it the 18-cycle plan of the first symbol.
+
+4.4 UCI tags in the descrambler
+-------------------------------
+
+The descrambler takes one tag from the UCI RE map with each input beat. A
+beat waits for its tag and a tag waits for its beat, and both are taken in the
+same cycle, so the pair keeps one beat per cycle when both are offered. The
+jump pipeline is unchanged. The tag travels with the beat through the output
+FIFO as ``llr_tag_beat_t``, and the checker asserts that the tag's job and
+last flag equal the beat's.
+
+Placeholders are applied after the sign flips when the tag's kind is not
+zero. Every beat starts on a symbol, so lane n holds LLR n mod Qm of its
+symbol, and the lane pattern is a constant per lane for each Qm. The lane
+rules are given in the next table, with k = n mod Qm.
+
+==========  =========  ============================================
+Kind        k          Output lane
+==========  =========  ============================================
+0           any        LLR negated where the sequence bit is 1
+1           0          as kind 0
+1           1          negated where the sequence bit of lane n - 1
+                       is 1 (a y placeholder)
+1           2 and up   zero (x placeholder)
+2           0 and 1    as kind 0
+2           2 and up   zero (x placeholder)
+==========  =========  ============================================
+
+The selection adds a two-input multiplexer per lane before the negation. A
+punctured beat carries ACK_KIND in its tag, because its LLRs go to HARQ-ACK.
+``make test T=descrambler`` compares every lane against a computation of the
+placeholders in the testbench, on jobs of every Qm and layer count with the
+kinds drawn per class, and runs beats far ahead of their tags and tags far
+ahead of their beats.
+
+4.5 UCI demultiplexer
+---------------------
+
+``alm_uci_demux`` sits between the descrambler and the CB splitter and
+routes each tagged beat by its class and puncture bit, as given in the next
+table. Its output to the CB splitter keeps ``llr_beat_t``, with ``last`` taken
+from the tag's ``sch_last``, so the CB splitter sees exactly
+NL * Qm * N_RE_SCH LLRs per job and is unchanged.
+
+====================  ================================  =============================
+Beat                  To the CB splitter                To the UCI writer
+====================  ================================  =============================
+UL-SCH                the beat                          nothing
+HARQ-ACK, CSI1, CSI2  nothing                           the beat in its class
+UL-SCH, punctured     zeros of the same count           the beat as HARQ-ACK
+CSI2, punctured       nothing                           the beat as HARQ-ACK, then
+                                                        zeros of the same count as
+                                                        CSI2 in the next cycle
+====================  ================================  =============================
+
+Both outputs leave through ``alm_skid`` buffers, whose ready is a register,
+so the input ready is formed from two registers and the tag of the beat at
+the input, and no ready path runs through the unit. A punctured UL-SCH beat
+needs room on both sides in the same cycle. A punctured CSI2 beat holds the
+input for one cycle while HARQ-ACK leaves. The unit otherwise takes one beat
+per cycle and adds one cycle of latency. ``make test T=uci_demux`` checks
+both streams against the routing rules, counts exactly one stall cycle per
+punctured CSI2 beat at full rate, and shows UCI beats passing while the CB
+splitter side is held.
 
 5. Rate recovery, CB buffers and HARQ
 =====================================

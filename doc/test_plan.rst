@@ -41,18 +41,29 @@ job_ctrl                    registers, ring fetch, derived parameters on one to 
                             RESUME and SKIP, every parameter read port on its own
                             slot index against the model, and across a slot that is
                             freed and set up again
-descrambler                 descrambler alone, jump-ahead across the offset range
-fe                          layer demapper to CB splitter: every modulation on one
-                            to four layers, zero scale, clip levels, short and long
-                            packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
-                            four layers), mixed layer counts, backpressure, packet
-                            ends reported once and in order
+descrambler                 descrambler alone, jump-ahead across the offset range,
+                            one tag per beat with tags early and late, placeholders
+                            of kinds 1 and 2 at every Qm and layer count against a
+                            testbench computation
+uci_demux                   UCI demultiplexer alone: class routing, punctured UL-SCH
+                            and CSI part 2 beats, independent backpressure on both
+                            outputs, one beat per cycle with one extra cycle per
+                            punctured CSI part 2 beat
+fe                          layer demapper to CB splitter with the UCI RE map and
+                            demultiplexer: every modulation on one to four layers,
+                            zero scale, clip levels, short and long packets
+                            (2 N_RE - 1 and 2 N_RE + 1 beats on three and four
+                            layers), mixed layer counts, backpressure, packet ends
+                            reported once and in order, UCI sections with and
+                            without FH whose UL-SCH and UCI streams are compared
+                            with the model, a short UCI packet
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
 crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
 out_dma                     payload bursts, strobes, 4 KB splits, records of up to
-                            160 CBs, errors
+                            160 CBs, errors, records and retirements held for late
+                            UCI reports, UCI_WR_ERR from the report
 top_regs                    register access through the top, first cycle after reset
 top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             every modulation, RV and layer count, noisy TBs, jobs
@@ -825,20 +836,22 @@ axi_wr_mux              AW, W and B of the three requesters and of     2,000    
                         the memory
 crc_deseg               columns, CRC results, decisions, payload,      5,000     419
                         status
-descrambler             input and output                               2,000     29
-fe                      AXI4-Stream input, CB beats, flags             2,000     53
+descrambler             input, tags and output                         2,000     29
+fe                      AXI4-Stream input, CB beats, UCI beats, flags  2,000     54
 fifo, skid              input and output                               1,000     21
 job_ctrl                AXI4-Lite, descriptor AR and R, HARQ fill      5,000     501
                         request, flags, write-back reports, retire
 ldpc, ldpc_full         tokens, column reads and responses, releases,  50,000    9,718
                         readout columns, CRC results, decisions
-out_dma                 payload, status, AW, W, B, retire              10,000    1,259
+out_dma                 payload, status, UCI reports, AW, W, B,        10,000    1,299
+                        retire
 ram_1rw, ram_1r1w       enables                                        100       5
 and their builds
 rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000    202
                         channels, column responses
 seq_div                 start, done                                    1,000     17
 tb_helpers              memory port channels, stream                   2,000     201
+uci_demux               input and both outputs                         2,000     41
 ======================  =============================================  ========  =========
 
 The decoder's limit covers a CB decoded to the iteration limit, during

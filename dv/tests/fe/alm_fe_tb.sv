@@ -2,10 +2,12 @@
 // alm_fe_tb.sv : front-end chain with flat ports for cocotb
 // =============================================================================
 
-// The four front-end units run in series between a flat AXI4-Stream input
-// and a flat CB beat output. The testbench owns the job-slot table: it loads a
-// packed alm_pkg::job_param_t into a slot and drives the ready, lap and abort
-// bits of every slot directly. The ports are listed in the following table.
+// The front-end units run in series between a flat AXI4-Stream input and two
+// flat outputs, CB beats and UCI beats, with the UCI RE map tagging the
+// descrambler's input. The testbench owns the job-slot table and the UCI
+// store: it loads a packed alm_pkg::job_param_t and alm_pkg::uci_param_t into
+// a slot and drives the ready, lap and abort bits of every slot directly. The
+// ports are listed in the following table.
 //
 //   Port             Dir  Width             Meaning
 //   ---------------  ---  ----------------  -------------------------------------
@@ -20,6 +22,7 @@
 //   slot_write       in   1                 load slot_param into slot slot_index
 //   slot_index       in   3                 slot written
 //   slot_param       in   JOB_PARAM_W       packed job_param_t, first field on top
+//   slot_uci         in   UCI_PARAM_W       packed uci_param_t, written with slot_param
 //   slot_ready       in   8                 per slot: job set up
 //   slot_lap         in   8                 per slot: lap bit (job tag bit 3)
 //   slot_abort       in   8                 per slot: abort mark
@@ -35,6 +38,12 @@
 //   cb_first         out  1                 first beat of the CB
 //   cb_last          out  1                 last beat of the CB
 //   cb_skip          out  1                 CB skipped (abort seen at its start)
+//   uci_valid        out  1                 UCI beat valid
+//   uci_ready        in   1                 UCI beat ready
+//   uci_job          out  4                 job tag
+//   uci_cls          out  2                 class: 1 HARQ-ACK, 2 CSI1, 3 CSI2
+//   uci_count        out  5                 LLRs in the beat, from lane 0
+//   uci_llr          out  128               LLR n in bits 8n+7 : 8n
 //   flag_valid       out  1                 one-cycle pulse: flags raised for a job
 //   flag_job         out  4                 job tag of the flags
 //   flag_flags       out  16                status bits (INPUT_SHORT 2, INPUT_LONG 3)
@@ -42,13 +51,15 @@
 //                                           been taken, padded or dropped to TLAST
 //   done_job         out  4                 job tag of that packet
 //
-// JOB_PARAM_W is $bits(alm_pkg::job_param_t) and CB_BEAT_W is
-// $bits(alm_pkg::cb_beat_t). JOB_PARAM_W depends on P through the groups field.
-// Both are also published as the parameters of the same names.
+// JOB_PARAM_W is $bits(alm_pkg::job_param_t), UCI_PARAM_W is
+// $bits(alm_pkg::uci_param_t) and CB_BEAT_W is $bits(alm_pkg::cb_beat_t).
+// JOB_PARAM_W depends on P through the groups field. All three are also
+// published as the parameters of the same names.
 module alm_fe_tb
   import alm_pkg::*;
 #(
     localparam int JOB_PARAM_W = $bits(job_param_t),
+    localparam int UCI_PARAM_W = $bits(uci_param_t),
     localparam int CB_BEAT_W   = $bits(cb_beat_t)
 ) (
     input  logic                     clk,
@@ -61,6 +72,7 @@ module alm_fe_tb
     input  logic                     slot_write,
     input  logic [       SLOT_W-1:0] slot_index,
     input  logic [  JOB_PARAM_W-1:0] slot_param,
+    input  logic [  UCI_PARAM_W-1:0] slot_uci,
     input  logic [    JOB_SLOTS-1:0] slot_ready,
     input  logic [    JOB_SLOTS-1:0] slot_lap,
     input  logic [    JOB_SLOTS-1:0] slot_abort,
@@ -75,6 +87,12 @@ module alm_fe_tb
     output logic                     cb_first,
     output logic                     cb_last,
     output logic                     cb_skip,
+    output logic                     uci_valid,
+    input  logic                     uci_ready,
+    output logic [        SEQ_W-1:0] uci_job,
+    output logic [              1:0] uci_cls,
+    output logic [     FE_CNT_W-1:0] uci_count,
+    output logic [FE_LLRS*LLR_W-1:0] uci_llr,
     output logic                     flag_valid,
     output logic [        SEQ_W-1:0] flag_job,
     output logic [     STATUS_W-1:0] flag_flags,
@@ -88,6 +106,7 @@ module alm_fe_tb
   alm_slot_rd_if #(.T(soft_demap_slot_t)) soft_demap_rd ();
   alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_slot_rd_if #(.T(cb_split_slot_t)) cb_split_rd ();
+  alm_slot_rd_if #(.T(uci_param_t)) uci_rd ();
   alm_flag_if flag ();
   alm_packet_done_if packet_done ();
   alm_stream_if #(
@@ -99,6 +118,24 @@ module alm_fe_tb
   alm_stream_if #(
       .T(llr_beat_t)
   ) soft_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(uci_tag_t)
+  ) uci_tag (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(llr_tag_beat_t)
+  ) tagged_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(
+      .T(uci_beat_t)
+  ) uci_stream (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -143,6 +180,17 @@ module alm_fe_tb
   assign descrambler_rd.fields = descrambler_slot(slot_view.param[descrambler_rd.slot]);
   assign cb_split_rd.fields    = cb_split_slot(slot_view.param[cb_split_rd.slot]);
 
+  // UCI store
+  uci_param_t uci_store[JOB_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (slot_write) begin
+      uci_store[slot_index] <= uci_param_t'(slot_uci);
+    end
+  end
+
+  assign uci_rd.fields = uci_store[uci_rd.slot];
+
   // ---------------------------------------------------------------------------
   // Front-end chain
   // ---------------------------------------------------------------------------
@@ -172,6 +220,14 @@ module alm_fe_tb
       .llr_out  (soft_llr)
   );
 
+  alm_uci_map u_uci_map (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slots  (slots),
+      .uci_rd (uci_rd),
+      .tag_out(uci_tag)
+  );
+
   alm_descrambler u_descrambler (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -179,7 +235,16 @@ module alm_fe_tb
       .slot_rd  (descrambler_rd),
       .slot_view(slot_view),
       .llr_in   (soft_llr),
-      .llr_out  (plain_llr)
+      .tag_in   (uci_tag),
+      .llr_out  (tagged_llr)
+  );
+
+  alm_uci_demux u_uci_demux (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .llr_in (tagged_llr),
+      .sch_out(plain_llr),
+      .uci_out(uci_stream)
   );
 
   alm_cb_split u_cb_split (
@@ -196,22 +261,29 @@ module alm_fe_tb
   // Flat outputs
   // ---------------------------------------------------------------------------
 
-  assign cb_valid        = cb_stream.valid;
-  assign cb_stream.ready = cb_ready;
-  assign cb_data         = cb_stream.data;
-  assign cb_job          = cb_stream.data.job;
-  assign cb_cb           = cb_stream.data.cb;
-  assign cb_symbols      = cb_stream.data.symbols;
-  assign cb_symbol_index = cb_stream.data.symbol_index;
-  assign cb_llr          = cb_stream.data.llr;
-  assign cb_first        = cb_stream.data.first;
-  assign cb_last         = cb_stream.data.last;
-  assign cb_skip         = cb_stream.data.skip;
+  assign cb_valid         = cb_stream.valid;
+  assign cb_stream.ready  = cb_ready;
+  assign cb_data          = cb_stream.data;
+  assign cb_job           = cb_stream.data.job;
+  assign cb_cb            = cb_stream.data.cb;
+  assign cb_symbols       = cb_stream.data.symbols;
+  assign cb_symbol_index  = cb_stream.data.symbol_index;
+  assign cb_llr           = cb_stream.data.llr;
+  assign cb_first         = cb_stream.data.first;
+  assign cb_last          = cb_stream.data.last;
+  assign cb_skip          = cb_stream.data.skip;
 
-  assign flag_valid      = flag.valid;
-  assign flag_job        = flag.job;
-  assign flag_flags      = flag.flags;
-  assign done_valid      = packet_done.valid;
-  assign done_job        = packet_done.job;
+  assign uci_valid        = uci_stream.valid;
+  assign uci_stream.ready = uci_ready;
+  assign uci_job          = uci_stream.data.job;
+  assign uci_cls          = uci_stream.data.cls;
+  assign uci_count        = uci_stream.data.count;
+  assign uci_llr          = uci_stream.data.llr;
+
+  assign flag_valid       = flag.valid;
+  assign flag_job         = flag.job;
+  assign flag_flags       = flag.flags;
+  assign done_valid       = packet_done.valid;
+  assign done_job         = packet_done.job;
 
 endmodule

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 from alm_model import params as P
+from alm_model import uci as U
 from alm_model.frontend import SAMPLE_ONE, Beat, beats_per_re, front_end
 from tb.axi import StreamSource
 from tb.clock_reset import reset, start_clock
@@ -28,6 +29,8 @@ MODULATIONS = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
 OUT_FIELDS = {"job": "cb_job", "cb": "cb_cb", "symbols": "cb_symbols",
               "symbol_index": "cb_symbol_index", "llr": "cb_llr", "first": "cb_first",
               "last": "cb_last", "skip": "cb_skip"}
+UCI_FIELDS = {"job": "uci_job", "cls": "uci_cls", "count": "uci_count", "llr": "uci_llr"}
+UCI_CLASSES = (U.ACK, U.CSI1, U.CSI2)
 
 
 def unpack_llrs(word):
@@ -91,6 +94,18 @@ class Job:
         values["no_record"] = int(no_record)
         return P.pack_job_param(values, P_BUILD)
 
+    def entry(self, no_record=False):
+        """The job's UCI store entry, which job setup writes with its slot."""
+        fields = U.uci_param_fields(self.params)
+        if no_record:
+            fields["reject"] = 1
+        return P.pack_struct("uci_param_t", fields, P_BUILD)
+
+    def expected_uci(self):
+        """Descrambled LLRs of each UCI class, empty for a job without UCI."""
+        return {cls: np.asarray(self.result.uci.get(cls, ()), dtype=np.int64)
+                for cls in UCI_CLASSES}
+
     def expected_beats(self):
         """CB beats: every RE in one beat of one or two symbols, or in two beats of
         two and then one or two symbols."""
@@ -127,16 +142,20 @@ class Bench:
         start_clock(dut.clk, reset_n=dut.rst_n)
         logging.getLogger(f"cocotb.{dut._name}.s_axis").setLevel(logging.WARNING)
         self.slots.idle()
+        dut.slot_uci.value = 0
         dut.cb_ready.value = 0
+        dut.uci_ready.value = 0
         self.source = StreamSource(dut)
         if self.gap:
             self.source.stall(self.gap, salt=self.draw.randint(0, 10_000))
         self.sink = FlatSink(dut, "cb_valid", "cb_ready", OUT_FIELDS, self.draw, self.stall)
+        self.uci_sink = FlatSink(dut, "uci_valid", "uci_ready", UCI_FIELDS, self.draw, self.stall)
         await reset(dut.clk, dut.rst_n)
         Watchdog(dut.clk, cycles).start()
-        channels = handshakes(dut, "s_axis_t", "cb_") + [dut.flag_valid]
+        channels = handshakes(dut, "s_axis_t", "cb_", "uci_") + [dut.flag_valid]
         ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         self.sink.start()
+        self.uci_sink.start()
         cocotb.start_soon(self._flags())
         cocotb.start_soon(self._packet_ends())
 
@@ -168,6 +187,12 @@ class Bench:
         while not getattr(job, "ended", 0):
             await FallingEdge(self.dut.clk)
 
+    async def load(self, job, no_record=False):
+        """Write the job's slot and UCI store entry and mark the slot ready."""
+        await FallingEdge(self.dut.clk)
+        self.dut.slot_uci.value = job.entry(no_record)
+        await self.slots.load(job.number, job.word(no_record))
+
     def job(self, desc, **options):
         job = Job(self.number, desc, self.draw, **options)
         self.jobs[job.tag] = job
@@ -193,6 +218,7 @@ class Bench:
                 else:
                     await FallingEdge(self.dut.clk)
             errors += self.compare(job, expected, seen)
+            errors += await self.compare_uci(job)
             await self._wait_packet_taken(job)
             await ClockCycles(self.dut.clk, 4)
             want = (FLAG_SHORT if job.short else 0) | (FLAG_LONG if job.long else 0)
@@ -205,6 +231,7 @@ class Bench:
         await feeder
         await ClockCycles(self.dut.clk, 20)
         assert not self.sink.beats, f"{len(self.sink.beats)} beats more than expected"
+        assert not self.uci_sink.beats, f"{len(self.uci_sink.beats)} UCI beats more than expected"
         ends = self.ends[ends_before:]
         assert ends == [job.tag for job in jobs], f"packet ends {ends}, expected {[j.tag for j in jobs]}"
 
@@ -218,12 +245,44 @@ class Bench:
                 await FallingEdge(self.dut.clk)
             # tags repeat every 16 jobs, so the tag is bound to the job at its slot load
             self.jobs[job.tag] = job
-            await self.slots.load(job.number, job.word(no_record=job.number in skipped))
+            await self.load(job, no_record=job.number in skipped)
             if job.aborted:
                 self.slots.mark_abort(job.number)
             await self.source.send([b.tdata() for b in job.beats], [b.tuser() for b in job.beats])
             await self.source.wait()
             job.taken = True
+
+    async def compare_uci(self, job, cycles=2_000):
+        """Take the job's UCI beats, which lead the UCI output, and compare each
+        class's LLRs in order with the model's."""
+        expected = job.expected_uci()
+        total = sum(len(v) for v in expected.values())
+        seen = {cls: [] for cls in UCI_CLASSES}
+        errors = []
+        taken = 0
+        for _ in range(cycles):
+            while self.uci_sink.beats and self.uci_sink.beats[0]["job"] == job.tag:
+                beat = self.uci_sink.beats.pop(0)
+                if beat["cls"] not in seen:
+                    errors.append(f"job {job.number}: UCI beat of class {beat['cls']}")
+                    continue
+                lanes = unpack_llrs(beat["llr"])[:beat["count"]]
+                seen[beat["cls"]].extend(lanes)
+                taken += beat["count"]
+            if taken >= total:
+                break
+            await FallingEdge(self.dut.clk)
+        for cls in UCI_CLASSES:
+            got = np.asarray(seen[cls], dtype=np.int64)
+            want = expected[cls]
+            if len(got) != len(want):
+                errors.append(f"job {job.number} UCI class {cls}: {len(got)} LLRs, "
+                              f"expected {len(want)}")
+            elif not np.array_equal(got, want):
+                bad = np.flatnonzero(got != want)[0]
+                errors.append(f"job {job.number} UCI class {cls}: LLR {bad} expected "
+                              f"{want[bad]}, seen {got[bad]}")
+        return errors
 
     def compare(self, job, expected, seen):
         errors = []
@@ -249,6 +308,40 @@ def small_descriptor(draw, **change):
                   rnti=draw.getrandbits(16), n_id=draw.getrandbits(10))
     values.update(change)
     return P.Descriptor(**values)
+
+
+def uci_descriptor(draw, **change):
+    """A valid UCI section of 4 to 14 symbols with front-loaded DMRS and
+    sometimes a second DMRS symbol, each step's count drawn up to about a
+    sixth of the data REs, and any ACK mode and kinds."""
+    for _ in range(200):
+        n_symb = draw.randint(4, 14)
+        prbs = draw.randint(1, 4)
+        dmrs = {draw.choice((0, 2))}
+        if n_symb >= 8 and draw.random() < 0.5:
+            dmrs.add(draw.randint(n_symb // 2 + 1, n_symb - 1))
+        symbols = [(draw.choice((0, 6 * prbs)) if l in dmrs else 12 * prbs, int(l in dmrs))
+                   for l in range(n_symb)]
+        symbols += [(0, 0)] * (14 - n_symb)
+        data = sum(res for res, flag in symbols if not flag)
+        ack_mode = draw.randint(0, 2)
+        q_ack = draw.randint(1, max(1, data // 8)) if ack_mode else 0
+        values = dict(tbs=1000, bg2=1, zc=104, iter_max=4, mod=draw.randint(1, 4),
+                      layers_minus_1=draw.randint(0, 3), n_re=sum(r for r, _ in symbols),
+                      rnti=draw.getrandbits(16), n_id=draw.getrandbits(10),
+                      scr_offset=draw.choice((0, draw.randint(1, 50_000))),
+                      uci_en=1, fh=draw.getrandbits(1), n_symb=n_symb, symbols=symbols,
+                      ack_mode=ack_mode, q_ack=q_ack,
+                      q_rvd=q_ack + draw.randint(0, 4) if ack_mode == 1 else 0,
+                      q_csi1=draw.randint(0, data // 6), q_csi2=draw.randint(0, data // 6),
+                      ack_kind=draw.randint(0, 2) if ack_mode else 0,
+                      csi1_kind=draw.randint(0, 2), csi2_kind=draw.randint(0, 2),
+                      uci_addr=32 * draw.randint(0, 1000))
+        values.update(change)
+        desc = P.Descriptor(**values)
+        if not P.derive(desc, p=P_BUILD).param_err:
+            return desc
+    raise AssertionError("no valid UCI section drawn")
 
 
 def segmented_descriptor(draw, **change):
@@ -347,7 +440,7 @@ async def rejected_job_set_up_long_before_its_packet(dut):
     jobs = (first, rejected, last)
     assert rejected.params.param_err
     for job in jobs:
-        await bench.slots.load(job.number, job.word())
+        await bench.load(job)
 
     async def feed():
         for job in jobs:
@@ -408,7 +501,7 @@ async def input_waits_for_setup(dut):
         await ReadOnly()
         assert not (int(dut.s_axis_tready.value) and int(dut.s_axis_tvalid.value)), \
             "beat taken before its job was set up"
-    await bench.slots.load(job.number, job.word())
+    await bench.load(job)
     await bench.source.wait()
     job.taken = True
     expected = job.expected_beats()
@@ -426,25 +519,31 @@ async def reset_in_traffic(dut):
     bench = Bench(dut, 8)
     await bench.start()
     job = bench.job(segmented_descriptor(bench.draw, n_re=600))
-    await bench.slots.load(job.number, job.word())
+    await bench.load(job)
     sender = cocotb.start_soon(bench.source.send([b.tdata() for b in job.beats],
                                                  [b.tuser() for b in job.beats]))
     await ClockCycles(dut.clk, 150)
     bench.sink.stop()
+    bench.uci_sink.stop()
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     bench.slots.reset()
     await FallingEdge(dut.clk)
     await ReadOnly()
     assert not int(dut.s_axis_tready.value) and not int(dut.cb_valid.value), "ports active in reset"
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert not int(dut.uci_valid.value), "UCI output valid in reset"
     await reset(dut.clk, dut.rst_n, cycles=2)
     sender.cancel()
     bench.number = 0
     bench.jobs.clear()
     bench.ends.clear()
     bench.sink.beats.clear()
+    bench.uci_sink.beats.clear()
     bench.sink.start()
-    await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(small_descriptor(bench.draw))])
+    bench.uci_sink.start()
+    await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(uci_descriptor(bench.draw))])
 
 
 @cocotb.test()
@@ -601,3 +700,46 @@ async def full_rate_at_256qam_on_three_layers(dut):
 async def full_rate_at_256qam_on_four_layers(dut):
     """Two beats of two symbols per RE at one beat per cycle."""
     await _full_rate(dut, 17, 4)
+
+
+# =============================================================================
+# UCI on PUSCH
+# =============================================================================
+
+@cocotb.test()
+async def uci_sections_with_and_without_hopping(dut):
+    """Jobs with UCI on one to four layers at every modulation, between jobs
+    without UCI: UL-SCH to the CB beats with zeros at punctured REs, and each
+    UCI class with its placeholders, against the model."""
+    bench = Bench(dut, 18)
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
+    draw = bench.draw
+    jobs = []
+    for mod in (1, 2, 3, 4):
+        for layers in (1, 2, 3, 4):
+            jobs.append(bench.job(uci_descriptor(draw, mod=mod, layers_minus_1=layers - 1)))
+        jobs.append(bench.job(small_descriptor(draw, n_re=draw.randint(1, 60))))
+    uci_jobs = [job for job in jobs if job.params.desc.uci_en]
+    assert any(job.params.uci.ack_mode == 1 and job.params.uci.q_ack for job in uci_jobs)
+    assert any(job.params.desc.fh for job in uci_jobs)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def uci_short_packet_rejected_and_skipped(dut):
+    """A short UCI packet gives zero LLRs in the padded UCI regions, and a
+    rejected UCI job and a skipped one get no tags and drop their packets."""
+    bench = Bench(dut, 19)
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
+    draw = bench.draw
+    short_desc = uci_descriptor(draw, layers_minus_1=1)
+    rejected_desc = uci_descriptor(draw)
+    rejected_desc.q_csi1 = rejected_desc.n_re + 1
+    jobs = [bench.job(uci_descriptor(draw)),
+            bench.job(short_desc, sent=short_desc.n_re // 2),
+            bench.job(rejected_desc, rejected=True),
+            bench.job(uci_descriptor(draw)),
+            bench.job(uci_descriptor(draw), rejected=True),
+            bench.job(uci_descriptor(draw))]
+    assert jobs[2].params.param_err and jobs[1].short
+    await bench.run(jobs, skipped={jobs[4].number})

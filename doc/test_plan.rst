@@ -40,7 +40,10 @@ job_ctrl                    registers, ring fetch, derived parameters on one to 
                             until the packet end, descriptor read errors with
                             RESUME and SKIP, every parameter read port on its own
                             slot index against the model, and across a slot that is
-                            freed and set up again
+                            freed and set up again, four-beat reads of 128-byte
+                            descriptors, the UCI section's derived values and
+                            parameter errors, both UCI store ports against the
+                            model
 descrambler                 descrambler alone, jump-ahead across the offset range
 fe                          layer demapper to CB splitter: every modulation on one
                             to four layers, zero scale, clip levels, short and long
@@ -213,8 +216,9 @@ Python tests write and read through the same handles as before. Each wrapper
 answers the read ports of its units from the whole table that the shared
 slot table shows, with the projections of the design's package. The
 ``job_ctrl`` wrapper brings out the 14 parameter read ports of job control
-instead, each with its own slot index, and the test compares every field with
-the model's value for the job in that slot. The registered ports are sampled
+and the two read ports of the UCI store instead, each with its own slot index,
+and the test compares every field with the model's value for the job in that
+slot. The registered ports are sampled
 one cycle after their index.
 
 The shared AXI ports issue one fixed ID each, and their assertions fail the
@@ -281,6 +285,8 @@ Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
+UCI section rules, each capacity at and one past   job_ctrl
+its limit in either hop
 UCI mapping worked by hand (section 3.1)           ``make model``
 UCI mapping set form against the step table        ``make model``
 UCI regions and the guard bytes around them        every top-level test with a UCI job

@@ -1640,8 +1640,9 @@ async def uci_setup_time(dut):
     await bench.open_ring(16)
     durations = []
     cocotb.start_soon(setup_cycles(dut, durations))
-    plain = [four_layer_descriptor(), four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0,
-                                                            zc=384, n_re=4000, rv=2, tbs_lbrm=60000)]
+    eight_cbs = four_layer_descriptor(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, n_re=4000, rv=2,
+                                      tbs_lbrm=60000)
+    plain = [four_layer_descriptor(), eight_cbs]
     descs = []
     for desc in plain:
         long_section = dict(uci_en=1, fh=1, n_symb=14, ack_mode=2, q_ack=20, q_csi1=30, q_csi2=40,

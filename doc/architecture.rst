@@ -227,8 +227,8 @@ S_CSI(h) is the sum of M_UCI over the whole hop, because every symbol before
 l_CSI(h) carries DMRS and has M_UCI = 0. S_ACK(h) sums the hop's symbols
 after its first DMRS symbol in the same way. The capacity rules are checked
 in additive form, for example Q'_A(h) + Q'_CSI1(h) against S_CSI(h) for step
-B, so no difference can wrap. Each path holds at most one 18-bit add or
-compare behind a register. A job without FH has an empty second hop
+B, so no difference can wrap. Each path holds at most one add of three
+counts or one compare behind a register. A job without FH has an empty second hop
 [N_SYMB, N_SYMB) with zero counts and both start symbols at N_SYMB.
 
 A UCI job therefore spends N_SYMB + 4 more cycles in setup, 18 at most, and

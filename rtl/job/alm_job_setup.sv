@@ -221,19 +221,18 @@ module alm_job_setup
   // Symbol entries from N_SYMB on are kept as zero.
   always_ff @(posedge clk) begin
     if (desc_valid && desc_ready) begin
-      uci_en <= uci_on;
-      fh <= uci_on && word[UCI_WORD0][1];
-      n_symb <= uci_on ? word[UCI_WORD0][7:4] : '0;
-      ack_mode <= uci_on ? uci_ack_mode : '0;
-      ack_kind <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0][11:10] : '0;
+      uci_en    <= uci_on;
+      fh        <= uci_on && word[UCI_WORD0][1];
+      n_symb    <= uci_on ? word[UCI_WORD0][7:4] : '0;
+      ack_mode  <= uci_on ? uci_ack_mode : '0;
+      ack_kind  <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0][11:10] : '0;
       csi1_kind <= uci_on ? word[UCI_WORD0][13:12] : '0;
       csi2_kind <= uci_on ? word[UCI_WORD0][15:14] : '0;
-      q_ack <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0+1][15:0] : '0;
-      q_rvd     <= (uci_on && (uci_ack_mode != 2'd0) && (uci_ack_mode != 2'd2))
-          ? word[UCI_WORD0+1][31:16] : '0;
-      q_csi1 <= uci_on ? word[UCI_WORD0+2][15:0] : '0;
-      q_csi2 <= uci_on ? word[UCI_WORD0+2][31:16] : '0;
-      uci_addr <= uci_on ? {word[UCI_WORD0+4][7:0], word[UCI_WORD0+3]} : '0;
+      q_ack     <= (uci_on && (uci_ack_mode != 2'd0)) ? word[UCI_WORD0+1][15:0] : '0;
+      q_rvd     <= (uci_on && (uci_ack_mode == 2'd1)) ? word[UCI_WORD0+1][31:16] : '0;
+      q_csi1    <= uci_on ? word[UCI_WORD0+2][15:0] : '0;
+      q_csi2    <= uci_on ? word[UCI_WORD0+2][31:16] : '0;
+      uci_addr  <= uci_on ? {word[UCI_WORD0+4][7:0], word[UCI_WORD0+3]} : '0;
       for (int l = 0; l < UCI_SYMBOLS; l++) begin
         if (uci_on && (SYMB_W'(l) < word[UCI_WORD0][7:4])) begin
           sym_re[l]   <= symbol_entry[l][SYM_RE_W-1:0];
@@ -281,6 +280,7 @@ module alm_job_setup
 
   setup_state_t                     state;
   setup_state_t                     state_next;
+  setup_state_t                     decode_next;
   logic                             divide_state;
   logic                             div_issued;
   logic                             div_loaded;
@@ -339,8 +339,8 @@ module alm_job_setup
   logic         [        COL_W-1:0] hw_new;
   logic         [        ROW_W-1:0] rows;
 
-  // UCI derivation
-  localparam int NeedW = UCI_Q_W + 2;
+  // UCI derivation. Three counts and a sign fit NeedW bits.
+  localparam int NeedW = UCI_Q_W + 3;
 
   logic     [    UCI_Q_W-1:0] q_a_total;
   logic     [    UCI_Q_W-1:0] q_d_total;
@@ -447,40 +447,41 @@ module alm_job_setup
 
   // CRC24B for segmented blocks, otherwise the TB CRC
   assign crc_start = (state == SETUP_SIZES);
-  assign crc_poly  = segmented ? 2'd0 : ((desc.tbs > TbsCrc24Above) ? 2'd1 : 2'd2);
+  assign crc_poly = segmented ? 2'd0 : ((desc.tbs > TbsCrc24Above) ? 2'd1 : 2'd2);
 
   // State order; a divide state moves on when its result is in
+  assign decode_next = uci_en ? SETUP_UCI_COUNTS : SETUP_SIZES;
+
   always_comb begin
     state_next = state;
     unique case (state)
-      SETUP_IDLE: if (desc_valid) state_next = SETUP_DECODE;
-      SETUP_DECODE:
-      state_next = desc.no_record ? SETUP_FINISH : (uci_en ? SETUP_UCI_COUNTS : SETUP_SIZES);
+      SETUP_IDLE:       if (desc_valid) state_next = SETUP_DECODE;
+      SETUP_DECODE:     state_next = desc.no_record ? SETUP_FINISH : decode_next;
       SETUP_UCI_COUNTS: state_next = SETUP_UCI_SCAN;
-      SETUP_UCI_SCAN: if (scan_symbol == n_symb) state_next = SETUP_UCI_NEED;
-      SETUP_UCI_NEED: state_next = SETUP_UCI_CHECK;
-      SETUP_UCI_CHECK: state_next = SETUP_SIZES;
-      SETUP_SIZES: state_next = segmented ? SETUP_DIV_C : SETUP_SEGMENTS;
-      SETUP_DIV_C: if (div_done) state_next = SETUP_SEGMENTS;
-      SETUP_SEGMENTS: state_next = SETUP_DIV_K;
-      SETUP_DIV_K: if (div_done) state_next = SETUP_FILLERS;
-      SETUP_FILLERS: state_next = SETUP_DIV_NRE;
-      SETUP_DIV_NRE: if (div_done) state_next = SETUP_E;
-      SETUP_E: state_next = (desc.tbs_lbrm != '0) ? SETUP_DIV_LBRM : SETUP_NCB;
-      SETUP_DIV_LBRM: if (div_done) state_next = SETUP_NCB;
-      SETUP_NCB: state_next = SETUP_NCB_CHECK;
-      SETUP_NCB_CHECK: state_next = (desc.rv != '0) ? SETUP_DIV_K0 : SETUP_Q0;
-      SETUP_DIV_K0: if (div_done) state_next = SETUP_Q0;
-      SETUP_Q0: state_next = SETUP_DIV_ROW0;
-      SETUP_DIV_ROW0: if (div_done) state_next = SETUP_DIV_ROW1;
-      SETUP_DIV_ROW1: if (div_done) state_next = SETUP_HW_LAST;
-      SETUP_HW_LAST: state_next = SETUP_HW_POS;
-      SETUP_HW_POS: state_next = SETUP_DIV_HW;
-      SETUP_DIV_HW: if (div_done) state_next = SETUP_CLASSIFY;
-      SETUP_CLASSIFY: if (classify_done) state_next = SETUP_ROWS;
-      SETUP_ROWS: state_next = SETUP_FINISH;
-      SETUP_FINISH: if (!crc_busy) state_next = SETUP_IDLE;
-      default: state_next = SETUP_IDLE;
+      SETUP_UCI_SCAN:   if (scan_symbol == n_symb) state_next = SETUP_UCI_NEED;
+      SETUP_UCI_NEED:   state_next = SETUP_UCI_CHECK;
+      SETUP_UCI_CHECK:  state_next = SETUP_SIZES;
+      SETUP_SIZES:      state_next = segmented ? SETUP_DIV_C : SETUP_SEGMENTS;
+      SETUP_DIV_C:      if (div_done) state_next = SETUP_SEGMENTS;
+      SETUP_SEGMENTS:   state_next = SETUP_DIV_K;
+      SETUP_DIV_K:      if (div_done) state_next = SETUP_FILLERS;
+      SETUP_FILLERS:    state_next = SETUP_DIV_NRE;
+      SETUP_DIV_NRE:    if (div_done) state_next = SETUP_E;
+      SETUP_E:          state_next = (desc.tbs_lbrm != '0) ? SETUP_DIV_LBRM : SETUP_NCB;
+      SETUP_DIV_LBRM:   if (div_done) state_next = SETUP_NCB;
+      SETUP_NCB:        state_next = SETUP_NCB_CHECK;
+      SETUP_NCB_CHECK:  state_next = (desc.rv != '0) ? SETUP_DIV_K0 : SETUP_Q0;
+      SETUP_DIV_K0:     if (div_done) state_next = SETUP_Q0;
+      SETUP_Q0:         state_next = SETUP_DIV_ROW0;
+      SETUP_DIV_ROW0:   if (div_done) state_next = SETUP_DIV_ROW1;
+      SETUP_DIV_ROW1:   if (div_done) state_next = SETUP_HW_LAST;
+      SETUP_HW_LAST:    state_next = SETUP_HW_POS;
+      SETUP_HW_POS:     state_next = SETUP_DIV_HW;
+      SETUP_DIV_HW:     if (div_done) state_next = SETUP_CLASSIFY;
+      SETUP_CLASSIFY:   if (classify_done) state_next = SETUP_ROWS;
+      SETUP_ROWS:       state_next = SETUP_FINISH;
+      SETUP_FINISH:     if (!crc_busy) state_next = SETUP_IDLE;
+      default:          state_next = SETUP_IDLE;
     endcase
 
     // A rejected job stops at the first failed check
@@ -701,7 +702,7 @@ module alm_job_setup
   // ---------------------------------------------------------------------------
 
   // Q'_A is the reserved count with ACK_MODE 1 and the HARQ-ACK count with
-  // ACK_MODE 2; the fields cleared at capture make an OR enough.
+  // ACK_MODE 2. The fields cleared at capture let an OR pick it.
   assign q_a_total = q_rvd | ((ack_mode == 2'd2) ? q_ack : '0);
   assign q_d_total = (ack_mode == 2'd1) ? q_ack : '0;
 
@@ -743,8 +744,8 @@ module alm_job_setup
         end
       end
 
-      // Hop bounds and per-hop counts; a start symbol stays at the hop's end
-      // until the scan finds one
+      // Hop bounds and per-hop counts. A start symbol stays at the hop's end
+      // until the scan finds one.
       SETUP_UCI_COUNTS: begin
         for (int h = 0; h < UCI_HOPS; h++) begin
           hop[h].first <= (h == 0) ? '0 : (fh ? (n_symb >> 1) : n_symb);
@@ -770,7 +771,7 @@ module alm_job_setup
         end
       end
 
-      // One symbol per cycle: pick it, then add it to its hop
+      // One symbol per cycle, picked and then added to its hop
       SETUP_UCI_SCAN: begin
         scan_symbol <= scan_symbol + 1'b1;
         scan_valid  <= (scan_symbol < n_symb);

@@ -219,8 +219,9 @@ SETUP_UCI_SCAN     N_SYMB + 1    one symbol per cycle, selected in one cycle and
                                  added to its hop in the next: symbol sum, S_CSI
                                  and S_ACK per hop, l_CSI and l_ACK
 SETUP_UCI_NEED     1             REs that steps B and C need per hop, check of step
-                                 A and of the symbol sum, N_RE_SCH, NL * Q'
-SETUP_UCI_CHECK    1             checks of steps B and C, byte counts Qm * NL * Q'
+                                 A and of the symbol sum, NL * Q'
+SETUP_UCI_CHECK    1             checks of steps B and C, N_RE_SCH, byte counts
+                                 Qm * NL * Q'
 =================  ============  ==================================================
 
 S_CSI(h) is the sum of M_UCI over the whole hop, because every symbol before

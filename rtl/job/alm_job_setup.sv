@@ -339,12 +339,12 @@ module alm_job_setup
   logic         [        COL_W-1:0] hw_new;
   logic         [        ROW_W-1:0] rows;
 
-  // UCI derivation. Three counts and a sign fit NeedW bits.
-  localparam int NeedW = UCI_Q_W + 3;
+  // UCI derivation, with sums of up to three counts
+  localparam int NeedW = UCI_Q_W + 2;
 
   logic     [    UCI_Q_W-1:0] q_a_total;
   logic     [    UCI_Q_W-1:0] q_d_total;
-  logic     [      NeedW-1:0] uci_res;
+  logic     [      NRE_W-1:0] uci_res;
   uci_hop_t [   UCI_HOPS-1:0] hop;
   logic     [     SYMB_W-1:0] scan_symbol;
   logic                       scan_valid;
@@ -363,7 +363,6 @@ module alm_job_setup
   logic     [      NRE_W-1:0] cap_csi        [UCI_HOPS];
   logic     [      NeedW-1:0] need_b         [UCI_HOPS];
   logic     [      NeedW-1:0] need_c         [UCI_HOPS];
-  logic     [      NeedW-1:0] n_re_sch_full;
   logic     [RowSymbolsW-1:0] ack_symbols;
   logic     [RowSymbolsW-1:0] csi1_symbols;
   logic     [RowSymbolsW-1:0] csi2_symbols;
@@ -759,7 +758,7 @@ module alm_job_setup
           cap_ack[h]   <= '0;
           cap_csi[h]   <= '0;
         end
-        uci_res     <= NeedW'(q_csi1) + NeedW'(q_csi2) + ((ack_mode == 2'd2) ? NeedW'(q_ack) : '0);
+        uci_res     <= q_csi1 + q_csi2 + ((ack_mode == 2'd2) ? q_ack : '0);
         scan_symbol <= '0;
         scan_valid  <= 1'b0;
         symbol_sum  <= '0;
@@ -809,10 +808,9 @@ module alm_job_setup
             uci_error <= 1'b1;
           end
         end
-        n_re_sch_full <= NeedW'(desc.n_re) - uci_res;
-        ack_symbols   <= times_layers(q_ack, desc.layers_minus_1);
-        csi1_symbols  <= times_layers(q_csi1, desc.layers_minus_1);
-        csi2_symbols  <= times_layers(q_csi2, desc.layers_minus_1);
+        ack_symbols  <= times_layers(q_ack, desc.layers_minus_1);
+        csi1_symbols <= times_layers(q_csi1, desc.layers_minus_1);
+        csi2_symbols <= times_layers(q_csi2, desc.layers_minus_1);
         if (symbol_sum != desc.n_re) begin
           uci_error <= 1'b1;
         end
@@ -824,13 +822,12 @@ module alm_job_setup
             uci_error <= 1'b1;
           end
         end
-        n_re_sch   <= NRE_W'(n_re_sch_full);
+        // A job that passes the checks places every UCI RE inside its hop
+        // sums, so N_RE_SCH lies in [0, N_RE] and the sums may wrap.
+        n_re_sch   <= desc.n_re - uci_res;
         ack_bytes  <= UCI_BYTES_W'(times_qm(ack_symbols, desc.qm));
         csi1_bytes <= UCI_BYTES_W'(times_qm(csi1_symbols, desc.qm));
         csi2_bytes <= UCI_BYTES_W'(times_qm(csi2_symbols, desc.qm));
-        if (n_re_sch_full[NeedW-1]) begin
-          uci_error <= 1'b1;
-        end
       end
 
       default: ;

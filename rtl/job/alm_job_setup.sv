@@ -344,6 +344,11 @@ module alm_job_setup
 
   logic     [    UCI_Q_W-1:0] q_a_total;
   logic     [    UCI_Q_W-1:0] q_d_total;
+  logic     [     SYMB_W-1:0] first_stop;
+  logic     [    UCI_Q_W-1:0] share_a;
+  logic     [    UCI_Q_W-1:0] share_b;
+  logic     [    UCI_Q_W-1:0] share_c;
+  logic     [    UCI_Q_W-1:0] share_d;
   logic     [      NRE_W-1:0] uci_res;
   uci_hop_t [   UCI_HOPS-1:0] hop;
   logic     [     SYMB_W-1:0] scan_symbol;
@@ -705,14 +710,16 @@ module alm_job_setup
   assign q_a_total = q_rvd | ((ack_mode == 2'd2) ? q_ack : '0);
   assign q_d_total = (ack_mode == 2'd1) ? q_ack : '0;
 
-  // First hop gets floor(Q' / 2) with FH
-  function automatic logic [UCI_Q_W-1:0] hop_share(logic [UCI_Q_W-1:0] count, logic hopping,
-                                                   logic second);
-    if (!hopping) begin
-      return second ? '0 : count;
-    end
-    return (count >> 1) + (second ? UCI_Q_W'(count[0]) : '0);
+  // The first hop takes floor(Q' / 2) with FH and every RE without
+  function automatic logic [UCI_Q_W-1:0] first_share(logic [UCI_Q_W-1:0] count, logic hopping);
+    return hopping ? (count >> 1) : count;
   endfunction
+
+  assign first_stop = fh ? (n_symb >> 1) : n_symb;
+  assign share_a    = first_share(q_a_total, fh);
+  assign share_b    = first_share(q_csi1, fh);
+  assign share_c    = first_share(q_csi2, fh);
+  assign share_d    = first_share(q_d_total, fh);
 
   always_comb begin
     scan_pick_res  = '0;
@@ -746,17 +753,25 @@ module alm_job_setup
       // Hop bounds and per-hop counts. A start symbol stays at the hop's end
       // until the scan finds one.
       SETUP_UCI_COUNTS: begin
+        hop[0].first <= '0;
+        hop[0].stop  <= first_stop;
+        hop[0].l_ack <= first_stop;
+        hop[0].l_csi <= first_stop;
+        hop[0].q_a   <= share_a;
+        hop[0].q_b   <= share_b;
+        hop[0].q_c   <= share_c;
+        hop[0].q_d   <= share_d;
+        hop[1].first <= first_stop;
+        hop[1].stop  <= n_symb;
+        hop[1].l_ack <= n_symb;
+        hop[1].l_csi <= n_symb;
+        hop[1].q_a   <= q_a_total - share_a;
+        hop[1].q_b   <= q_csi1 - share_b;
+        hop[1].q_c   <= q_csi2 - share_c;
+        hop[1].q_d   <= q_d_total - share_d;
         for (int h = 0; h < UCI_HOPS; h++) begin
-          hop[h].first <= (h == 0) ? '0 : (fh ? (n_symb >> 1) : n_symb);
-          hop[h].stop  <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
-          hop[h].l_ack <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
-          hop[h].l_csi <= (h == 0 && fh) ? (n_symb >> 1) : n_symb;
-          hop[h].q_a   <= hop_share(q_a_total, fh, h != 0);
-          hop[h].q_b   <= hop_share(q_csi1, fh, h != 0);
-          hop[h].q_c   <= hop_share(q_csi2, fh, h != 0);
-          hop[h].q_d   <= hop_share(q_d_total, fh, h != 0);
-          cap_ack[h]   <= '0;
-          cap_csi[h]   <= '0;
+          cap_ack[h] <= '0;
+          cap_csi[h] <= '0;
         end
         uci_res     <= q_csi1 + q_csi2 + ((ack_mode == 2'd2) ? q_ack : '0);
         scan_symbol <= '0;

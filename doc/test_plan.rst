@@ -47,6 +47,12 @@ fe                          layer demapper to CB splitter: every modulation on o
                             packets (2 N_RE - 1 and 2 N_RE + 1 beats on three and
                             four layers), mixed layer counts, backpressure, packet
                             ends reported once and in order
+uci_map                     UCI RE map alone against the model's tags: random UCI
+                            sections with and without FH on 1 to 14 symbols, DMRS
+                            of type A and B with and without data, every ACK mode,
+                            counts that fill a hop, jobs without UCI and rejected
+                            jobs back to back under backpressure, planning stalls,
+                            reset in mid-job
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
@@ -825,6 +831,7 @@ crc_deseg               columns, CRC results, decisions, payload,      5,000    
                         status
 descrambler             input and output                               2,000     29
 fe                      AXI4-Stream input, CB beats, flags             2,000     53
+uci_map                 tags                                           2,000     40
 fifo, skid              input and output                               1,000     21
 job_ctrl                AXI4-Lite, descriptor AR and R, HARQ fill      5,000     501
                         request, flags, write-back reports, retire

@@ -60,6 +60,12 @@ fe                          layer demapper to CB splitter with the UCI RE map an
                             reported once and in order, UCI sections with and
                             without FH whose UL-SCH and UCI streams are compared
                             with the model, a short UCI packet
+uci_map                     UCI RE map alone against the model's tags: random UCI
+                            sections with and without FH on 1 to 14 symbols, DMRS
+                            of type A and B with and without data, every ACK mode,
+                            counts that fill a hop, jobs without UCI and rejected
+                            jobs back to back under backpressure, planning stalls,
+                            reset in mid-job
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
@@ -858,6 +864,7 @@ rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000   
 seq_div                 start, done                                    1,000     17
 tb_helpers              memory port channels, stream                   2,000     201
 uci_demux               input and both outputs                         2,000     41
+uci_map                 tags                                           2,000     40
 ======================  =============================================  ========  =========
 
 The decoder's limit covers a CB decoded to the iteration limit, during

@@ -749,10 +749,7 @@ def place(block, job, skew=0, placer=None):
 
 def expected_regions(job):
     """{class: bytes} of the model's UCI output for a job."""
-    found = getattr(job.result, "uci_regions", None)
-    if found is None:
-        raise AssertionError("the model gives no UCI regions")
-    return found
+    return {region.cls: region.data for region in job.result.uci_regions}
 
 
 def region_errors(block, job, kept=None):
@@ -776,7 +773,7 @@ def region_errors(block, job, kept=None):
     covered = set()
     for cls, (address, length) in spans.items():
         seen = block.memory.read(address, length)
-        expected = bytes(want[cls])
+        expected = bytes(want.get(cls, b""))
         if len(expected) != length:
             errors.append(f"{CLASS_NAMES[cls]}: model gives {len(expected)} bytes, "
                           f"section gives {length}")
@@ -957,7 +954,7 @@ def partial_region_errors(block, job, capture):
                 first = burst.address - address
                 written.update(range(first, min(length, first + BEAT * burst.length)))
         seen = block.memory.read(address, length)
-        expected = bytes(want[cls])
+        expected = bytes(want.get(cls, b""))
         wrong = [n for n in range(length)
                  if seen[n] != (expected[n] if n in written else UCI_GUARD)]
         if wrong:
@@ -990,17 +987,6 @@ def late_bursts(capture, job, after, bound):
     return late, waited
 
 
-# Record flag of a failed UCI write (Interface specification, section 6.7)
-UCI_WR_ERR = 1 << 10
-
-
-def expect_uci_write_error(job):
-    """Add UCI_WR_ERR to the model's record of a job whose UCI write fails."""
-    result = job.result
-    result.status |= UCI_WR_ERR
-    result.record.status |= UCI_WR_ERR
-
-
 async def run(block, jobs, ahead=8):
     """Post jobs at most ahead in front of the last retired one and wait for them all."""
     ahead = min(ahead, block.ring_size - 1)
@@ -1021,3 +1007,20 @@ async def run(block, jobs, ahead=8):
             await block.completions()
     for job in jobs:
         job.extra["retired"] = True
+
+
+def random_section(draw):
+    """A random section and N_RE, valid or not, for checks of the mapping against the model."""
+    n_symb = draw.randint(1, SYMBOLS)
+    dmrs = {l for l in range(n_symb) if draw.random() < 0.25}
+    res = draw.randint(1, 30)
+    section = Section(fh=draw.randint(0, 1), n_symb=n_symb, ack_mode=draw.randint(0, 2),
+                      ack_kind=draw.randint(0, 2), csi1_kind=draw.randint(0, 2),
+                      csi2_kind=draw.randint(0, 2),
+                      symbols=symbol_table(n_symb, dmrs, res, draw.choice((0, res // 2))))
+    total = section.n_re
+    section.q_rvd = draw.randint(0, total // 3)
+    section.q_ack = draw.randint(0, section.q_rvd if draw.random() < 0.8 else total // 3)
+    section.q_csi1 = draw.randint(0, total // 3) if draw.random() < 0.7 else 0
+    section.q_csi2 = draw.randint(0, total // 2) if draw.random() < 0.7 else 0
+    return section

@@ -20,7 +20,9 @@ class Combine:
     """One TB sent as (RV, MOD, layers, UCI set) steps on one context, on one allocation.
 
     A step's UCI set changes N_RE_SCH and so E. A step without a UCI set has
-    UCI_EN clear and takes every RE for UL-SCH.
+    UCI_EN clear and takes every RE for UL-SCH. The seed and SNR were chosen
+    with the model so that the TB CRC fails at RV0 and passes after the last
+    step, and the test asserts that it still does.
     """
     name: str
     bg2: int
@@ -64,8 +66,9 @@ CASES = [
     Combine("BG1 type A", 0, 1000, 52, (14, (2, 11), 36, 0, 0),
             ((0, 2, 1, FULL), (2, 2, 1, RESERVED), (3, 2, 1, None), (1, 2, 1, CSI_ONLY)),
             8.0, 3, ctx=5),
-    Combine("BG2 FH, layers and modulation change", 1, 400, 48, (14, (2, 9), 24, 12, 1),
-            ((0, 2, 3, None), (2, 3, 2, FULL), (3, 1, 4, RESERVED)), 3.0, 4, ctx=17),
+    Combine("BG2 FH, one PRB, layers and modulation change", 1, 496, 64,
+            (14, (2, 9), 12, 6, 1), ((0, 1, 2, None), (2, 3, 2, FULL), (3, 1, 4, RESERVED)),
+            2.0, 4, ctx=17),
 ]
 
 
@@ -87,6 +90,10 @@ async def retransmissions_change_uci(dut):
     errors = harq.check(order)
     errors += uci.check_jobs(block, order, capture)
     for case, jobs in zip(CASES, per_case):
+        outcome = [bool(job.result.tb_crc_ok) for job in jobs]
+        if outcome[0] or not outcome[-1]:
+            errors.append(f"{case.name}: model TB CRC {outcome}, the seed no longer fails "
+                          f"first and passes after combining")
         sizes = [job.result.params.e1 for job in jobs]
         if len(set(sizes)) != len(sizes):
             errors.append(f"{case.name}: E1 {sizes} does not change with every step")

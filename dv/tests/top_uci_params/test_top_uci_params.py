@@ -2,14 +2,15 @@
 # test_top_uci_params.py : UCI sections at their limits and every UCI rejection
 # =============================================================================
 
-import copy
-
 import cocotb
 
 from alm_model import record
+from alm_model import uci as model_uci
+from alm_model.params import Descriptor
 from alm_model.scenario import tb_job
 from tb import uci
 from tb.driver import Block
+from tb.seeds import rng
 
 P = 64
 
@@ -179,3 +180,33 @@ async def limits_and_rejections(dut):
             failures.append(f"{job.name}: model TB CRC failed on a noiseless job")
     assert not failures, "\n".join(failures)
     await block.check_idle()
+
+
+@cocotb.test()
+async def step_form_against_the_model(dut):
+    """Random sections: the step form here and the model's set form agree on validity and on
+    the class and puncture of every RE, so the vectors of these tests follow the model."""
+    draw = rng(17)
+    checked = rejected = 0
+    failures = []
+    for trial in range(400):
+        section = uci.random_section(draw)
+        desc = uci.with_section(Descriptor(tbs=64, n_re=section.n_re, mod=draw.randint(1, 4),
+                                           layers_minus_1=draw.randint(0, 3), zc=8, iter_max=4),
+                                section)
+        mine = uci.rejections(section, section.n_re)
+        theirs = model_uci.derive(desc).errors
+        if bool(mine) != bool(theirs):
+            failures.append(f"trial {trial}: rejections {mine} here, {theirs} in the model")
+            continue
+        if mine:
+            rejected += 1
+            continue
+        classes, punct = uci.classify(section)
+        found = model_uci.re_classes(desc)
+        if [(int(c), bool(p)) for c, p in zip(classes, punct)] != [(c, bool(p)) for c, p in found]:
+            failures.append(f"trial {trial}: RE classes differ for {section}")
+        checked += 1
+    dut._log.info("%d valid sections mapped alike, %d rejected by both", checked, rejected)
+    assert not failures, "\n".join(failures[:10])
+    assert checked > 100 and rejected > 100

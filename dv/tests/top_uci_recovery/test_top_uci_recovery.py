@@ -54,9 +54,10 @@ async def start(dut, salt):
 
 
 def place_all(harness, jobs, faults=None):
-    for job in jobs:
-        uci.place(harness.block, job,
-                  placer=lambda j: harness.place(j, (faults or {}).get(j.number)))
+    """Place jobs through the harness; faults maps a job's position to the model's faults."""
+    for position, job in enumerate(jobs):
+        chosen = (faults or {}).get(position)
+        uci.place(harness.block, job, placer=lambda j, f=chosen: harness.place(j, f))
 
 
 def exact_errors(harness, job):
@@ -146,8 +147,7 @@ async def write_error_in_each_uci_region(dut):
         base = 20 + 10 * round_
         failing = heavy_job(base + 1, 1200 + base, reserved=round_ == 1)
         jobs = [heavy_job(base, 1100 + base, layers=2), failing, plain(base + 2, 1300 + base)]
-        place_all(harness, jobs)
-        uci.expect_uci_write_error(failing)
+        place_all(harness, jobs, {1: {"uci_error": (cls,)}})
         address, length = uci.job_regions(failing)[cls]
         middle = address + (length // 32) // 2 * 32
         response = AxiResp.SLVERR if round_ % 2 == 0 else AxiResp.DECERR

@@ -738,6 +738,7 @@ def place(block, job, skew=0, placer=None):
     if skew:
         start += 4096 - skew
     section.uci_addr = start + job.extra.get("uci_addr_offset", 0)
+    job.extra["uci_addr"] = section.uci_addr
     job.desc = with_section(job.desc, section)
     _, end = region_span(section, job.desc.layers, job.desc.qm)
     block.memory.write(section.uci_addr, bytes([UCI_GUARD]) * (end - section.uci_addr + GUARD_AFTER))

@@ -491,6 +491,8 @@ class UciCapture:
         self.rise = None
         self.register_writes = []
         self.lite_aw = []
+        self.outputs = []            # (cycle, address) of ID 3 AW handshakes
+        self.w_gaps = []             # (cycle, address) of a UCI burst with WVALID low inside it
         self.task = None
 
     def start(self):
@@ -526,6 +528,11 @@ class UciCapture:
                         self.unanswered.append(burst)
                     else:
                         self.others.append(self.cycle)
+                        if awid == 3:
+                            self.outputs.append((self.cycle, burst.address))
+            if self.waiting and self.waiting[0][0] == UCI_ID \
+                    and 0 < len(self.waiting[0][1].beats) and not int(dut.m_axi_wvalid.value):
+                self.w_gaps.append((self.cycle, self.waiting[0][1].address))
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
                 assert self.waiting, f"cycle {self.cycle}: W beat before its AW"
                 awid, burst = self.waiting[0]
@@ -674,6 +681,21 @@ def burst_errors(capture, jobs, complete=None):
         if burst.address != expected_next:
             errors.append(f"{label}: expected the class's next burst at {expected_next:#x}")
         written[key] = burst.address + BEAT * burst.length
+    for cycle, address in capture.w_gaps[:4]:
+        errors.append(f"UCI burst at {address:#x}: WVALID low at cycle {cycle} before WLAST")
+
+    # the record's AW follows the last UCI write response of its job
+    records = {}
+    for cycle, address in capture.outputs:
+        records.setdefault(address, cycle)
+    for job in jobs:
+        if job.result is None or job.result.params.param_err:
+            continue
+        answered = [burst.answered for burst in capture.of_job(job)]
+        taken = records.get(job.desc.record_addr & ~0xFF)
+        if answered and taken is not None and (None in answered or taken <= max(answered)):
+            errors.append(f"job {job.number}: record AW at cycle {taken} before the last UCI "
+                          f"write response")
     for start, end, job, cls in owners:
         if complete is not None and job not in complete:
             continue

@@ -105,7 +105,7 @@ class Section:
 
     @property
     def eff_ack_kind(self):
-        return self.ack_kind if self.ack_mode in (ACK_RESERVED, ACK_FULL) else KIND_NONE
+        return KIND_NONE if self.ack_mode == ACK_NONE else self.ack_kind
 
 
 def symbol_table(n_symb, dmrs, res, dmrs_res=0):
@@ -179,7 +179,7 @@ def rejections(section, n_re):
         return ["N_SYMB"]
     if section.ack_mode == 3:
         reasons.append("ACK_MODE")
-    if 3 in (section.ack_kind, section.csi1_kind, section.csi2_kind):
+    if 3 in (section.eff_ack_kind, section.csi1_kind, section.csi2_kind):
         reasons.append("KIND")
     if section.n_re != n_re:
         reasons.append("SYMBOL_SUM")

@@ -118,6 +118,10 @@ def accepted_cases():
     jobs.append(accepted_job("Q_ACK and Q_RVD set without HARQ-ACK", no_ack, 3, 1, 21))
     full = section(q_ack=30, q_rvd=5, q_csi1=10)
     jobs.append(accepted_job("Q_RVD set with ACK of more than two bits", full, 4, 1, 22))
+
+    # ACK_KIND is read as zero without HARQ-ACK, so a value of 3 there is no error
+    kind = section(ack_mode=uci.ACK_NONE, kinds=(3, 1, 0), q_csi1=12, q_csi2=30)
+    jobs.append(accepted_job("ACK_KIND 3 without HARQ-ACK", kind, 2, 4, 23))
     return jobs
 
 

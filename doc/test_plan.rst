@@ -192,7 +192,60 @@ top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 o
 top_throughput              decoded payload rate at Zc = 384 against the targets
 top_latency                 last input beat to last record at Zc = 384, at carrier
                             pace against the target and at full rate
+top_uci_noiseless           top level at P = 64, three seeds: noiseless TBs with UCI
+                            at every modulation on one to four layers, HARQ-ACK of
+                            more than two bits with CSI1 and CSI2, one- and two-bit
+                            HARQ-ACK on reserved REs with Q'_ACK below Q'_RVD and
+                            with Q'_ACK = 0, FH on and off, DMRS symbols with and
+                            without data, type A with data ahead of the first DMRS,
+                            type B with DMRS on symbol 0, one-PRB allocations, UCI
+                            buffers ending next to 4 KB
+top_uci_params              top level at P = 64: each step of the UCI mapping
+                            exactly filling its hop, with and without FH, then one
+                            RE more, every other UCI rejection, and UCI fields that
+                            a job ignores, each job's record checked, and the
+                            testbench's UCI mapping against the model's on random
+                            sections
+top_uci_traffic             top level at P = 64: jobs with and without UCI
+                            alternating back to back, HARQ-ACK, CSI1 and CSI2 in
+                            turn on one symbol (two layers, 256-QAM) under AW, W and
+                            B stalls, packets ending inside a UCI symbol and inside
+                            a four-layer RE, long packets, reset while UCI bursts
+                            are written
+top_uci_recovery            top level at P = 64: ABORT while a job writes its UCI
+                            bursts, against the stop bound, and SLVERR and DECERR
+                            on a burst of the HARQ-ACK, CSI1 and CSI2 region in
+                            turn, with the other jobs, the TB and the soft buffers
+                            exact
+top_uci_harq                top level at P = 64: TBs whose UCI, and so E, changes
+                            between transmissions, with and without UCI, FH and a
+                            change of layers and modulation, failing at RV0 and
+                            passing after combining, each write-back compared with
+                            the model
+top_uci_random              top level at P = 64, two seeds: random UCI sections,
+                            allocations and UCI kinds among random plain jobs, with
+                            random registers, memory latency and backpressure
+top_uci_throughput          top level at P = 384 (perf suite): the rate-0.9
+                            payload rate with two-bit HARQ-ACK on reserved REs and
+                            CSI1 and CSI2 of 5 % of the REs each, with and without
+                            FH, reported beside the target
+top_uci_input_stall         top level at P = 384 (perf suite): input stall cycles
+                            of a job whose four UCI steps all divide on the symbol
+                            after an empty DMRS symbol, which must be zero
 ==========================  =========================================================
+
+The UCI tests build their packets with the testbench's own UCI mapping
+(``dv/tb/uci.py``), written from the four steps of the interface
+specification (section 6.8) apart from the model's set form, and
+``top_uci_params`` checks the two against each other on random sections.
+Every UCI region is compared with the model byte for byte, and the bytes
+around and between the regions must keep their guard value. For a noiseless
+job each UCI LLR must also have the sign of the coded bit that was sent, be
+zero at an x placeholder and at a punctured RE, and have the sign of the bit
+before it at a y placeholder. Every UCI burst is checked for its length, its
+start on a beat, its strobes and its place in its class's region, its W beats
+for WVALID held to WLAST, and each record for its place after the job's last
+UCI write response.
 
 The segmentation rule gives C from Kcb alone, so no TB has two CBs below
 Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
@@ -281,6 +334,14 @@ Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
+HARQ-ACK, CSI1 and CSI2 in turn on one symbol      top_uci_traffic
+under AW, W and B stalls
+Every UCI step dividing after an empty DMRS        top_uci_input_stall (perf)
+symbol, input stalls counted
+UCI step exactly filling its hop, one RE more      top_uci_params
+Abort in mid-UCI, UCI write error per region       top_uci_recovery
+Retransmission whose UCI changes E                 top_uci_harq
+Reset while UCI bursts are written                 top_uci_traffic
 =================================================  ==============================================
 
 4. Coverage

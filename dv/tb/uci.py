@@ -1047,3 +1047,18 @@ def random_section(draw):
     section.q_csi1 = draw.randint(0, total // 3) if draw.random() < 0.7 else 0
     section.q_csi2 = draw.randint(0, total // 2) if draw.random() < 0.7 else 0
     return section
+
+
+async def drain(block, beats, limit=50_000):
+    """Wait until the stream has taken beats beats in all, then a few cycles more.
+
+    A rejected job can retire before its packet is dropped and holds its slot
+    until then, so the block is idle only once every packet has been taken.
+    """
+    from cocotb.triggers import ClockCycles
+    for _ in range(limit // 100):
+        if block.monitor.beats >= beats:
+            break
+        await ClockCycles(block.dut.clk, 100)
+    assert block.monitor.beats == beats, f"{block.monitor.beats} of {beats} stream beats taken"
+    await ClockCycles(block.dut.clk, 50)

@@ -183,6 +183,7 @@ async def limits_and_rejections(dut):
         elif not job.result.status & record.TB_CRC_OK:
             failures.append(f"{job.name}: model TB CRC failed on a noiseless job")
     assert not failures, "\n".join(failures)
+    await uci.drain(block, sum(len(job.beats) for job in order))
     await block.check_idle()
 
 

@@ -1062,3 +1062,11 @@ async def drain(block, beats, limit=50_000):
         await ClockCycles(block.dut.clk, 100)
     assert block.monitor.beats == beats, f"{block.monitor.beats} of {beats} stream beats taken"
     await ClockCycles(block.dut.clk, 50)
+
+
+def resize(job, count, seed=0):
+    """Cut or pad a job's packet; its UCI LLRs then no longer follow the coded bits alone."""
+    from alm_model.scenario import resize_packet
+    resize_packet(job, count, seed=seed)
+    job.extra["clean"] = False
+    return job

@@ -95,8 +95,8 @@ async def noiseless_uci_every_modulation(dut):
     capture = uci.UciCapture(dut).start()
     await block.configure()
     jobs = build(run_seed)
-    for job in jobs:
-        uci.place(block, job, skew=96 if job.number % 3 == 1 else 0)
+    for n, job in enumerate(jobs):
+        uci.place(block, job, skew=96 if n % 3 == 1 else 0)
     await block.post()
     for job in jobs:
         await block.send(job)

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from alm_model import record
-from alm_model.scenario import resize_packet, tb_job
+from alm_model.scenario import tb_job
 from tb import uci
 from tb.driver import COMPLETED_COUNT, ID, ID_VALUE, Block
 
@@ -130,12 +130,12 @@ async def short_and_long_packets(dut):
     section = first.extra["section"]
     hop = uci.hops_of(section)[0]
     ahead = sum(res for res, _ in section.symbols[:hop.l_ack])
-    resize_packet(first, ahead + section.symbols[hop.l_ack][0] // 2)
+    uci.resize(first, ahead + section.symbols[hop.l_ack][0] // 2)
     # four layers, ending on the first beat of an RE
-    resize_packet(jobs[1], len(jobs[1].beats) * 2 // 3 // 2 * 2 + 1)
-    resize_packet(jobs[2], len(jobs[2].beats) + 37, seed=3)
+    uci.resize(jobs[1], len(jobs[1].beats) * 2 // 3 // 2 * 2 + 1)
+    uci.resize(jobs[2], len(jobs[2].beats) + 37, seed=3)
     # three layers, one beat past the last RE
-    resize_packet(jobs[3], len(jobs[3].beats) + 1, seed=4)
+    uci.resize(jobs[3], len(jobs[3].beats) + 1, seed=4)
     await run_all(block, jobs + [plain], capture, ahead=6)
     flags = [job.result.status for job in jobs]
     assert flags[0] & record.INPUT_SHORT and flags[1] & record.INPUT_SHORT

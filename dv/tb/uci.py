@@ -1070,3 +1070,22 @@ def resize(job, count, seed=0):
     resize_packet(job, count, seed=seed)
     job.extra["clean"] = False
     return job
+
+
+def stall_summary(where, per_symbol=None):
+    """Stall cycles grouped by the beat count before them, as "beat x cycles" text.
+
+    With per_symbol, the packet's symbol start beats, each group also names
+    its symbol.
+    """
+    counts = {}
+    for beat in where:
+        counts[beat] = counts.get(beat, 0) + 1
+    parts = []
+    for beat in sorted(counts):
+        label = f"{beat}x{counts[beat]}"
+        if per_symbol:
+            symbol = max(l for l, start in enumerate(per_symbol) if start <= beat)
+            label += f" (symbol {symbol})"
+        parts.append(label)
+    return ", ".join(parts)

@@ -43,8 +43,11 @@ async def no_input_stall_after_empty_dmrs(dut):
     assert not failures, "\n".join(failures)
     first, last, count, beats, where = stalls.packets[-1]
     assert beats == len(job.beats), f"{beats} beats counted of {len(job.beats)}"
-    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles, at beats %s",
-                  beats, last - first + 1, count, sorted(set(where))[:20])
+    starts = [0]
+    for res, _ in section.symbols[:section.n_symb]:
+        starts.append(starts[-1] + res)
+    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles, at beat x "
+                  "cycles: %s", beats, last - first + 1, count, uci.stall_summary(where, starts))
 
     # the same TB without UCI on as many REs, for the stalls that UCI does not cause
     plain = tb_job(tbs, bg2=0, zc=384, mod=4, layers=2, n_re=section.n_re, iter_max=2, et_en=1,
@@ -53,6 +56,6 @@ async def no_input_stall_after_empty_dmrs(dut):
     failures = uci.check_jobs(block, [plain])
     assert not failures, "\n".join(failures)
     _, _, plain_count, _, plain_where = stalls.packets[-1]
-    dut._log.info("the same TB without UCI: %d input stall cycles, at beats %s", plain_count,
-                  sorted(set(plain_where))[:20])
-    assert count == 0, f"{count} input stall cycles inside the packet, at beats {sorted(set(where))[:20]}"
+    dut._log.info("the same TB without UCI: %d input stall cycles, at beat x cycles: %s",
+                  plain_count, uci.stall_summary(plain_where))
+    assert count == 0, f"{count} input stall cycles inside the packet: {uci.stall_summary(where)}"

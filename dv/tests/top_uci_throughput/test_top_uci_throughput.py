@@ -19,8 +19,8 @@ TBS = segmentable_tbs(8 * 8424 - 24)
 TB_COUNT = int(os.environ.get("ALM_PERF_TBS", "4"))
 
 # 256-QAM on two layers, 12 data symbols of 435 REs. CSI1 and CSI2 take 261 REs
-# (5 %) each, so N_RE_SCH = 4,698 and E = 9,396 per CB (rate 0.90), and
-# two-bit HARQ-ACK punctures 50 of 100 reserved REs.
+# (5 %) each, so N_RE_SCH = 4,698 and E = 9,392 and 9,408 per CB (rate 0.90),
+# and two-bit HARQ-ACK punctures 50 of 100 reserved REs.
 RES = 435
 Q_CSI = 261
 SNR_DB = (24.2, 24.6, 25.0, 25.4)
@@ -51,7 +51,8 @@ async def measure(dut, fh):
     assert not failures, "\n".join(failures)
     await block.check_idle()
     params = jobs[0].result.params
-    assert params.c == 8 and params.e1 == 9396, f"C {params.c}, E {params.e1}"
+    assert (params.c, params.e0, params.e1) == (8, 9392, 9408), \
+        f"C {params.c}, E {params.e0} and {params.e1}"
     passes = [cb.crc_ok for job in jobs for cb in job.result.cbs]
     dut._log.info("model: %d of %d CBs pass their CRC", sum(passes), len(passes))
 

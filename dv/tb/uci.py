@@ -469,6 +469,7 @@ class UciBurst:
     beats: list = field(default_factory=list)      # (data bytes, strobe)
     answered: int = None         # cycle of the B handshake
     resp: int = None
+    first_w: int = None          # cycle of the first W beat
 
 
 class UciCapture:
@@ -536,6 +537,8 @@ class UciCapture:
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
                 assert self.waiting, f"cycle {self.cycle}: W beat before its AW"
                 awid, burst = self.waiting[0]
+                if burst.first_w is None:
+                    burst.first_w = self.cycle
                 data = int(dut.m_axi_wdata.value).to_bytes(BEAT, "little")
                 burst.beats.append((data, int(dut.m_axi_wstrb.value)))
                 last = bool(int(dut.m_axi_wlast.value))

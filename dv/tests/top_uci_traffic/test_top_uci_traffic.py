@@ -110,7 +110,9 @@ async def interleaved_classes_under_backpressure(dut):
         jobs.append(job)
     await run_all(block, jobs, capture, ahead=3)
     waits = [burst.taken - burst.raised for burst in capture.bursts]
-    dut._log.info("%d UCI bursts, longest AW wait %d cycles", len(waits), max(waits))
+    data = [burst.first_w - burst.taken for burst in capture.bursts]
+    dut._log.info("%d UCI bursts, longest AW wait %d cycles, first W beat at most %d cycles "
+                  "after its AW", len(waits), max(waits), max(data))
     await block.check_idle()
 
 

@@ -82,6 +82,8 @@ def rejected_cases():
     add("HARQ-ACK in a hop without DMRS", dict(n_symb=FH_SYMBOLS, dmrs=(0,), fh=1, q_ack=4))
     add("CSI1 above hop 1 with FH", dict(n_symb=9, dmrs=(0, 4), fh=1, ack_mode=uci.ACK_NONE,
                                          q_csi1=2 * FH_ROOM + 2))
+    add("CSI1 in the empty first hop of one symbol with FH",
+        dict(n_symb=1, dmrs=(), fh=1, ack_mode=uci.ACK_NONE, q_csi1=2))
     add("UCI with TBS 0", tbs=0)
     add("N_RE_SCH below C", dict(q_ack=ROOM // 2, q_csi1=ROOM // 4,
                                  q_csi2=ROOM - ROOM // 2 - ROOM // 4, dmrs_res=0))
@@ -118,6 +120,10 @@ def accepted_cases():
     jobs.append(accepted_job("Q_ACK and Q_RVD set without HARQ-ACK", no_ack, 3, 1, 21))
     full = section(q_ack=30, q_rvd=5, q_csi1=10)
     jobs.append(accepted_job("Q_RVD set with ACK of more than two bits", full, 4, 1, 22))
+
+    # one symbol with FH leaves the first hop empty, so one RE of each CSI part fits, in the second
+    single = section(n_symb=1, dmrs=(), fh=1, ack_mode=uci.ACK_NONE, q_csi1=1, q_csi2=1)
+    jobs.append(accepted_job("one symbol with FH, the first hop empty", single, 4, 4, 24))
 
     # ACK_KIND is read as zero without HARQ-ACK, so a value of 3 there is no error
     kind = section(ack_mode=uci.ACK_NONE, kinds=(3, 1, 0), q_csi1=12, q_csi2=30)

@@ -18,7 +18,8 @@ JOBS = 16
 def random_allocation(draw):
     """(n_symb, DMRS symbols, REs per symbol, data REs on DMRS, FH)."""
     n_symb = draw.randint(1, 14)
-    fh = int(n_symb >= 2 and draw.random() < 0.4)
+    # with one symbol and FH the first hop is empty
+    fh = int(draw.random() < 0.4)
     style = draw.random()
     if style < 0.35:
         dmrs = {min(draw.choice((2, 3)), n_symb - 1)}

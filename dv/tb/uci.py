@@ -469,6 +469,7 @@ class UciBurst:
     beats: list = field(default_factory=list)      # (data bytes, strobe)
     answered: int = None         # cycle of the B handshake
     resp: int = None
+    first_w: int = None          # cycle of the first W beat
 
 
 class UciCapture:
@@ -536,6 +537,8 @@ class UciCapture:
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
                 assert self.waiting, f"cycle {self.cycle}: W beat before its AW"
                 awid, burst = self.waiting[0]
+                if burst.first_w is None:
+                    burst.first_w = self.cycle
                 data = int(dut.m_axi_wdata.value).to_bytes(BEAT, "little")
                 burst.beats.append((data, int(dut.m_axi_wstrb.value)))
                 last = bool(int(dut.m_axi_wlast.value))
@@ -1062,3 +1065,30 @@ async def drain(block, beats, limit=50_000):
         await ClockCycles(block.dut.clk, 100)
     assert block.monitor.beats == beats, f"{block.monitor.beats} of {beats} stream beats taken"
     await ClockCycles(block.dut.clk, 50)
+
+
+def resize(job, count, seed=0):
+    """Cut or pad a job's packet; its UCI LLRs then no longer follow the coded bits alone."""
+    from alm_model.scenario import resize_packet
+    resize_packet(job, count, seed=seed)
+    job.extra["clean"] = False
+    return job
+
+
+def stall_summary(where, per_symbol=None):
+    """Stall cycles grouped by the beat count before them, as "beat x cycles" text.
+
+    With per_symbol, the packet's symbol start beats, each group also names
+    its symbol.
+    """
+    counts = {}
+    for beat in where:
+        counts[beat] = counts.get(beat, 0) + 1
+    parts = []
+    for beat in sorted(counts):
+        label = f"{beat}x{counts[beat]}"
+        if per_symbol:
+            symbol = max(l for l, start in enumerate(per_symbol) if start <= beat)
+            label += f" (symbol {symbol})"
+        parts.append(label)
+    return ", ".join(parts)

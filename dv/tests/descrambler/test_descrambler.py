@@ -485,7 +485,8 @@ async def placeholders_by_kind(dut):
     await bench.start()
     descs = [bench.descriptor(mod=mod, layers_minus_1=layers - 1, n_re=bench.draw.randint(1, 120))
              for mod in (1, 2, 3, 4) for layers in (1, 2, 3, 4)]
-    offsets = [bench.draw.choice((0, bench.draw.randint(1, OFFSET_MAX))) for _ in descs]
+    # offsets far up the sequence are covered above and cost the model seconds each
+    offsets = [bench.draw.choice((0, bench.draw.randint(1, 50_000))) for _ in descs]
     jobs_before = bench.number
     await bench.run(descs, offsets=offsets)
     assert bench.number == jobs_before + len(descs)

@@ -473,7 +473,10 @@ beat waits for its tag and a tag waits for its beat, and both are taken in the
 same cycle, so the pair keeps one beat per cycle when both are offered. The
 jump pipeline is unchanged. The tag travels with the beat through the output
 FIFO as ``llr_tag_beat_t``, and the checker asserts that the tag's job and
-last flag equal the beat's.
+last flag equal the beat's. The UCI RE map offers a job's first tag 26 cycles
+after its slot is ready (section 4.3), later than the jump's nine, so by these
+counts the tag rather than the jump sets the wait of a first beat whose job
+was set up just as its packet arrived. No top-level test measures it.
 
 Placeholders are applied after the sign flips when the tag's kind is not
 zero. Every beat starts on a symbol, so lane n holds LLR n mod Qm of its

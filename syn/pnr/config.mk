@@ -81,6 +81,7 @@ PNR_HOLD_BUFFERS_job_slots    = 50
 PNR_HOLD_BUFFERS_ldpc_dp      = 50
 PNR_HOLD_BUFFERS_out_dma      = 50
 PNR_HOLD_BUFFERS_rr_row_start = 50
+PNR_HOLD_BUFFERS_uci_demux    = 50
 
 ifneq ($(PNR_HOLD_BUFFERS_$(PNR_UNIT)),)
 export PNR_HOLD_BUFFERS    = $(PNR_HOLD_BUFFERS_$(PNR_UNIT))

@@ -772,8 +772,9 @@ alm_cb_buffer              A CB buffer is filled, combined, drained and     unbo
 alm_harq_table             A job's first HARQ fill is acknowledged only     unbounded
                            after every earlier job on its context has
                            reported its write-back, once per request
-alm_out_dma                Jobs retire exactly once, in job order, and a    bounded, depth 18
-                           job with CBs only after its write-back
+alm_out_dma                Jobs retire exactly once, in job order, a job    bounded, depth 18
+                           with CBs only after its write-back, and every
+                           job only after its UCI report
 alm_axi_rd_mux             AR carries the granted request, R leaves the     unbounded
                            response slice in order and is routed by RID,
                            RREADY falls only with the slice full, at most

@@ -1,4 +1,4 @@
-# asserts: 2
+# asserts: 3
 [options]
 mode bmc
 depth 18

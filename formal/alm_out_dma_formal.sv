@@ -17,6 +17,8 @@ module alm_out_dma_formal
     input payload_beat_t payload_data,
     input logic          status_valid,
     input cb_status_t    status_data,
+    input logic          uci_valid,
+    input logic          uci_wr_err,
     input logic          aw_ready,
     input logic          w_ready,
     input logic          b_valid,
@@ -31,6 +33,7 @@ module alm_out_dma_formal
   alm_slot_rd_if #(.T(status_t))          status_rd ();
   alm_stream_if #(.T(payload_beat_t))  payload (.clk(clk), .rst_n(rst_n));
   alm_stream_if #(.T(cb_status_t))     cb_status (.clk(clk), .rst_n(rst_n));
+  alm_stream_if #(.T(uci_done_t))      uci_done (.clk(clk), .rst_n(rst_n));
   alm_axi_wr_if                        out_wr ();
   alm_retire_if                        retire ();
 
@@ -61,6 +64,7 @@ module alm_out_dma_formal
 
   job_tag_t                   setup_tag;
   job_tag_t                   retired_tag;
+  job_tag_t                   reported_tag;
   job_tag_t                   in_use;
   logic       [JOB_SLOTS-1:0] ready;
   logic       [JOB_SLOTS-1:0] lap;
@@ -69,6 +73,10 @@ module alm_out_dma_formal
   logic       [          2:0] writes_open;
 
   assign in_use = setup_tag - retired_tag;
+
+  assign uci_done.valid       = uci_valid;
+  assign uci_done.data.job    = reported_tag;
+  assign uci_done.data.wr_err = uci_wr_err;
 
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
@@ -107,6 +115,7 @@ module alm_out_dma_formal
     if (!rst_n) begin
       setup_tag   <= '0;
       retired_tag <= '0;
+      reported_tag <= '0;
       ready       <= '0;
       lap         <= '0;
       wb_done     <= '0;
@@ -125,6 +134,9 @@ module alm_out_dma_formal
       if (retire.valid) begin
         ready[tag_slot(retire.job)] <= 1'b0;
         retired_tag                 <= tag_next(retired_tag);
+      end
+      if (uci_valid && uci_done.ready) begin
+        reported_tag <= tag_next(reported_tag);
       end
       writes_open <= writes_open + 3'(out_wr.w_valid && w_ready && out_wr.w_last)
                      - 3'(b_valid && out_wr.b_ready);
@@ -147,6 +159,12 @@ module alm_out_dma_formal
   m_b_hold  : assume property (@(posedge clk) first || !$past(b_valid && !out_wr.b_ready)
                                || b_valid);
 
+  // The UCI writer reports set-up jobs, one each in job order, and holds a
+  // report until it is taken
+  m_uci     : assume property (@(posedge clk) !uci_valid || reported_tag != setup_tag);
+  m_uci_hold: assume property (@(posedge clk) first || !$past(uci_valid && !uci_done.ready)
+                               || (uci_valid && uci_wr_err == $past(uci_wr_err)));
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -158,5 +176,9 @@ module alm_out_dma_formal
   // A job with CBs retires only after its write-back has ended
   a_retire_wb    : assert property (@(posedge clk) !rst_n || !retire.valid
                                     || wb_done[tag_slot(retire.job)]);
+
+  // A job retires only after its UCI report has been taken
+  a_retire_uci   : assert property (@(posedge clk) !rst_n || !retire.valid
+                                    || reported_tag != retired_tag);
 
 endmodule

@@ -476,14 +476,16 @@ module alm_uci_out
   logic                b_error;
 
   assign aw_waiting = (aw_ptr != push_ptr);
-  assign aw_seg     = order[aw_ptr[SegmentW-1:0]];
-  assign aw_slot    = seg_slot[aw_seg];
-  assign aw_open    = !aw_valid || aw_ready;
+  assign aw_seg = order[aw_ptr[SegmentW-1:0]];
+  assign aw_slot = seg_slot[aw_seg];
+  assign aw_open = !aw_valid || aw_ready;
 
-  // An error answered in this cycle stops the job's next burst already
-  assign aw_drop    = slots.abort[aw_slot] || wr_err[aw_slot] || (b_error && (b_slot == aw_slot));
-  assign aw_commit  = aw_waiting && aw_open && (aw_drop || pend_room);
-  assign aw_issue   = aw_commit && !aw_drop;
+  // An error offered in this cycle stops the job's next burst already. It is
+  // taken from BVALID, not the handshake, to keep BREADY out of the loop.
+  assign aw_drop    = slots.abort[aw_slot] || wr_err[aw_slot]
+                      || (b_valid && b_resp[1] && (b_slot == aw_slot));
+  assign aw_commit = aw_waiting && aw_open && (aw_drop || pend_room);
+  assign aw_issue = aw_commit && !aw_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -34,6 +34,7 @@ module alm_uci_out_sva
     // buffer and issue state
     input logic      [           3:0]                  seg_used,
     input logic                                        aw_waiting,
+    input logic                                        read_waiting,
     input logic                                        aw_open,
     input logic                                        aw_issue,
     input logic                                        aw_commit,
@@ -193,6 +194,12 @@ module alm_uci_out_sva
   // ===========================================================================
   // Progress (the bound under a responsive memory is proven formally)
   // ===========================================================================
+
+  // At most three segments fill at once, so a full buffer always holds a
+  // segment on its way to W
+  a_full_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !clock_low)
+                                      (&seg_used) |-> aw_waiting || read_waiting || w_valid);
 
   // A full buffer with a segment queued raises its AW, or drops it, in the
   // same cycle unless the address channel or the response queue holds it

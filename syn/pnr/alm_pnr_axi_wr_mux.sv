@@ -11,6 +11,7 @@ module alm_pnr_axi_wr_mux
     input  logic                  rst_n,
     `ALM_PNR_AXI_WR_SLAVE_PORTS(harq),
     `ALM_PNR_AXI_WR_SLAVE_PORTS(out),
+    `ALM_PNR_AXI_WR_SLAVE_PORTS(uci),
     output logic [AXI_ID_W-1:0]   m_axi_awid,
     output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
     output logic [AXI_LEN_W-1:0]  m_axi_awlen,
@@ -33,12 +34,14 @@ module alm_pnr_axi_wr_mux
 
   `ALM_PNR_AXI_WR_SLAVE_WIRES(harq)
   `ALM_PNR_AXI_WR_SLAVE_WIRES(out)
+  `ALM_PNR_AXI_WR_SLAVE_WIRES(uci)
 
   alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),
       .rst_n        (rst_n),
       .harq         (harq),
       .out          (out),
+      .uci          (uci),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

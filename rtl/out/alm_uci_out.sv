@@ -80,32 +80,32 @@ module alm_uci_out
   // Per-slot state
   // ===========================================================================
 
-  logic       [  JOB_SLOTS-1:0] wr_err;
-  logic       [   PendingW-1:0] pending     [JOB_SLOTS];
+  logic       [  JOB_SLOTS-1:0]               wr_err;
+  logic       [   PendingW-1:0]               pending     [JOB_SLOTS];
 
   // ===========================================================================
   // Job intake
   // ===========================================================================
 
-  job_state_e                   job_state;
-  job_tag_t                     job_tag;
-  logic       [     SLOT_W-1:0] job_slot;
-  logic                         job_uci;
-  logic       [  LineAddrW-1:0] job_base;
-  logic       [UCI_BYTES_W-1:0] job_bytes   [  Classes];
-  logic       [     LinesW-1:0] csi1_offset;
-  logic       [     LinesW-1:0] csi2_offset;
-  logic       [    Classes-1:0] active;
-  logic                         job_end;
+  job_state_e                                 job_state;
+  job_tag_t                                   job_tag;
+  logic       [     SLOT_W-1:0]               job_slot;
+  logic                                       job_uci;
+  logic       [  LineAddrW-1:0]               job_base;
+  logic       [UCI_BYTES_W-1:0]               job_bytes   [  Classes];
+  logic       [     LinesW-1:0]               csi1_offset;
+  logic       [     LinesW-1:0]               csi2_offset;
+  logic       [    Classes-1:0]               active;
+  logic                                       job_end;
 
   // Class state
-  logic       [  LineAddrW-1:0] class_line  [  Classes];
-  logic       [UCI_BYTES_W-1:0] class_left  [  Classes];
-  logic       [      FillW-1:0] class_fill  [  Classes];
-  logic       [      FillW-1:0] class_tail  [  Classes];
-  logic       [ AXI_DATA_W-1:0] class_word  [  Classes];
-  logic       [    Classes-1:0] has_segment;
-  logic       [   SegmentW-1:0] class_seg   [  Classes];
+  logic       [  LineAddrW-1:0]               class_line  [  Classes];
+  logic       [UCI_BYTES_W-1:0]               class_left  [  Classes];
+  logic       [      FillW-1:0]               class_fill  [  Classes];
+  logic       [      FillW-1:0]               class_tail  [  Classes];
+  logic       [ AXI_DATA_W-1:0]               class_word  [  Classes];
+  logic       [    Classes-1:0]               has_segment;
+  logic       [    Classes-1:0][SegmentW-1:0] class_seg;
 
   function automatic logic [LinesW-1:0] lines_of(logic [UCI_BYTES_W-1:0] bytes);
     return LinesW'(({1'b0, bytes} + (UCI_BYTES_W + 1)'(LineBytes - 1)) >> LineShift);
@@ -447,10 +447,10 @@ module alm_uci_out
   // Entries are pushed when queued, passed by the address stage, then by the
   // read stage. Every segment is in the queue at most once, so four entries
   // never overflow.
-  logic [SegmentW-1:0] order    [Segments];
-  logic [  SegmentW:0] push_ptr;
-  logic [  SegmentW:0] aw_ptr;
-  logic [  SegmentW:0] read_ptr;
+  logic [Segments-1:0][SegmentW-1:0] order;
+  logic [SegmentW:0] push_ptr;
+  logic [SegmentW:0] aw_ptr;
+  logic [SegmentW:0] read_ptr;
 
   always_ff @(posedge clk) begin
     if (write_queue) begin

@@ -23,6 +23,8 @@ jobs=(
   "alm_axi_rd_mux_progress"
   "alm_harq_table"
   "alm_out_dma"
+  "alm_uci_out"
+  "alm_uci_out_progress"
   "alm_fifo registered"
   "alm_fifo fall_through"
 )

@@ -46,7 +46,7 @@ Job control                 alm_job_ctrl, alm_regs,            registers, ring f
                             alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts,
                             alm_harq_table, alm_job_slots      abort, interrupt, slot table,
                                                                read ports, retirement
-AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for four requesters
+AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for five requesters
                             alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
 Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
@@ -62,6 +62,8 @@ LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset mi
                             alm_ldpc_dp
 CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing
 Output DMA                  alm_out_dma                        payload, records, retirement
+UCI writer                  alm_uci_out                        UCI LLR buffer and bursts, job
+                                                               reports
 ==========================  =================================  ===================================
 
 Common blocks are ``alm_fifo``, ``alm_skid``, ``alm_seq_div`` (the only
@@ -73,11 +75,13 @@ checker module with its concurrent assertions.
 2.1 AXI master
 --------------
 
-Four requesters share the AXI4 master. The descriptor fetch and the HARQ
-prefetch read through ``alm_axi_rd_mux``, and the HARQ write-back and the
-output DMA write through ``alm_axi_wr_mux``. Each block grants AR or AW to
-its two requesters in turn and registers the granted address before it
-leaves the block. A read is granted only while fewer than 16 are
+Five requesters share the AXI4 master. The descriptor fetch and the HARQ
+prefetch read through ``alm_axi_rd_mux``, and the HARQ write-back, the
+output DMA and the UCI writer write through ``alm_axi_wr_mux``. Each block
+grants AR or AW round robin, starting after the requester granted last, and
+registers the granted address before it leaves the block. The write side
+adds the requester's ID (2, 3 or 4) to the address, so a waiting write
+request is passed over at most once by each of the other two. A read is granted only while fewer than 16 are
 outstanding, counted from the grant to the RLAST handshake at the port. The
 write side keeps the requester of each granted burst in a four-entry queue,
 and W is taken from the requester at its head until WLAST.
@@ -100,6 +104,65 @@ reset and rises one cycle after reset ends. This holds for RREADY, BREADY
 and the three ready outputs of the register port. Synthesis lists every
 path from an input port to an output port, and ``make synth`` fails if
 there is one.
+
+2.2 UCI writer
+--------------
+
+``alm_uci_out`` writes the HARQ-ACK, CSI part 1 and CSI part 2 LLRs of each
+job to its UCI buffer and reports the job to the output DMA. It walks the
+jobs in tag order and reads each job's entry from the UCI store. A rejected
+job, a job without UCI and a job whose three classes are empty are reported
+at once, in their turn. For a UCI job the three region starts are computed
+in three cycles: HARQ-ACK at UCI_ADDR, and each later class one 32-byte
+line after the end of the one before.
+
+Each class has a 32-byte line register into which its LLRs are packed, one
+byte each, in arrival order. A beat of up to 16 LLRs either stays in the
+register or completes a line, which is written to the line buffer in the
+same cycle. A class's last line carries only its remaining bytes. When the
+last beat of a class leaves bytes beyond a full line, the input waits one
+cycle while the second line is written.
+
+The line buffer is a 1R1W RAM of 64 lines of 256 bits, used as four
+segments of 16 lines. Each class fills a segment of its own, and a segment
+holds exactly one burst, so it is queued for writing when it is full, when
+its class ends, or when its next line would start a new 4 KB page. Bursts
+therefore start on line boundaries, and only a class's last line has
+partial strobes. A class whose segment leaves takes a free segment in the
+same cycle. At most three segments fill at once, so a full buffer always
+holds a queued segment, whose data is complete, and the class that waits
+for a segment waits only for a burst on W. The queue passes an address
+stage, which raises AW or drops the burst, and a read stage, which streams
+the lines to W in AW order. The RAM keeps its read word until the next
+read, so W is driven from the RAM output and a line is read again only when
+the one on W is taken. A segment is free after its last W beat.
+
+A burst is dropped at the address stage when its job is marked aborted or
+has an error response (BRESP bit 1), including a response offered in that
+cycle, so no burst of the job rises later. The dropped job's beats are still
+packed and its segments freed without a write. Responses return in AW order,
+and a 16-entry queue holds the slot of each issued burst. A per-slot count
+runs from a segment's allocation to its drop or its response, and a job is
+reported once the intake has passed it and its count is zero. The report
+carries the job's error flag.
+
+The figures of the unit are given in the next table.
+
+==========================================  =====================
+Quantity                                    Value
+==========================================  =====================
+Line buffer                                 64 lines of 32 bytes
+Segments, lines each                        4, 16
+Bursts awaiting a response                  16
+Cycles from a job's slot to its first beat  4
+Input rate                                  one beat per cycle
+==========================================  =====================
+
+With HARQ-ACK, CSI part 1 and CSI part 2 in turn at one beat per cycle, the
+three segments fill together, and a class whose segment is full waits for
+the oldest queued burst to leave on W. The unit test measures about 316
+input wait cycles in 3,000 such beats with a ready memory (``make test
+T=uci_out``). With one or two classes the input does not wait.
 
 3. Jobs and tokens
 ==================

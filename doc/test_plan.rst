@@ -53,6 +53,12 @@ ldpc                        decoder against the bit-exact model, cycles per iter
 crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
 out_dma                     payload bursts, strobes, 4 KB splits, records of up to
                             160 CBs, errors
+uci_out                     UCI buffer layout of every class against the
+                            specification's rule, HARQ-ACK, CSI part 1 and CSI
+                            part 2 in turn at one beat per cycle, class ends on
+                            partial beats, 4 KB crossings, a write error in each
+                            class, abort in mid-job, jobs without UCI and rejected
+                            jobs reported in order, AW, W and B backpressure
 top_regs                    register access through the top, first cycle after reset
 top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             every modulation, RV and layer count, noisy TBs, jobs
@@ -281,6 +287,10 @@ Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
+HARQ-ACK, CSI part 1 and CSI part 2 in turn, one   uci_out
+RE of 16 LLRs each, with memory backpressure
+UCI regions starting 1 to 17 lines below 4 KB      uci_out
+UCI write error in each class, abort in mid-job    uci_out
 =================================================  ==============================================
 
 4. Coverage
@@ -575,7 +585,9 @@ when the solver reports PASS and the number of assertions in its model
 equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
 undecided result fails. Each harness assumes only on its own inputs, resets
 once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
-the bounded job uses bitwuzla.
+except the UCI writer's buffer properties, which k-induction with bitwuzla
+proves. The bounded jobs of the output DMA and the UCI writer use bitwuzla,
+and the write-sharing beat count uses abc bmc3.
 
 The proven properties are listed in the next table.
 
@@ -607,6 +619,13 @@ alm_axi_wr_mux             AW carries the granted request, W follows AW     unbo
 alm_axi_wr_mux_beats       Every burst on the master side has exactly its   bounded, depth 10
                            AWLEN + 1 beats
 alm_axi_wr_mux_progress    A write request is granted within 15 cycles      unbounded
+alm_uci_out                A full UCI buffer always holds a segment on its  unbounded
+                           way to W and commits it when AW is free; every
+                           used segment is filled by one class, queued, or
+                           on W
+alm_uci_out_progress       The UCI writer's input is never blocked for 16   bounded, depth 28
+                           cycles, and blocked cycles not spent waiting for
+                           the memory stay within the checker's bound
 alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
                            duplicated, for both output styles
 =========================  ===============================================  ==========================
@@ -648,6 +667,32 @@ The sizes and environment of the new jobs are as follows.
   over three minutes. The unit test compares every bit.
 * The response slices leave the read grant bound at 10 cycles, because a
   read's credit still returns at the RLAST handshake on the port.
+* ``alm_uci_out`` and ``alm_uci_out_progress`` build the UCI writer with
+  segments of two lines (a buffer of eight lines) and two bursts awaiting
+  responses. The harness offers beats for the first two jobs only, in job
+  order, of any class, with 1 to 16 LLRs each and no more than the class
+  has left. Every job's class sizes (up to 255 bytes each), region start in
+  a 4 KB page, reject flag and UCI flag are free and fixed for the run, so
+  jobs without UCI, empty classes and page crossings are included. Abort
+  marks rise at any time, and any response may be an error. The LLR values
+  are held at zero, because no control decision depends on them.
+* ``alm_uci_out`` is proven by k-induction of depth 6 with bitwuzla, in a
+  few seconds, for any memory timing. Five helper properties make it
+  inductive: the queue holds at most four segments, each used segment is
+  filled by one class, queued, or has its last line on W and is in exactly
+  one of these, no two classes fill one segment, and the queue holds
+  distinct segments.
+* ``alm_uci_out_progress`` assumes that AWREADY and WREADY follow a valid
+  within two stalled cycles and that, while a burst has its WLAST taken and
+  no response, a response arrives within four cycles. At depth 28 the bound
+  of 16 cycles is proven in about 100 s, and the bound of 15 was proven in
+  about 140 s. A bound of 14 fails: a block of 14 cycles ends at cycle 25
+  (found at depth 30 with eight jobs and four responses outstanding). The
+  proof covers only blocks that end within 28 cycles of reset, and the
+  first block can start at cycle 11, so a longer block that starts later is
+  not excluded by it. Depth 30 took 215 s at a bound of 17, abc pdr did not
+  close a bound of 20 within 10 minutes, and k-induction of depth 20 did
+  not close it.
 * ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
   three minutes, and pdr did not close the property within two minutes.
 
@@ -655,8 +700,9 @@ Each new property is also written as concurrent SVA in a labelled group at
 the end of the unit's bound checker and runs in every simulation that binds
 it: ownership and rotation in the CB-buffer checker, the fill wait against
 write-back reports in the job-control checker, the retirement sequence in
-the output-DMA checker, and fairness and work conservation in the two
-sharing checkers. The progress bound itself is checked only formally,
+the output-DMA checker, fairness and work conservation in the two sharing
+checkers, and the full-buffer properties and the bound on blocked cycles not
+spent waiting for the memory in the UCI writer's checker. The progress bounds themselves are checked only formally,
 because the simulated memory has no bounded response time.
 
 CB tokens are proven to pass the buffer pool once and in order (fill to
@@ -742,6 +788,7 @@ rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000   
                         channels, column responses
 seq_div                 start, done                                    1,000     17
 tb_helpers              memory port channels, stream                   2,000     201
+uci_out                 UCI beats, job reports, AW, W, B               2,000     216
 ======================  =============================================  ========  =========
 
 The decoder's limit covers a CB decoded to the iteration limit, during

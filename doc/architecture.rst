@@ -134,8 +134,8 @@ holds a queued segment, whose data is complete, and the class that waits
 for a segment waits only for a burst on W. The queue passes an address
 stage, which raises AW or drops the burst, and a read stage, which streams
 the lines to W in AW order. The RAM keeps its read word until the next
-read, so W is driven from the RAM output and a line is read again only when
-the one on W is taken. A segment is free after its last W beat.
+read, so W is driven from the RAM output and the next line is read only
+when the one on W is taken. A segment is free after its last W beat.
 
 A burst is dropped at the address stage when its job is marked aborted or
 has an error response (BRESP bit 1), including a response offered in that
@@ -162,7 +162,8 @@ With HARQ-ACK, CSI part 1 and CSI part 2 in turn at one beat per cycle, the
 three segments fill together, and a class whose segment is full waits for
 the oldest queued burst to leave on W. The unit test measures about 316
 input wait cycles in 3,000 such beats with a ready memory (``make test
-T=uci_out``). With one or two classes the input does not wait.
+T=uci_out``). With one or two classes and a ready memory the input waits
+only at the start of each job.
 
 3. Jobs and tokens
 ==================

@@ -6,24 +6,32 @@
 # equivalence is eqcheck and the gate-level simulator is Poppy. Units are the
 # top-level instances without u_, or their sub-units where the whole unit is
 # too large for one layout. A unit may take its own P by PNR_P_<unit>.
+# PNR_JOBS builds run at once, each with PNR_CORES threads and its own folder,
+# and an empty PNR_GATE_P leaves out the gate-level run. The default list
+# starts with the largest builds, so that a parallel run ends sooner.
 PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
-PNR_UNITS       ?= axi_rd_mux axi_wr_mux layer_demap cb_split descrambler soft_demap \
-                   crc_deseg out_dma regs desc_fetch job_setup harq_table job_slots \
-                   rr_row_start rr_row rr_bank rr_input cb_buffer harq_mgr ldpc_seq ldpc_dp
+PNR_UNITS       ?= ldpc_dp job_slots out_dma crc_deseg soft_demap harq_table harq_mgr cb_buffer \
+                   ldpc_seq descrambler job_setup rr_row rr_bank cb_split desc_fetch axi_rd_mux \
+                   rr_input layer_demap rr_row_start regs axi_wr_mux
 PNR_P           ?= 64
 PNR_P_ldpc_dp   ?= 32
 PNR_CORES       ?= 2
+PNR_JOBS        ?= 1
 PNR_GATE_P      ?= 64
 PNR_DIR          = $(BUILD)/pnr
 
 pnr_p = $(or $(PNR_P_$(1)),$(PNR_P))
 
 PNR_CMD = \
-  $(foreach u,$(PNR_UNITS),$(PNR_TOOLS_DIR)/pnr_unit.sh $(ROOT) $(PNR_DIR)/$(u)_p$(call pnr_p,$(u)) \
-    $(u) $(call pnr_p,$(u)) $(PNR_CORES) || true;) \
-  $(PNR_TOOLS_DIR)/gate_sim.sh $(ROOT) $(PNR_DIR)/gate_p$(PNR_GATE_P) $(PNR_GATE_P) $(PNR_CORES) || true; \
+  $(if $(PNR_UNITS),$(MAKE) --no-print-directory -C $(ROOT) -j $(PNR_JOBS) $(addprefix pnr-build-,$(PNR_UNITS));) \
+  $(if $(PNR_GATE_P),$(PNR_TOOLS_DIR)/gate_sim.sh $(ROOT) $(PNR_DIR)/gate_p$(PNR_GATE_P) $(PNR_GATE_P) $(PNR_CORES) || true;) \
   $(PNR_REPORT_CMD)
 
 PNR_REPORT_CMD = \
-  python3 $(PNR_TOOLS_DIR)/pnr_report.py $(PNR_DIR) --gate gate_p$(PNR_GATE_P) \
+  python3 $(PNR_TOOLS_DIR)/pnr_report.py $(PNR_DIR) $(if $(PNR_GATE_P),--gate gate_p$(PNR_GATE_P)) \
     --units $(foreach u,$(PNR_UNITS),$(u):$(call pnr_p,$(u))) | tee $(PNR_DIR)/summary.txt
+
+# One build. A pattern rule never becomes the default goal of the Makefile.
+pnr-build-%:
+	@mkdir -p $(PNR_DIR)
+	@$(PNR_TOOLS_DIR)/pnr_unit.sh $(ROOT) $(PNR_DIR)/$*_p$(call pnr_p,$*) $* $(call pnr_p,$*) $(PNR_CORES) || true

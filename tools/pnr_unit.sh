@@ -43,10 +43,11 @@ run_step() {
   local name=$1
   shift
   rm -f "$name.status"
+  local start=$SECONDS
   ( "$@" ) > "$name.log" 2>&1
   local code=$?
   echo "$code" > "$name.status"
-  echo "pnr: $unit P=$p $name exit $code"
+  echo "pnr: $unit P=$p $name exit $code after $((SECONDS - start)) s"
   return "$code"
 }
 
@@ -76,7 +77,8 @@ synth() {
 layout() {
   rm -rf flow && mkdir -p flow
   cd flow || return 2
-  make -f "$FLOW_HOME/Makefile" \
+  # The flow's make fails under the job server of a parallel make pnr
+  MAKEFLAGS= MFLAGS= make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     OPENROAD_EXE="$laypnr_exe" \
     WORK_HOME="$PWD" \

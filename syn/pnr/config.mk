@@ -88,16 +88,11 @@ export POST_CTS_TCL        = $(PNR_CONFIG_DIR)/hold_repair.tcl
 endif
 
 # Global routes make long nets slower than extraction does, which hides hold
-# cells that the fast corner needs. PNR_ROUTE_HOLD_<unit> gives a build a
-# hold repair on extracted parasitics after detailed routing.
-PNR_ROUTE_HOLD_harq_mgr       = 1
-PNR_ROUTE_HOLD_ldpc_dp        = 1
-
-# The routing step drops HOLD_SLACK_MARGIN, so the hook gets its own copy.
-ifeq ($(PNR_ROUTE_HOLD_$(PNR_UNIT)),1)
+# cells that the fast corner needs, so every build takes a hold repair on
+# extracted parasitics after detailed routing. The routing step drops
+# HOLD_SLACK_MARGIN, and the hook gets its own copy.
 export PNR_ROUTE_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
 export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/route_hold_repair.tcl
-endif
 
 # -----------------------------------------------------------------------------
 # Reports

@@ -175,8 +175,8 @@ model:
 # =============================================================================
 
 # Unit layouts with equivalence, and gate-level tests of the top, outside CI.
-# PNR_UNITS, PNR_P and PNR_P_<unit> pick the builds, and pnr-report reads
-# them again.
+# PNR_UNITS, PNR_P and PNR_P_<unit> pick the builds, PNR_JOBS runs that many
+# at once, and pnr-report reads them again.
 .PHONY: pnr pnr-report
 pnr:
 	@mkdir -p $(PNR_DIR); $(PNR_CMD)

@@ -10,6 +10,23 @@ from .top import SparseMemory
 LINE = 32
 
 # =============================================================================
+# AXI responses
+# =============================================================================
+
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+RESPONSES = (OKAY, EXOKAY, SLVERR, DECERR)
+
+
+def response_error(resp):
+    """A read or write response is an error when its bit 1 is set (SLVERR, DECERR)."""
+    return bool(resp & 2)
+
+
+def burst_error(responses):
+    """A read burst is an error when any of its beats is."""
+    return any(response_error(resp) for resp in responses)
+
+# =============================================================================
 # Soft-buffer reference
 # =============================================================================
 

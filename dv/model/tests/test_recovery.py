@@ -66,6 +66,15 @@ def test_payload_error_flag_only():
     assert failed.payload == clean.payload and failed.softbuf_writes == clean.softbuf_writes
 
 
+def test_response_rule():
+    # AXI4 RRESP and BRESP codes
+    assert [recovery.response_error(resp) for resp in (0b00, 0b01, 0b10, 0b11)] == \
+        [False, False, True, True]
+    assert not recovery.burst_error([recovery.OKAY, recovery.EXOKAY, recovery.OKAY])
+    assert recovery.burst_error([recovery.EXOKAY, recovery.DECERR, recovery.OKAY])
+    assert recovery.burst_error([recovery.OKAY] * 15 + [recovery.SLVERR])
+
+
 # =============================================================================
 # Abort
 # =============================================================================

@@ -19,6 +19,8 @@ from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiBurstType
 from cocotbext.axi.sparse_memory import SparseMemory
 
+from alm_model.recovery import response_error
+
 from .seeds import rng
 
 MEMORY_LATENCY = 200
@@ -55,11 +57,12 @@ def paced(interval):
 
 
 class ErrorRanges:
-    """Address ranges [start, end) that answer SLVERR or DECERR.
+    """Address ranges [start, end) that answer a given response, mostly SLVERR or DECERR.
 
     A range given a count answers that many bursts and then goes quiet, so a
     refetch after RESUME can succeed without the test racing to clear it.
-    Every burst answered with an error is logged in hits.
+    Every burst that a range answers is logged in hits. A range that answers
+    OKAY or EXOKAY still carries the data, as an error range does not.
     """
 
     def __init__(self):
@@ -89,6 +92,22 @@ class ErrorRanges:
             entry[3] -= 1
         self.hits.append((kind, start, length, cycle, entry[2]))
         return tuple(entry[:3])
+
+    def take_every(self, ranges, kind, start, length, cycle):
+        """(begin, end, response) of every range that one read burst touches.
+
+        Each beat then takes the response of the first of them that holds it,
+        so one burst can mix responses. Every range's count drops by one.
+        """
+        taken = []
+        for entry in ranges:
+            if self._match([entry], start, length) is None:
+                continue
+            if entry[3] is not None:
+                entry[3] -= 1
+            self.hits.append((kind, start, length, cycle, entry[2]))
+            taken.append(tuple(entry[:3]))
+        return taken
 
 
 class _LatencyRead(AxiRamRead):
@@ -138,18 +157,18 @@ class _LatencyRead(AxiRamRead):
         assert 0x1000 - (address & 0xFFF) >= size * length, "burst crosses 4 KiB"
         self.owner.reads.append((address, length))
         errors = self.owner.errors
-        failed = errors.take(errors.read, "read", address, size * length, self.owner.cycle)
+        answers = errors.take_every(errors.read, "read", address, size * length, self.owner.cycle)
         for beat in range(length):
             word_address = ((address + beat * size) // self.byte_lanes) * self.byte_lanes
             r = self.r_channel._transaction_obj()
             r.rid = arid ^ self.owner.id_flip
             r.rlast = beat == length - 1
-            if failed is not None and failed[0] < word_address + self.byte_lanes \
-                    and word_address < failed[1]:
-                r.rresp = failed[2]
+            resp = next((answer[2] for answer in answers if answer[0] < word_address + self.byte_lanes
+                         and word_address < answer[1]), AxiResp.OKAY)
+            r.rresp = resp
+            if response_error(resp):
                 r.rdata = 0
             else:
-                r.rresp = AxiResp.OKAY
                 r.rdata = int.from_bytes(self.read(word_address % self.size, self.byte_lanes), "little")
             await self.r_channel.send(r)
 
@@ -158,7 +177,8 @@ class _LatencyWrite(AxiRamWrite):
     """Write side: data lands as W beats arrive, B follows latency cycles after WLAST.
 
     A burst that touches an error range writes nothing and answers the
-    range's error.
+    range's error. A burst that touches an OKAY or EXOKAY range writes its
+    data and answers that response.
     """
 
     def __init__(self, owner, bus, clock, reset, reset_active_level, mem):
@@ -192,7 +212,8 @@ class _LatencyWrite(AxiRamWrite):
         assert burst == AxiBurstType.INCR, "only INCR bursts are modeled"
         assert 0x1000 - (address & 0xFFF) >= size * length, "burst crosses 4 KiB"
         errors = self.owner.errors
-        failed = errors.take(errors.write, "write", address, size * length, self.owner.cycle)
+        answer = errors.take(errors.write, "write", address, size * length, self.owner.cycle)
+        failed = answer if answer is not None and response_error(answer[2]) else None
         beats = []
         for beat in range(length):
             w = await self.w_channel.recv()
@@ -213,7 +234,7 @@ class _LatencyWrite(AxiRamWrite):
             self.owner.watched.append((address, data, failed is not None))
         b = self.b_channel._transaction_obj()
         b.bid = awid ^ self.owner.id_flip
-        b.bresp = AxiResp.OKAY if failed is None else failed[2]
+        b.bresp = AxiResp.OKAY if answer is None else answer[2]
         return b
 
     async def _respond(self, pending, arrived):
@@ -231,7 +252,7 @@ class AxiMemory:
     """AXI4 slave memory for the block's master port.
 
     Reads and writes answer after a fixed latency in cycles, every channel can
-    be given random backpressure, and address ranges can answer SLVERR. The
+    be given random backpressure, and address ranges can answer any response. The
     model watches the block's reset and drops everything in flight when it is
     asserted, because a response left over from before a reset would be taken
     as new.
@@ -276,7 +297,7 @@ class AxiMemory:
 
     # Error injection
     def fail_reads(self, start, end, resp=AxiResp.SLVERR, count=None):
-        """Reads touching [start, end) answer resp, for count bursts or until cleared."""
+        """Read beats in [start, end) answer resp, for count bursts or until cleared."""
         self.errors.read.append([start, end, AxiResp(resp), count])
 
     def fail_writes(self, start, end, resp=AxiResp.SLVERR, count=None):

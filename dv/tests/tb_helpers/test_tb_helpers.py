@@ -78,6 +78,39 @@ async def error_ranges(dut):
 
 
 @cocotb.test()
+async def response_ranges(dut):
+    """EXOKAY ranges carry data both ways, and one read burst can mix responses per beat."""
+    memory, master = await start(dut, latency=20)
+    data = bytes(rng(3).getrandbits(8) for _ in range(128))
+    memory.write(0x5000, data)
+    memory.fail_reads(0x5000, 0x5080, AxiResp.EXOKAY)
+    memory.fail_writes(0x6000, 0x6040, AxiResp.EXOKAY)
+    result = await master.read(0x5000, 128)
+    assert result.resp == AxiResp.EXOKAY and result.data == data
+    assert (await master.write(0x6000, data[:64])).resp == AxiResp.EXOKAY
+    assert memory.read(0x6000, 64) == data[:64]
+    memory.clear_errors()
+
+    # the third beat fails, the others keep their data
+    beats = []
+    memory.fail_reads(0x5040, 0x5060, AxiResp.DECERR, count=1)
+    memory.fail_reads(0x5000, 0x5080, AxiResp.EXOKAY, count=1)
+    task = cocotb.start_soon(master.read(0x5000, 128))
+    while len(beats) < 4:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+            beats.append((int(dut.m_axi_rresp.value), int(dut.m_axi_rdata.value)))
+    result = await task
+    assert [resp for resp, _ in beats] == [AxiResp.EXOKAY, AxiResp.EXOKAY, AxiResp.DECERR,
+                                           AxiResp.EXOKAY]
+    assert beats[2][1] == 0
+    for n in (0, 1, 3):
+        assert beats[n][1] == int.from_bytes(data[32 * n:32 * n + 32], "little")
+    assert (await master.read(0x5000, 128)).resp == AxiResp.OKAY
+
+
+@cocotb.test()
 async def backpressure(dut):
     """Random stalls on every channel keep the data intact."""
     memory, master = await start(dut, latency=30)

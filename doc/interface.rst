@@ -96,6 +96,18 @@ write response or a stream beat left over from before the reset would be
 taken as new. The HARQ context table is cleared, so every context is invalid
 after reset.
 
+2.2 Memory responses
+--------------------
+
+Every read and write response that the AXI4 master receives is judged by the
+same rule. A response is an error when bit 1 of RRESP or BRESP is set
+(SLVERR or DECERR), and OKAY and EXOKAY are success. The block issues no
+exclusive access, so EXOKAY is taken as OKAY. A read burst is an error when
+any of its beats is an error, whatever the other beats return, and its data
+is then not used. The outcome of an error is given with each access: in
+section 3.1 for descriptor reads, in section 6.5 for HARQ prefetch and
+write-back, and in section 6.7 for payload and record writes.
+
 3. Registers
 ============
 
@@ -161,7 +173,7 @@ The fields behave as follows:
 3.1 Descriptor read errors
 --------------------------
 
-A descriptor read that returns SLVERR or DECERR sets ``STATUS.HALTED``,
+A descriptor read that returns an error (section 2.2) sets ``STATUS.HALTED``,
 ``STATUS.DESC_ERR`` and ``IRQ_STATUS.DESC_ERR``. ``RING_HEAD`` stays at the
 failed index, no further descriptor is fetched, and the jobs already in slots
 complete normally. Software then writes one of two commands to ``CTRL``:
@@ -453,13 +465,13 @@ above Ncb in the last column never receive an LLR and are written as zero. CB_ST
 is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
 multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
 in address order, in bursts of 16 beats and a shorter last burst. After a
-write-back error response the CB's later bursts are stopped, and the job's
+write-back error response (section 2.2) the CB's later bursts are stopped, and the job's
 later CBs are still written back. A burst of the CB whose AWVALID rises more
 than 2 cycles after the error response is never issued, and bursts raised
 before that complete normally and write only the failing job's own context.
 The bound grows by one for every cycle the response waits behind an earlier
 write response and every cycle the burst's address waits behind another
-address on the AW channel. A prefetch error affects only its own CB. A
+address on the AW channel. A prefetch error (section 2.2) affects only its own CB. A
 retransmission reads columns 2 to hw_old.
 
 6.6 LDPC decoding
@@ -508,7 +520,7 @@ Payload bursts never cross 4 KB, and a burst's first and last beats carry
 byte strobes for the bytes they hold. The data bits of a skipped CB are taken
 as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
 job is reported failed. Payload bursts issued before a payload error response
-arrives complete normally.
+(section 2.2) arrives complete normally.
 
 After every payload and HARQ write-back response of the job has returned,
 the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
@@ -557,7 +569,7 @@ After the record's write response the job retires: ``COMPLETED_COUNT``
 increments and ``IRQ_STATUS.DONE`` is set. A written-off job retires in its
 turn without a record. Jobs therefore retire in job order. The slot is freed
 at retirement if the job's packet has been taken, and otherwise when the
-packet has been dropped (section 4.2). A record write error also sets
+packet has been dropped (section 4.2). A record write error (section 2.2) also sets
 ``STATUS.RECORD_ERR`` and ``IRQ_STATUS.RECORD_ERR``, and the next job
 continues.
 

@@ -15,6 +15,10 @@ lint_off -rule UNUSEDSIGNAL -file "*alm_stream_if.sv" -match "*'rst_n'*"
 // tag_slot keeps only the slot bits of a job tag, dropping the lap bit.
 lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'tag'*"
 
+// resp_error reads only bit 1 of a response, which sets SLVERR and DECERR
+// apart from OKAY and EXOKAY.
+lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'resp'*"
+
 // ABORT is the register's name in the specification; the C++ word clash only
 // matters inside Verilator's own generated model, which handles it.
 lint_off -rule SYMRSVDWORD -file "*alm_slot_if.sv" -match "*'abort'*"

@@ -94,6 +94,11 @@ package alm_pkg;
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
 
+  // SLVERR and DECERR. EXOKAY counts as OKAY, because no exclusive access is issued.
+  function automatic logic resp_error(logic [1:0] resp);
+    return resp[1];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Completion status flags (record word 0)
   // ---------------------------------------------------------------------------

@@ -90,7 +90,7 @@ module alm_desc_fetch
         FETCH_DATA: begin
           if (desc_rd.r_valid) begin
             beat <= 1'b1;
-            if (desc_rd.r_resp[1]) begin
+            if (resp_error(desc_rd.r_resp)) begin
               read_error <= 1'b1;
             end
             if (desc_rd.r_last) begin

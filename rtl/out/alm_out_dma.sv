@@ -526,7 +526,7 @@ module alm_out_dma
     end else begin
       retire.valid      <= pend_pop && (pend_out.kind != WR_PAYLOAD);
       retire.job        <= pend_out.job;
-      retire.record_err <= b_fire && (pend_out.kind == WR_RECORD) && (b_resp != RESP_OKAY);
+      retire.record_err <= b_fire && (pend_out.kind == WR_RECORD) && resp_error(b_resp);
     end
   end
 
@@ -548,7 +548,7 @@ module alm_out_dma
       end else begin
         if (burst_load && (burst_slot == SLOT_W'(s))) begin
           out_err[s] <= 1'b0;
-        end else if (pend_dec && (b_resp != RESP_OKAY)) begin
+        end else if (pend_dec && resp_error(b_resp)) begin
           out_err[s] <= 1'b1;
         end
         pending[s] <= pending[s] + PendingW'(pend_inc) - PendingW'(pend_dec);

@@ -230,7 +230,7 @@ module alm_harq_prefetch
   end
 
   always_ff @(posedge clk) begin
-    r_beat_error <= (harq_rd.r_resp != RESP_OKAY);
+    r_beat_error <= resp_error(harq_rd.r_resp);
     r_beat_data  <= harq_rd.r_data;
   end
 

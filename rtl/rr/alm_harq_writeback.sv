@@ -423,7 +423,7 @@ module alm_harq_writeback
   // No new AW is raised while an error response waits at B, even before it is
   // taken. The response may be for this burst's CB, and AWVALID cannot be
   // withdrawn once raised.
-  assign error_waiting = harq_wr.b_valid && (harq_wr.b_resp != RESP_OKAY);
+  assign error_waiting = harq_wr.b_valid && resp_error(harq_wr.b_resp);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -517,7 +517,7 @@ module alm_harq_writeback
 
   assign harq_wr.b_ready = resp_valid && !resp.marker && wr_flag_ready && rst_n;
   assign b_fire          = harq_wr.b_valid && harq_wr.b_ready;
-  assign b_error         = b_fire && (harq_wr.b_resp != RESP_OKAY);
+  assign b_error         = b_fire && resp_error(harq_wr.b_resp);
   assign resp_pop        = b_fire || (resp_valid && resp.marker);
 
   always_ff @(posedge clk) begin

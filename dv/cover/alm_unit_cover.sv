@@ -26,7 +26,7 @@ endmodule
 bind alm_desc_fetch alm_desc_fetch_cover u_alm_desc_fetch_cover (
     .clk       (clk),
     .rst_n     (rst_n),
-    .read_error(desc_rd.r_valid && desc_rd.r_ready && desc_rd.r_resp[1])
+    .read_error(desc_rd.r_valid && desc_rd.r_ready && alm_pkg::resp_error(desc_rd.r_resp))
 );
 
 // =============================================================================
@@ -53,7 +53,7 @@ endmodule
 bind alm_harq_mgr alm_harq_mgr_cover u_alm_harq_mgr_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .prefetch_error  (u_prefetch.r_fire && (harq_rd.r_resp != alm_pkg::RESP_OKAY)),
+    .prefetch_error  (u_prefetch.r_fire && alm_pkg::resp_error(harq_rd.r_resp)),
     .write_back_error(u_writeback.b_error)
 );
 
@@ -104,8 +104,8 @@ bind alm_out_dma alm_out_dma_cover u_alm_out_dma_cover (
     .rst_n        (rst_n),
     .record_issue (rec_grant && !rec_no_write),
     .record_flags (rec_flags),
-    .payload_error(b_fire && (pend_out.kind == WR_PAYLOAD) && (b_resp != alm_pkg::RESP_OKAY)),
-    .record_error (b_fire && (pend_out.kind == WR_RECORD) && (b_resp != alm_pkg::RESP_OKAY))
+    .payload_error(b_fire && (pend_out.kind == WR_PAYLOAD) && alm_pkg::resp_error(b_resp)),
+    .record_error (b_fire && (pend_out.kind == WR_RECORD) && alm_pkg::resp_error(b_resp))
 );
 
 // =============================================================================

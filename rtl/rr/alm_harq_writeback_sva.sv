@@ -77,7 +77,7 @@ module alm_harq_writeback_sva
   end
 
   // CB of the raised AW, and the CB stopped by an error response
-  assign b_error = b_valid && (b_resp != RESP_OKAY);
+  assign b_error = b_valid && resp_error(b_resp);
   assign aw_rise = aw_valid && !aw_valid_q;
 
   always_ff @(posedge clk) begin

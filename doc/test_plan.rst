@@ -126,6 +126,13 @@ top_axi_errors              top level at P = 64: SLVERR and DECERR on descriptor
                             traffic on other contexts, with records, STATUS, the
                             interrupt, queued retransmissions and every soft-buffer
                             region checked against the model
+top_axi_resp                top level at P = 64: OKAY, EXOKAY, SLVERR and DECERR on
+                            descriptor reads, HARQ prefetch reads, write-back,
+                            payload and record writes, on one beat, one burst or
+                            every burst, and read bursts that mix EXOKAY with an
+                            error on one beat, with records, STATUS, the
+                            interrupt, RING_HEAD, descriptor refetches and every
+                            soft-buffer region checked against the model
 top_recovery_multi_cb       under ``make perf``, top level at P = 288 with TBs of
                             three CBs: ABORT
                             while the CBs are streaming, combining, being written
@@ -281,6 +288,8 @@ Parity met but CRC failed with early termination   top_et_bad_crc
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
+EXOKAY taken as OKAY by every requester            top_axi_resp
+An error on one beat of a read burst                top_axi_errors, top_axi_resp
 =================================================  ==============================================
 
 4. Coverage

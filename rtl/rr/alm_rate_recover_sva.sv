@@ -9,7 +9,9 @@ module alm_rate_recover_sva
 ) (
     input logic                        clk,
     input logic                        rst_n,
-    input logic                        streaming,
+    input logic                        setup,
+    input logic                        setup_done,
+    input logic                        final_flush,
     input logic                        skip,
     input logic [LANE_GROUPS-1:0]      rmw_rd,
     input logic [LANE_GROUPS-1:0]      rmw_wr,
@@ -22,9 +24,11 @@ module alm_rate_recover_sva
 
   `include "alm_checker_guard.svh"
 
-  int outstanding;
-  int pushed;
-  int written;
+  int   outstanding;
+  int   pushed;
+  int   written;
+  logic stream_state;
+  logic streaming;
 
   always_comb begin
     pushed  = 0;
@@ -44,6 +48,19 @@ module alm_rate_recover_sva
       outstanding <= outstanding + pushed - written;
     end
   end
+
+  // Input part streaming, from the end of its set-up to its final flush or done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_state <= 1'b0;
+    end else if (setup && (skip || setup_done)) begin
+      stream_state <= 1'b1;
+    end else if (final_flush || rmw_done) begin
+      stream_state <= 1'b0;
+    end
+  end
+
+  assign streaming = stream_state && !final_flush && !rmw_done;
 
   // verilog_format: off
 

@@ -47,14 +47,14 @@ bind alm_rr_input alm_rr_input_sva u_alm_rr_input_sva (
     .rmw_token(rmw_token)
 );
 
-// The streaming state is read from the input part, because the flush counts
-// it is checked against are seen only at the unit level.
 bind alm_rate_recover alm_rate_recover_sva #(
     .MAX_ROWS(MAX_ROWS)
 ) u_alm_rate_recover_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .streaming(u_input.streaming),
+    .setup(setup),
+    .setup_done(setup_done),
+    .final_flush(final_flush),
     .skip(skip),
     .rmw_rd(rmw.rd),
     .rmw_wr(rmw.wr),

@@ -36,7 +36,9 @@ SIM_FILES   = $(addprefix rtl/,$(shell grep -vE '^\s*(//|$$)' $(SIM_LIST)))
 
 VERILATOR_LINT = verilator --lint-only -Wall --quiet-stats $(WAIVERS)
 
-# slang: unused-but-set warnings stay on, and any warning fails the build
+# slang: unused-but-set warnings stay on, and any warning fails the build.
+# The checker pass alone skips every bind into a design module, because the
+# module is unknown there, so the checkers are also linted bound into the top.
 SLANG_LINT = slang --quiet -Werror --timescale 1ns/1ps
 
 .PHONY: lint
@@ -69,6 +71,14 @@ lint:
 	echo "lint: checkers and simulation models (slang)"; \
 	$(SLANG_LINT) --ignore-unknown-modules -F $(COMMON_LIST) -F $(SVA_LIST) $(SIM_FILES) \
 	  || { echo "FAIL slang checkers"; failed=1; }; \
+	if [ -n "$(HAVE_TOP)" ]; then \
+	  echo "lint: checkers bound into alm_top at P = $(LINT_P) (slang)"; \
+	  for p in $(LINT_P); do \
+	    define=""; [ "$$p" = default ] || define="+define+ALM_P=$$p"; \
+	    $(SLANG_LINT) --top alm_top $$define -F $(TOP_LIST) -F $(SVA_LIST) -v $(SIM_FILES) \
+	      || { echo "FAIL slang checkers in alm_top P=$$p"; failed=1; }; \
+	  done; \
+	fi; \
 	if [ $$failed -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
 

@@ -11,13 +11,13 @@ from alm_model.recovery import burst_error, cut_payload_errors, response_error
 from tb.driver import (COMPLETED_COUNT, IRQ_DESC_ERR, IRQ_DONE, IRQ_ENABLE, IRQ_RECORD_ERR,
                        IRQ_STATUS, PAYLOAD_GUARD, RECORD_GUARD, RING_HEAD)
 from tb.multi_cb import Contexts, again, finish, hits, run, transmission
-from tb.recovery import CTRL, DESC_ERR, ENABLE, HALTED, RECORD_ERR, RESUME, STATUS, Harness
+from tb.recovery import (CTRL, DESC_ERR, DESC_ID, ENABLE, HALTED, RECORD_ERR, RESUME, STATUS,
+                         Harness)
 
 P = 64
 BEAT = 32
 BURST = 16 * BEAT
 OKAY, EXOKAY, SLVERR, DECERR = AxiResp.OKAY, AxiResp.EXOKAY, AxiResp.SLVERR, AxiResp.DECERR
-DESC_ID = 0
 
 # tbs, bg2, zc, mod, layers, rate; one CB each, written back in four or more bursts
 SHAPES = [

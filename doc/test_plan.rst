@@ -152,6 +152,13 @@ top_axi_errors              top level at P = 64: SLVERR and DECERR on descriptor
                             traffic on other contexts, with records, STATUS, the
                             interrupt, queued retransmissions and every soft-buffer
                             region checked against the model
+top_axi_resp                top level at P = 64: OKAY, EXOKAY, SLVERR and DECERR on
+                            descriptor reads, HARQ prefetch reads, write-back,
+                            payload and record writes, on one beat, one burst or
+                            every burst, and read bursts that mix EXOKAY with an
+                            error on one beat, with records, STATUS, the
+                            interrupt, RING_HEAD, descriptor refetches and every
+                            soft-buffer region checked against the model
 top_recovery_multi_cb       under ``make perf``, top level at P = 288 with TBs of
                             three CBs: ABORT
                             while the CBs are streaming, combining, being written
@@ -378,6 +385,8 @@ HARQ-ACK, CSI part 1 and CSI part 2 in turn, one   uci_out
 RE of 16 LLRs each, with memory backpressure
 UCI regions starting 1 to 17 lines below 4 KB      uci_out
 UCI write error in each class, abort in mid-job    uci_out
+EXOKAY taken as OKAY by every requester            top_axi_resp
+An error on one beat of a read burst                top_axi_errors, top_axi_resp
 =================================================  ==============================================
 
 3.1 UCI mapping cases

@@ -6,6 +6,7 @@ import cocotb
 from cocotbext.axi import AxiResp
 
 from alm_model import record
+from alm_model.params import DESC_BYTES
 from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import burst_error, cut_payload_errors, response_error
 from tb.driver import (COMPLETED_COUNT, IRQ_DESC_ERR, IRQ_DONE, IRQ_ENABLE, IRQ_RECORD_ERR,
@@ -30,10 +31,10 @@ SHAPES = [
 # Read answers as (first byte, end byte, response) from the start of the
 # burst's data. An earlier entry wins where two hold one beat.
 DESCRIPTOR_READS = [
-    [(0, 64, OKAY)],
-    [(32, 64, EXOKAY)],
-    [(32, 64, SLVERR)],
-    [(0, 32, DECERR), (32, 64, EXOKAY)],
+    [(0, DESC_BYTES, OKAY)],
+    [(32, DESC_BYTES, EXOKAY)],
+    [(DESC_BYTES - 32, DESC_BYTES, SLVERR)],
+    [(0, 32, DECERR), (32, DESC_BYTES, EXOKAY)],
 ]
 PREFETCH_READS = [
     [(0, None, OKAY)],
@@ -122,8 +123,8 @@ async def descriptor_read_responses(dut):
         for job in (before, target):
             harness.place(job)
         jobs += [before, target]
-        entry = block.layout.ring_base + 64 * target.index
-        answer_reads(harness, entry, answers, 64, count=1)
+        entry = block.layout.ring_base + DESC_BYTES * target.index
+        answer_reads(harness, entry, answers, DESC_BYTES, count=1)
         done = block.retired
         await send(harness, [before, target])
 
@@ -135,9 +136,9 @@ async def descriptor_read_responses(dut):
         await block.wait_completed(done + 2)
         harness.memory.clear_errors()
 
-        fetches = len(harness.log.reads_of(entry, entry + 64, DESC_ID))
+        fetches = len(harness.log.reads_of(entry, entry + DESC_BYTES, DESC_ID))
         assert fetches == 1 + error, f"round {n}: descriptor fetched {fetches} times"
-        assert hits(harness, "read", entry, entry + 64), f"round {n}: no answer was given"
+        assert hits(harness, "read", entry, entry + DESC_BYTES), f"round {n}: no answer was given"
         assert await regs.read_ok(RING_HEAD) == block.tail
         status = await regs.read_ok(STATUS)
         assert status & (HALTED | DESC_ERR) == (DESC_ERR if error else 0), \

@@ -276,3 +276,35 @@ in the next table, numbered on from the second table.
      - The interface specification names the second edge after the last
        beat at the port. The RTL is unchanged.
      - top_clip_boundary
+   * - 27
+     - The UCI writer's buffer deadlocks when HARQ-ACK of more than two bits,
+       CSI part 1 and CSI part 2 share a symbol. Type B, DMRS on symbol 0
+       only, 120 REs per symbol, two layers, 256-QAM, Q'_ACK = 40,
+       Q'_CSI1 = 40 and Q'_CSI2 = 120: on symbol 1 the classes arrive in
+       turn, each RE half a beat, and after about 64 REs a 32-beat buffer
+       holds about 10.7 beats of each class, none with a whole 16-beat burst
+       and none ended. No AW can rise, and TREADY stays low for good.
+     - serious
+     - The buffer holds 64 beats as four 16-beat segments, one filling per
+       class and one more that always drains, with a 32-byte word register
+       per class so that every burst starts on a beat boundary. A segment
+       is queued when it is full, when its class ends or at a 4 KB
+       boundary.
+     - top_uci_traffic: interleaved_classes_under_backpressure; uci_out:
+       interleave_one_one_one and interleave_full_rate; uci_out checker
+       a_full_raises_aw; formal: alm_uci_out (a full buffer always holds a
+       segment on its way to W, unbounded) and alm_uci_out_progress (input
+       progress, bounded at depth 28)
+   * - 28
+     - Planning one symbol ahead leaves no planning time after a DMRS symbol
+       without data. With FH, 30 PRBs, two layers and 256-QAM, all four
+       steps divide on symbol 8 (l_ACK and l_CSI of the second hop) right
+       after the empty DMRS symbol 7, which stalls the input about 50
+       cycles, and symbol 3 about 26 more.
+     - minor
+     - The RE map plans the next symbol that carries REs while the current
+       one streams, with one divider per step, and keeps two plans queued.
+       The claim is one beat per cycle wherever the symbol before has at
+       least 64 beats.
+     - top_uci_input_stall (``make perf``, stall cycles counted at the
+       stream port); uci_map: planning_stalls

@@ -11,7 +11,9 @@ Design review record
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by reading the plan against the
-requirements. Each row gives the failing case, its severity, the fix now in
+requirements. The extension of the plan for UCI on PUSCH was reviewed in
+the same way before its design work (rows 27 and 28). Each row gives the
+failing case, its severity, the fix now in
 the specification (or the reason for none) and the test or run that covers
 it. A test named "not yet written" does not exist in the repository.
 

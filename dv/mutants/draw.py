@@ -508,11 +508,18 @@ def main():
     parser.add_argument("--root", type=Path, default=ROOT, help="tree whose rtl/ is drawn from")
     parser.add_argument("--append", metavar="UNIT:CLASS:COUNT", action="append", default=[],
                         help="add rows to an existing table instead of a full draw")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files (paths under the root)")
     parser.add_argument("--list", action="store_true", help="print the candidate counts and exit")
     args = parser.parse_args()
     root = args.root.resolve()
 
     pool = candidates(root)
+    if args.files:
+        pool = {key: entry for key, entry in pool.items() if key[0] in args.files}
+        if not pool:
+            print(f"error: no candidate line in {' '.join(args.files)}")
+            return 1
     strata = defaultdict(list)
     for (file, line), entry in sorted(pool.items()):
         strata[(entry["unit"], entry["class"])].append(f"{file}:{line}")

@@ -12,7 +12,7 @@ wall-clock time-out or a run that leaves no results is not a kill.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
-of the row's test. A survivor listed as waived (at most two), or a survivor,
+of the row's test, or if SymbiYosys proves the row's own harness in sby/. A survivor listed as waived (at most two), or a survivor,
 time-out or empty run listed as known, is reported as KNOWN and does not fail
 the run.
 """
@@ -167,14 +167,49 @@ def baseline(tests, sim, build, jobs, assert_failure):
     return outcome
 
 
+def prove_in_harness(row, folder, harness):
+    """Prove a harness's assertions on the mutated copy with SymbiYosys; (proved, detail).
+
+    The harness states the environment under which the mutant matches the
+    original, such as a protocol that eqy cannot take. Every assertion in the
+    harness text must reach the model.
+    """
+    top = re.search(r"^\s*module\s+(\w+)", harness.read_text(), re.M).group(1)
+    rtl = folder.resolve() / "rtl"
+    lists = [rtl / "alm_common.f", rtl / f"alm_{row['unit']}.f"]
+    proof = folder.resolve() / "proof"
+    if proof.exists():
+        shutil.rmtree(proof)
+    proof.mkdir(parents=True)
+    words = " ".join(f"-F {path}" for path in lists)
+    (proof / "mutant.sby").write_text(
+        "[options]\nmode prove\ndepth 6\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n"
+        f"read_slang {words} {harness} --top {top}\nprep -top {top}\n")
+    process = subprocess.run(["sby", "-f", "-d", "run", "mutant.sby"], cwd=proof,
+                             capture_output=True, text=True)
+    (proof / "sby.log").write_text(process.stdout + process.stderr)
+    expected = len(re.findall(r"\bassert\s+property\b", harness.read_text()))
+    model = proof / "run" / "model" / "design.il"
+    found = model.read_text().count('FLAVOR "assert"') if model.is_file() else 0
+    if found != expected:
+        return False, f"{found} of {expected} assertions of {harness.name} reached the model"
+    if process.returncode == 0 and "DONE (PASS" in process.stdout:
+        return True, f"SymbiYosys proved {top} by k-induction ({found} assertions, depth 6)"
+    return False, f"SymbiYosys did not prove {top} (exit {process.returncode})"
+
+
 def prove_equivalent(row, folder, jobs=1):
     """Prove the mutated design equal to the original with eqy; (proved, detail).
 
     The module of the mutated line is compared alone at the parameters of the
     row's test. A module with interface ports cannot stand alone, so it is
     compared inside eqy/<module>_flat.sv, which gives it flat ports, or else
-    inside the test's own wrapper, without the checkers.
+    inside the test's own wrapper, without the checkers. A row with a harness
+    sby/<module>_<id>_formal.sv is proved in that harness instead.
     """
+    harnesses = sorted((HERE / "sby").glob(f"*_{row['id']}_formal.sv"))
+    if harnesses:
+        return prove_in_harness(row, folder, harnesses[0])
     source = (ROOT / row["file"]).read_text()
     match = re.search(r"^\s*module\s+(\w+)", source, re.M)
     if not match:

@@ -720,9 +720,14 @@ figures.
 
 Thirty one-line faults were drawn once across the units. The line of one
 (m06) is gone, and one more fault (m31) was added by a later draw of the same
-script in the same unit and class, so 30 are kept in
+script in the same unit and class. Eight more (m32 to m39) were drawn later
+from the UCI units, two each from the UCI mapper and demultiplexer, three from
+the UCI writer and one from the UCI store, which holds no datapath line. Four
+of the eight are control logic. The 38 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
-catch each. They are deliberate test bugs. ``make mutants`` plants each one
+catch each. They are deliberate test bugs. A row whose text moved to another
+line with an RTL change keeps its fault and takes the new line number, as
+m31 did with the UCI change of the descrambler. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
 runs its unit test there after the unmutated copy has passed. A fault is
 killed when a test case fails, a bound checker's assertion fails or the
@@ -732,7 +737,11 @@ leaves no results is not a kill.
 A survivor is either proved equivalent or waived. A proof is an eqy run in
 the same ``make mutants`` run, comparing the mutated module with the
 original. A module with interface ports is compared inside a wrapper that
-only flattens its ports. At most two faults may be waived, each with a
+only flattens its ports. Where the two are equal only under a protocol of the
+unit's neighbours, the proof is instead a k-induction run of SymbiYosys on
+the mutated copy inside a harness of its own, which states that protocol as
+assumptions and asserts that the mutated registers equal the original's
+wherever they are read. At most two faults may be waived, each with a
 reason, and the reasons are kept in ``dv/mutants/dispositions.tsv``.
 
 The faults that survived the first run are listed in the next table with
@@ -757,7 +766,18 @@ m24    wider cast of the packer's   proved equivalent by eqy on the packer
 m30    divider compare shifted the  killed by rr: a row starts at a lane at
        wrong way                    or above Zc, which the row-start checker
                                     refuses
+m36    UCI writer loads the job     proved equivalent in its own harness:
+       entry in every state but     the entry is read only in JOB_SPLIT and
+       JOB_READ                     JOB_PLACE and cannot change while the
+                                    slot is live
 =====  ===========================  ==========================================
+
+The m36 harness sets up and frees slots in tag order. It assumes that setup
+writes only a slot that is not ready, which the job-control checker asserts
+in simulation, and that a slot is freed only after the UCI writer has
+reported its job, which follows from the output DMA proof that no job retires
+before its report. The proof is therefore only as strong as those two
+properties, and the first of them is checked by simulation, not proved.
 
 The rate-recovery testbench fails a case when no handshake is seen on any of
 the unit's ports for 20,000 cycles while a batch of jobs runs. The longest

@@ -125,7 +125,9 @@ def read_results(path):
     for case in tree.iter("testcase"):
         verdict = "pass"
         for child in case:
-            if child.tag in ("failure", "error"):
+            if child.tag in ("failure", "error") and child.get("type") == "RegressionTerminated":
+                verdict = "stopped"
+            elif child.tag in ("failure", "error"):
                 verdict = "fail"
             elif child.tag == "skipped" and verdict == "pass":
                 verdict = "skip"
@@ -134,8 +136,14 @@ def read_results(path):
         return False, "results file holds no test case", cases
     failed = [name for name, verdict in cases if verdict == "fail"]
     skipped = [name for name, verdict in cases if verdict == "skip"]
+    stopped = [name for name, verdict in cases if verdict == "stopped"]
     if failed:
-        return False, f"{len(failed)}/{len(cases)} cases failed: {', '.join(failed)}", cases
+        detail = f"{len(failed)}/{len(cases)} cases failed: {', '.join(failed)}"
+        if stopped:
+            detail += f" ({len(stopped)} not run after the failure limit)"
+        return False, detail, cases
+    if stopped:
+        return False, f"{len(stopped)}/{len(cases)} cases stopped with no failure before them", cases
     if skipped:
         return False, f"{len(skipped)}/{len(cases)} cases skipped: {', '.join(skipped)}", cases
     return True, f"{len(cases)} cases", cases

@@ -5,10 +5,15 @@
 """Run the mutant table against the tests.
 
 Each row is planted in its own copy of rtl/ under build/mutants/<id>/ and its
-test is run there through dv/run_tests.py. The unmutated copy runs first; a
-test that fails there judges no mutant. A mutant is killed when a test case
-fails, an assertion fails or the cycle watchdog fires. A build error, a
-wall-clock time-out or a run that leaves no results is not a kill.
+test is run there through dv/run_tests.py. The unmutated copy runs beside
+them, and a test that fails there judges no mutant. A mutant is killed when a
+test case fails, an assertion fails or the cycle watchdog fires. A build error,
+a wall-clock time-out or a run that leaves no results is not a kill. A mutant's
+run stops at its first failing case, and a survivor runs every case.
+
+The longest runs start first, as the seconds of the last results table give
+them (a test's longest mutant for its unmutated run), and the test's time limit
+stands in for a row or test that the table lacks.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
@@ -24,7 +29,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -33,6 +38,7 @@ RUNNER = ROOT / "dv" / "run_tests.py"
 COLUMNS = ("id", "file", "line", "old", "new", "unit", "class", "test")
 RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
 STARTED = "cocotb.regression"
+DEFAULT_TIMEOUT_S = 600
 
 
 # -----------------------------------------------------------------------------
@@ -76,6 +82,26 @@ def read_units(path):
             if line.split("#", 1)[0].strip()]
 
 
+def read_seconds(path):
+    """id -> seconds of each row in an earlier results table."""
+    found = {}
+    if not path.is_file():
+        return found
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 5 or not fields[4].isdigit():
+            continue
+        found[fields[0]] = int(fields[4])
+    return found
+
+
+def time_limit(test):
+    config = ROOT / "dv" / "tests" / test / "test.cfg"
+    text = config.read_text() if config.is_file() else ""
+    found = re.search(r"^\s*TIMEOUT_S\s*=\s*(\d+)", text, re.M)
+    return int(found.group(1)) if found else DEFAULT_TIMEOUT_S
+
+
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
@@ -99,19 +125,23 @@ def plant(row, folder):
     return True
 
 
-def run_test(test, rtl, folder, sim, assert_failure=None):
+def run_test(test, rtl, folder, sim, assert_failure=None, first_failure=False):
     """Run one test folder against the copy rtl; return (verdict, detail, seconds).
 
     A run stopped by the wall clock or ended without results still counts as
-    failed if the simulator's log shows a failed assertion before that.
+    failed if the simulator's log shows a failed assertion before that. With
+    first_failure the run ends at the first failing case.
     """
     folder.mkdir(parents=True, exist_ok=True)
     build = folder / "tests"
+    env = dict(os.environ)
+    if first_failure:
+        env["COCOTB_MAX_FAILURES"] = "1"
     start = time.monotonic()
     process = subprocess.run(
         [sys.executable, str(RUNNER), "--sim", sim, "--build", str(build), "-j", "1",
          "--rtl-root", str(rtl), test],
-        capture_output=True, text=True)
+        capture_output=True, text=True, env=env)
     seconds = time.monotonic() - start
     (folder / "run.log").write_text(process.stdout + process.stderr)
 
@@ -149,22 +179,13 @@ def run_test(test, rtl, folder, sim, assert_failure=None):
     return "pass", verdicts[0][1], seconds
 
 
-def baseline(tests, sim, build, jobs, assert_failure):
-    """Run each test on an unmutated copy; return test -> (ok, detail)."""
+def baseline(test, sim, build, assert_failure):
+    """Run one test on the unmutated copy; return (ok, detail)."""
     folder = build / "base"
-    copy_rtl(folder)
-    known = [t for t in tests if (ROOT / "dv" / "tests" / t / "test.cfg").is_file()]
-    outcome = {t: (False, "no such test") for t in tests if t not in known}
-    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        futures = [(test, pool.submit(run_test, test, folder / "rtl", folder / test, sim,
-                                            assert_failure)) for test in known]
-        for test, future in futures:
-            verdict, detail, seconds = future.result()
-            outcome[test] = (verdict == "pass", f"{verdict}: {detail}")
-    for test in tests:
-        ok, detail = outcome[test]
-        print(f"{'BASE' if ok else 'FAIL':11s} {test:24s} unmutated {detail}", flush=True)
-    return outcome
+    if not (ROOT / "dv" / "tests" / test / "test.cfg").is_file():
+        return False, "no such test"
+    verdict, detail, _ = run_test(test, folder / "rtl", folder / test, sim, assert_failure)
+    return verdict == "pass", f"{verdict}: {detail}"
 
 
 def prove_equivalent(row, folder, jobs=1):
@@ -224,16 +245,19 @@ def prove_equivalent(row, folder, jobs=1):
     return False, f"eqy did not prove {top} equal (exit {process.returncode})"
 
 
-def run_mutant(row, sim, build, base, assert_failure):
+def run_mutant(row, sim, build, assert_failure, disposition):
+    """Plant and run one row; a survivor listed as equivalent is proved at once."""
     folder = build / row["id"]
-    ok, detail = base.get(row["test"], (False, "no such test"))
-    if not ok:
-        return "not run", f"test {row['test']} fails unmutated ({detail})", 0.0
     copy_rtl(folder)
     if not plant(row, folder):
         return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
-    verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim, assert_failure)
+    verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim, assert_failure,
+                                        first_failure=True)
     result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
+    if result == "survived" and disposition and disposition[0] == "equivalent":
+        proved, proof = prove_equivalent(row, folder)
+        result = "equivalent" if proved else "survived"
+        detail = f"{proof}: {disposition[1]}"
     return result, detail, seconds
 
 
@@ -254,6 +278,8 @@ def main():
                         help="text by which the simulator's log marks a failed assertion")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--results", type=Path, help="results table to write")
+    parser.add_argument("--times", type=Path, default=HERE / "results.tsv",
+                        help="earlier results table whose seconds order the runs")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
 
@@ -286,37 +312,72 @@ def main():
         return 0
 
     args.build.mkdir(parents=True, exist_ok=True)
-    base = baseline(sorted({row["test"] for row in rows}), args.sim, args.build, args.jobs,
-                    args.assert_failure)
+    copy_rtl(args.build / "base")
+    tests = sorted({row["test"] for row in rows})
+    recorded = read_seconds(args.times)
+    longest = {}
+    for row in rows:
+        if row["id"] in recorded:
+            longest[row["test"]] = max(longest.get(row["test"], 0), recorded[row["id"]])
+    test_seconds = {test: longest.get(test, time_limit(test)) for test in tests}
 
+    # Longest first
+    work = [(test_seconds[test], "base", test) for test in tests]
+    work += [(recorded.get(row["id"], test_seconds[row["test"]]), "mutant", row) for row in rows]
+    work.sort(key=lambda item: -item[0])
+
+    base = {}
+    outcomes = {}
     passed = failed = known = 0
-    records = []
+    records = {}
+
+    def report(row):
+        nonlocal passed, failed, known
+        result, detail, seconds = outcomes[row["id"]]
+        ok, base_detail = base[row["test"]]
+        disposition = dispositions.get(row["id"])
+        if not ok and result != "line gone":
+            result, detail = "not run", f"test {row['test']} fails unmutated ({base_detail})"
+        if result in ("killed", "equivalent"):
+            status = "PASS"
+            passed += 1
+        elif disposition and (result == "survived" and disposition[0] == "waived"
+                              or result in ("survived", "time-out", "no result")
+                              and disposition[0] == "known"):
+            status = "KNOWN"
+            known += 1
+            detail = f"{disposition[0]}: {disposition[1]}"
+        else:
+            status = "FAIL"
+            failed += 1
+        place = f"{row['file']}:{row['line']}"
+        print(f"{status:11s} {row['id']:4s} {result:11s} {row['unit']:6s} {row['class']:8s} "
+              f"{seconds:7.1f} s  {place}  {detail}", flush=True)
+        records[row["id"]] = (row["id"], row["unit"], row["test"], result, f"{seconds:.0f}", detail)
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(row, pool.submit(run_mutant, row, args.sim, args.build, base, args.assert_failure))
-                   for row in rows]
-        for row, future in futures:
-            result, detail, seconds = future.result()
-            disposition = dispositions.get(row["id"])
-            if result == "survived" and disposition and disposition[0] == "equivalent":
-                proved, proof = prove_equivalent(row, args.build / row["id"], args.jobs)
-                result = "equivalent" if proved else "survived"
-                detail = f"{proof}: {disposition[1]}"
-            if result in ("killed", "equivalent"):
-                status = "PASS"
-                passed += 1
-            elif disposition and (result == "survived" and disposition[0] == "waived"
-                                  or result in ("survived", "time-out", "no result")
-                                  and disposition[0] == "known"):
-                status = "KNOWN"
-                known += 1
-                detail = f"{disposition[0]}: {disposition[1]}"
+        futures = {}
+        for _, kind, item in work:
+            if kind == "base":
+                future = pool.submit(baseline, item, args.sim, args.build, args.assert_failure)
             else:
-                status = "FAIL"
-                failed += 1
-            place = f"{row['file']}:{row['line']}"
-            print(f"{status:11s} {row['id']:4s} {result:11s} {row['unit']:6s} {row['class']:8s} "
-                  f"{seconds:7.1f} s  {place}  {detail}", flush=True)
-            records.append((row["id"], row["unit"], row["test"], result, f"{seconds:.0f}", detail))
+                future = pool.submit(run_mutant, item, args.sim, args.build, args.assert_failure,
+                                     dispositions.get(item["id"]))
+            futures[future] = (kind, item)
+        waiting = []
+        for future in as_completed(futures):
+            kind, item = futures[future]
+            if kind == "base":
+                base[item] = future.result()
+                ok, detail = base[item]
+                print(f"{'BASE' if ok else 'FAIL':11s} {item:24s} unmutated {detail}", flush=True)
+            else:
+                outcomes[item["id"]] = future.result()
+                waiting.append(item)
+            for row in [row for row in waiting if row["test"] in base]:
+                waiting.remove(row)
+                report(row)
+    records = [records[row["id"]] for row in rows]
 
     if args.results:
         args.results.parent.mkdir(parents=True, exist_ok=True)

@@ -11,9 +11,9 @@ test case fails, an assertion fails or the cycle watchdog fires. A build error,
 a wall-clock time-out or a run that leaves no results is not a kill. A mutant's
 run stops at its first failing case, and a survivor runs every case.
 
-The longest runs start first, as the seconds of the last results table give
-them (a test's longest mutant for its unmutated run), and the test's time limit
-stands in for a row or test that the table lacks.
+The unmutated runs start first, longest time limit first, and then the
+mutants in order of their seconds in the last results table, with the test's
+time limit standing in for a row that the table lacks.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
@@ -315,16 +315,12 @@ def main():
     copy_rtl(args.build / "base")
     tests = sorted({row["test"] for row in rows})
     recorded = read_seconds(args.times)
-    longest = {}
-    for row in rows:
-        if row["id"] in recorded:
-            longest[row["test"]] = max(longest.get(row["test"], 0), recorded[row["id"]])
-    test_seconds = {test: longest.get(test, time_limit(test)) for test in tests}
 
-    # Longest first
-    work = [(test_seconds[test], "base", test) for test in tests]
-    work += [(recorded.get(row["id"], test_seconds[row["test"]]), "mutant", row) for row in rows]
-    work.sort(key=lambda item: -item[0])
+    # The seconds of a killed mutant say little about its unmutated test, so
+    # the unmutated runs go first whatever the table says.
+    work = sorted(((time_limit(test), "base", test) for test in tests), key=lambda item: -item[0])
+    work += sorted(((recorded.get(row["id"], time_limit(row["test"])), "mutant", row) for row in rows),
+                   key=lambda item: -item[0])
 
     base = {}
     outcomes = {}

@@ -12,20 +12,28 @@ case and no failure or error, and the command exited 0 within its time limit.
 
 With --model-cache the command is first called once per distinct build with
 ALM_BUILD_ONLY=1, and every run finds its model in that folder through
-ALM_MODEL_CACHE, so runs of one build share one model. --build-only stops
-after those builds. The wall and CPU time of every run are written to
-times.tsv in the build folder, and their totals end the listing.
+ALM_MODEL_CACHE, so runs of one build share one model. A run starts as soon as
+its own model is built. --build-only stops after those builds. The wall and CPU
+time of every run are written to times.tsv in the build folder, and their
+totals end the listing.
+
+Runs with the longest time limit start first, and among equal limits the
+top-level runs at the largest P. A build takes two of the -j cores.
 """
 
 import argparse
+import heapq
+import itertools
 import os
+import queue
+import re
 import shlex
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -35,6 +43,7 @@ KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS",
         "SUITE"}
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 1800
+BUILD_CORES = 2
 
 
 class ConfigError(Exception):
@@ -108,6 +117,77 @@ def expand(folder, config):
         run_name = folder.name if len(seeds) == 1 else f"{folder.name}.{seed}"
         tests.append(Test(folder.name, folder, config, seed, run_name))
     return tests
+
+
+def time_limit(test):
+    return float(test.config.get("TIMEOUT_S", DEFAULT_TIMEOUT_S))
+
+
+def design_size(test):
+    """P of a top-level build (384 unless defined), 0 for a unit."""
+    if test.config["TOP"] != "alm_top":
+        return 0
+    found = re.search(r"\bALM_P=(\d+)", test.config.get("DEFINES", ""))
+    return int(found.group(1)) if found else 384
+
+
+def longest_first(tests):
+    return sorted(tests, key=lambda t: (-time_limit(t), -design_size(t), t.run_name))
+
+
+# Scheduling
+
+
+class Cores:
+    """Starts queued work in rank order while its cores are free.
+
+    Work that does not fit waits at the head of the queue, so a build is never
+    passed over by runs that fill each core as it frees.
+    """
+
+    def __init__(self, count):
+        self.count = max(1, count)
+        self.free = self.count
+        self.queue = []
+        self.order = itertools.count()
+        self.added = 0
+        self.finished = queue.Queue()
+        self.lock = threading.Lock()
+
+    def add(self, rank, cores, action, tag):
+        with self.lock:
+            heapq.heappush(self.queue, (rank, next(self.order), min(cores, self.count), action, tag))
+            self.added += 1
+            self._start()
+
+    def _start(self):
+        while self.queue and self.queue[0][2] <= self.free:
+            _, _, cores, action, tag = heapq.heappop(self.queue)
+            self.free -= cores
+            threading.Thread(target=self._run, args=(cores, action, tag), daemon=True).start()
+
+    def _run(self, cores, action, tag):
+        try:
+            result = action()
+        except BaseException as error:  # noqa: BLE001
+            result = error
+        with self.lock:
+            self.free += cores
+            self._start()
+        self.finished.put((tag, result))
+
+    def results(self):
+        """Yield (tag, result) as work finishes, including work added meanwhile."""
+        taken = 0
+        while True:
+            with self.lock:
+                if taken == self.added:
+                    return
+            tag, result = self.finished.get()
+            taken += 1
+            if isinstance(result, BaseException):
+                raise result
+            yield tag, result
 
 
 # Results
@@ -215,40 +295,39 @@ def build_key(test):
     return tuple(test.config.get(k, "") for k in ("TOP", "FILELISTS", "DEFINES", "PARAMS"))
 
 
-def build_models(tests, command, build_root, cache, jobs, rtl_root=None):
-    """Build each distinct model once; return (build key -> error or None, CPU seconds)."""
+def build_order(tests):
+    """The first run of each distinct build, largest top first, then by the longest run."""
     firsts = {}
     for test in tests:
         firsts.setdefault(build_key(test), test)
-    # The largest builds go first so that they do not finish last
-    order = sorted(firsts.values(), key=lambda t: t.config["TOP"] != "alm_top")
-    extra = dict(ALM_MODEL_CACHE=str(cache), ALM_BUILD_ONLY="1", ALM_BUILD_JOBS="2")
+    limit = {}
+    for test in tests:
+        limit[build_key(test)] = max(limit.get(build_key(test), 0), time_limit(test))
+    return sorted(firsts.values(), key=lambda t: (-design_size(t), -limit[build_key(t)], t.name))
 
-    def build_one(test):
-        folder = build_root / "builds" / test.name
-        folder.mkdir(parents=True, exist_ok=True)
-        env = test_env(test, rtl_root)
-        env.update(extra)
-        start = time.monotonic()
-        with open(folder / "build.log", "w") as log:
-            process = subprocess.Popen(command, cwd=folder, env=env, stdout=log,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
-            finished = wait_timed(process, BUILD_TIMEOUT_S)
-            if finished is None:
-                os.killpg(process.pid, signal.SIGKILL)
-                finished = wait_timed(process, 60) or (-9, 0.0)
-                error = f"build time-out after {BUILD_TIMEOUT_S} s"
-            else:
-                error = None if finished[0] == 0 else f"build failed ({finished[0]})"
-        seconds = time.monotonic() - start
-        status = "built" if error is None else "BUILD FAIL"
-        print(f"{status:11s} {test.name:32s} {seconds:7.1f} s {finished[1]:7.1f} s cpu  "
-              f"log: {folder / 'build.log'}", flush=True)
-        return build_key(test), error, finished[1]
 
-    with ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        outcome = list(pool.map(build_one, order))
-    return {key: error for key, error, _ in outcome}, sum(cpu for _, _, cpu in outcome)
+def build_one(test, command, build_root, cache, rtl_root=None):
+    """Build one model in the cache; return (error or None, CPU seconds)."""
+    folder = build_root / "builds" / test.name
+    folder.mkdir(parents=True, exist_ok=True)
+    env = test_env(test, rtl_root)
+    env.update(ALM_MODEL_CACHE=str(cache), ALM_BUILD_ONLY="1", ALM_BUILD_JOBS=str(BUILD_CORES))
+    start = time.monotonic()
+    with open(folder / "build.log", "w") as log:
+        process = subprocess.Popen(command, cwd=folder, env=env, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        finished = wait_timed(process, BUILD_TIMEOUT_S)
+        if finished is None:
+            os.killpg(process.pid, signal.SIGKILL)
+            finished = wait_timed(process, 60) or (-9, 0.0)
+            error = f"build time-out after {BUILD_TIMEOUT_S} s"
+        else:
+            error = None if finished[0] == 0 else f"build failed ({finished[0]})"
+    seconds = time.monotonic() - start
+    status = "built" if error is None else "BUILD FAIL"
+    print(f"{status:11s} {test.name:32s} {seconds:7.1f} s {finished[1]:7.1f} s cpu  "
+          f"log: {folder / 'build.log'}", flush=True)
+    return error, finished[1]
 
 
 def main():
@@ -306,57 +385,79 @@ def main():
     start = time.monotonic()
     cpu_total = 0.0
     extra_env = {}
-    build_errors = {}
+    cores = Cores(args.jobs)
+    runs = longest_first(tests)
+    rank = {test.run_name: number for number, test in enumerate(runs)}
+    waiting = {}
     if args.model_cache:
         cache = args.model_cache.resolve()
         cache.mkdir(parents=True, exist_ok=True)
         extra_env["ALM_MODEL_CACHE"] = str(cache)
-        build_errors, build_cpu = build_models(tests, command, build_root, cache, args.jobs, rtl_root)
-        cpu_total += build_cpu
-        if args.build_only:
-            broken = sum(1 for error in build_errors.values() if error)
-            print(f"time: {time.monotonic() - start:.0f} s wall, {cpu_total:.0f} s cpu, {args.jobs} jobs, "
-                  f"{len(build_errors)} builds")
-            print(f"{len(build_errors) - broken} passed, {broken} failed")
-            return 1 if broken else 0
+        for number, first in enumerate(build_order(tests)):
+            cores.add((0, number), BUILD_CORES,
+                      lambda first=first: build_one(first, command, build_root, cache, rtl_root),
+                      ("build", build_key(first)))
+        for test in runs:
+            waiting.setdefault(build_key(test), []).append(test)
+    else:
+        for test in runs:
+            cores.add((1, rank[test.run_name]), 1,
+                      lambda test=test: run_one(test, command, build_root, rtl_root, extra_env),
+                      ("run", test))
 
-    timings = ["run\tstatus\twall_s\tcpu_s"]
+    timings = {}
+    builds = broken = 0
+    for (kind, item), outcome in cores.results():
+        if kind == "build":
+            error, cpu = outcome
+            cpu_total += cpu
+            builds += 1
+            broken += error is not None
+            if args.build_only:
+                continue
+            for test in waiting.pop(item):
+                if error:
+                    result = Result(test, False, f"not run: {error}", 0.0)
+                    cores.add((1, rank[test.run_name]), 0, lambda result=result: result, ("run", test))
+                else:
+                    cores.add((1, rank[test.run_name]), 1,
+                              lambda test=test: run_one(test, command, build_root, rtl_root, extra_env),
+                              ("run", test))
+            continue
+        result = outcome
+        cpu_total += result.cpu
+        known = result.test.config.get("KNOWN_ISSUE")
+        if result.passed and known:
+            status = "KNOWN PASS"
+            known_passed += 1
+            passed += 1
+        elif result.passed:
+            status = "PASS"
+            passed += 1
+        elif known:
+            status = "KNOWN ISSUE"
+            known_failed += 1
+        else:
+            status = "FAIL"
+            failed += 1
+        note = ""
+        if status == "KNOWN PASS":
+            note = f"  [known issue now passes: {known}]"
+        elif known:
+            note = f"  [known issue: {known}]"
+        print(f"{status:11s} {result.test.run_name:32s} {result.seconds:7.1f} s  {result.detail}{note}",
+              flush=True)
+        timings[result.test.run_name] = (f"{result.test.run_name}\t{status}\t{result.seconds:.1f}\t"
+                                         f"{result.cpu:.1f}")
+        if status == "FAIL":
+            print(f"{'':11s} log: {build_root / result.test.run_name / 'sim.log'}")
 
-    def run_or_skip(test):
-        error = build_errors.get(build_key(test))
-        if error:
-            return Result(test, False, f"not run: {error}", 0.0)
-        return run_one(test, command, build_root, rtl_root, extra_env)
-
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_or_skip, t) for t in tests]
-        for future in futures:
-            result = future.result()
-            cpu_total += result.cpu
-            known = result.test.config.get("KNOWN_ISSUE")
-            if result.passed and known:
-                status = "KNOWN PASS"
-                known_passed += 1
-                passed += 1
-            elif result.passed:
-                status = "PASS"
-                passed += 1
-            elif known:
-                status = "KNOWN ISSUE"
-                known_failed += 1
-            else:
-                status = "FAIL"
-                failed += 1
-            note = ""
-            if status == "KNOWN PASS":
-                note = f"  [known issue now passes: {known}]"
-            elif known:
-                note = f"  [known issue: {known}]"
-            print(f"{status:11s} {result.test.run_name:32s} {result.seconds:7.1f} s  {result.detail}{note}",
-                  flush=True)
-            timings.append(f"{result.test.run_name}\t{status}\t{result.seconds:.1f}\t{result.cpu:.1f}")
-            if status == "FAIL":
-                print(f"{'':11s} log: {build_root / result.test.run_name / 'sim.log'}")
+    if args.build_only:
+        print(f"time: {time.monotonic() - start:.0f} s wall, {cpu_total:.0f} s cpu, {args.jobs} jobs, "
+              f"{builds} builds")
+        print(f"{builds - broken} passed, {broken} failed")
+        return 1 if broken else 0
+    timings = ["run\tstatus\twall_s\tcpu_s"] + [timings[name] for name in sorted(timings)]
 
     build_root.mkdir(parents=True, exist_ok=True)
     (build_root / "times.tsv").write_text("\n".join(timings) + "\n")

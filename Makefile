@@ -146,12 +146,15 @@ formal:
 # Mutants
 # =============================================================================
 
-# Only the units listed in ci_units.txt run; a unit joins once its own tests pass
+# Only the units listed in ci_units.txt run; a unit joins once its own tests pass.
+# M runs the named rows alone (make mutants M="m16 m20").
+M ?=
+
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units-file dv/mutants/ci_units.txt --sim "$(SIM_CMD)" \
 	  --assert-failure "$(SIM_ASSERT_FAIL)" --build $(BUILD)/mutants \
-	  --results $(BUILD)/mutants/results.tsv -j $(JOBS)
+	  --results $(BUILD)/mutants/results.tsv -j $(JOBS) $(M)
 
 # =============================================================================
 # Synthesis and models

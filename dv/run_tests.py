@@ -17,8 +17,10 @@ its own model is built. --build-only stops after those builds. The wall and CPU
 time of every run are written to times.tsv in the build folder, and their
 totals end the listing.
 
-Runs with the longest time limit start first, and among equal limits the
-top-level runs at the largest P. A build takes two of the -j cores.
+Runs with the longest time limit start first. Among equal limits the unit
+runs go first, since most top-level folders keep a common limit whatever
+their length, and then the top-level runs at the largest P. A build takes two
+of the -j cores.
 """
 
 import argparse
@@ -132,7 +134,7 @@ def design_size(test):
 
 
 def longest_first(tests):
-    return sorted(tests, key=lambda t: (-time_limit(t), -design_size(t), t.run_name))
+    return sorted(tests, key=lambda t: (-time_limit(t), design_size(t) > 0, -design_size(t), t.run_name))
 
 
 # Scheduling

@@ -346,7 +346,7 @@ def main():
     parser.add_argument("--rtl-root", type=Path,
                         help="take the file lists under rtl/ from this copy of rtl/")
     parser.add_argument("--model-cache", type=Path,
-                        help="build each distinct model once in this folder, ahead of the runs")
+                        help="build each distinct model once in this folder, before the runs that use it")
     parser.add_argument("--build-only", action="store_true",
                         help="with --model-cache, build the models and run no test")
     args = parser.parse_args()

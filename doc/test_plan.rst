@@ -701,10 +701,11 @@ grew from 3,709 to 4,274 s with the new top-level folders of this release
 ``top_max_repetition``, ``top_abort_same_index``, ``top_w1c_race`` and
 ``top_et_bad_crc``) and the longer job-control bench. The mutant step grew
 from 1,999 to 3,062 s, most of it in the four decoder mutants (m16, m17,
-m18 and m20), whose runs took about twice their earlier time. The cause was
-not investigated. The folders at P = 288 and P = 320 run in the test step
-only (section 4), and the three-CB recovery runs, the random runs at P = 96
-and the full-size decoder unit run are in the perf suite.
+m18 and m20), whose runs took about twice their earlier time. Section 8.5
+gives the cause and the changes made to the runners since this run. The
+folders at P = 288 and P = 320 run in the test step only (section 4), and
+the three-CB recovery runs, the random runs at P = 96 and the full-size
+decoder unit run are in the perf suite.
 
 8.2 Hangs
 ---------
@@ -863,3 +864,132 @@ Folder                Pair 1    Pair 2    Pair 3
 Each cell gives seconds before and after the change. The saving is within
 the spread of single runs, so it is not counted in the estimate of section
 8.1.
+
+8.5 Scheduling
+--------------
+
+After the run of section 8.1 the runners and ``.ci/run`` were changed to
+keep every core busy and to end a killed mutant's run early. The runs,
+seeds, cases and checks are the same, and the coverage step measures the
+same runs. The changes are listed in the next table.
+
+=================  ===========================================================
+Target             Change
+=================  ===========================================================
+``make test``,     Runs start in order of their time limit (``TIMEOUT_S``),
+``make coverage``  longest first. Among equal limits the unit runs go
+                   first, then the top-level runs at the largest P. Results
+                   are printed as runs end.
+``make coverage``  A run starts as soon as its own model is built. Builds
+                   take two cores each and go ahead of the runs, the top at
+                   P = 384 first.
+``make mutants``   A mutant's run stops at its first failing case. A
+                   survivor runs every case.
+``make mutants``   The unmutated runs and the mutants share one pool. The
+                   unmutated runs start first, and a mutant is judged once
+                   the unmutated run of its test has passed. The mutants
+                   start in order of their seconds in the last results
+                   table, and a survivor's equivalence proof runs in the
+                   pool on one core.
+``.ci/run``        Lint, elab, model and formal run one after another beside
+                   the test step, and their reports follow those of the long
+                   steps. Every step is still timed alone, and the closing
+                   time line gives the elapsed time of the whole run.
+=================  ===========================================================
+
+A mutant's test runs with cocotb's failure limit set to one case
+(``COCOTB_MAX_FAILURES``), and the runner reports the cases left out as not
+run after the failure limit. No verdict changes. cocotb seeds each case from
+its own name and the run's seed, so the cases before the first failure run
+as they do in a whole run, and one failing case is a kill either way.
+
+The decoder mutants were slow because each of them ran the whole ldpc test.
+The decoder testbench collects its errors and fails a case only at the
+case's end, and every later case still ran after the first had failed. Run
+by the old runner with two jobs, m16 and m20 took 283 s and 245 s of CPU and
+the unmutated test 264 s, so the mutants do not slow the test. Neither the ldpc
+testbench nor the decoder RTL changed between the two CI runs that section
+8.1 compares. The seconds of every unit's mutants grew by a similar factor
+(1.75 summed over all rows, 1.9 for m26 in the rate recovery), so the
+doubling is not the decoder's own. Its cause was not found. m20 fails only
+the ninth of the ten cases and m18 the second and longest, so both still
+take most of a whole run.
+
+The paired measurements are given in the next table. Each pair was run one
+after the other with two jobs on the shared eight-core machine while other
+work loaded it, so wall times are inflated and only the two figures of one
+row compare.
+
+==============================================  ==========  ==========
+Measurement                                     Before      After
+==============================================  ==========  ==========
+``make mutants M="m16 m20"``, wall              549 s       286 s
+``make mutants M="m16 m20"``, CPU               793 s       544 s
+``make coverage`` on eleven unit folders, wall  177.5 s     175.1 s
+``make coverage`` on eleven unit folders, CPU   312 s       314 s
+==============================================  ==========  ==========
+
+The whole ``make mutants`` was run once after the change, with two jobs,
+in 815 s of wall time and 1,548 s of CPU. It was not run before the change
+on this machine. Counting each mutant that the change stops early at the
+CPU of its unmutated test in the same run, the run before the change is
+estimated at 2,490 s of CPU, so the change saves about 38 % of the step's
+CPU. The whole run gave the outcomes of section 6: 26 kills, the two
+proofs of equivalence and the two waived survivors. Its longest runs were
+the unmutated ldpc test (251 s), m20 (248 s), m18 (190 s) and the unmutated
+rate-recovery and descrambler tests (140 s and 130 s). The descrambler's
+unmutated run started last in it, ordered by its five-second mutant, so the
+unmutated runs were then moved ahead of every mutant. With that order the
+whole run took 830 s of wall time and 1,597 s of CPU, the same within the
+load, and every row had the outcome of the committed results table. The eqy
+proof of m24 took 97 s on one core. The coverage reports of the eleven
+folders were identical before and after, hit counts included. With two jobs
+a build takes both cores, so that subset shows no gain. A run's own check of
+its shared model, a Verilator call that finds nothing to rebuild, took
+0.007 s.
+
+Python and cocotb start in about 1 s of CPU for each run (an import of
+cocotb, cocotbext-axi, NumPy and py3gpp took 1.05 s), which is about 1 % of
+the test step over its 56 runs, so start-up was left as it is. The test
+step runs nothing twice. The unmutated runs of ``make mutants`` repeat ten
+unit tests of the test step (655 s of CPU in the run above), and were kept
+so that ``make mutants`` judges its mutants on its own.
+
+In the run of section 8.1 lint, elab, model and formal took 363 s of wall
+time and 393 s of CPU one after another, most of it formal on one core.
+Beside the test step they add their CPU to that step, about 50 s on eight
+cores. The new ``.ci/run`` was checked with make, apt-get and pip replaced
+by stand-ins that sleep, use CPU or fail. The whole ``.ci/run`` was not run
+on the shared machine.
+
+The gain of the new order on eight cores was estimated by a list schedule
+of measured CPU seconds, since the shared machine could not give eight
+free cores. The seconds of the test step come from one whole ``make test``
+with the new runner and two jobs, in which all 56 runs passed in 2,535 s of
+wall time and 5,133 s of CPU, about a fifth more than the CI run of section
+8.1. The mutant step uses the per-run CPU of the whole ``make mutants``
+above, with each stopped mutant counted at its unmutated test's CPU for the
+old runner. The coverage step uses the build CPU of section 8.4 and the
+test step's seconds scaled by 0.88, the ratio of run CPU under Verilator to
+run CPU in the simulator that the CI run of section 8.1 gives once the
+builds are taken off, so its figures are the roughest. A build is counted
+at half its CPU on its two cores. The results are given in the next table.
+
+=========  ===========  ===========  ===========  ===========
+Step       Old order,   New order,   Old order,   New order,
+           8 cores      8 cores      2 cores      2 cores
+=========  ===========  ===========  ===========  ===========
+test       861 s        760 s        2,622 s      2,574 s
+coverage   580 s        558 s        1,936 s      1,897 s
+mutants    540 s        279 s        1,225 s      768 s
+=========  ===========  ===========  ===========  ===========
+
+On eight cores the test step is then bound by its longest runs and by the
+late start of the rate-recovery unit run, whose limit is 400 s. Scaled to
+the run of section 8.1, the test step would take about 626 s, the coverage
+step 534 s and the mutant step 428 s, and the short steps would add about
+50 s to the test step, so the whole run would take about 1,640 s (27
+minutes) against 2,465 s. On two cores the steps are bound by their CPU.
+The mutant step's CPU falls by about 38 %, from 3,062 s to about 1,900 s,
+which brings the two-core estimate of section 8.1 from 92 to about 83
+minutes. These are estimates until the next whole CI run measures them.

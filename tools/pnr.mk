@@ -7,7 +7,7 @@
 # top-level instances without u_, or their sub-units where the whole unit is
 # too large for one layout. A unit may take its own P by PNR_P_<unit>.
 PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
-PNR_UNITS       ?= axi_rd_mux axi_wr_mux layer_demap cb_split descrambler soft_demap \
+PNR_UNITS       ?= axi_rd_mux axi_wr_mux layer_demap cb_split descrambler uci_demux soft_demap \
                    crc_deseg out_dma uci_out regs desc_fetch job_setup harq_table job_slots \
                    rr_row_start rr_row rr_bank rr_input cb_buffer harq_mgr ldpc_seq ldpc_dp
 PNR_P           ?= 64

@@ -10,9 +10,9 @@
 # and an empty PNR_GATE_P leaves out the gate-level run. The default list
 # starts with the largest builds, so that a parallel run ends sooner.
 PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
-PNR_UNITS       ?= ldpc_dp job_slots out_dma crc_deseg soft_demap harq_table harq_mgr cb_buffer \
-                   ldpc_seq descrambler uci_out job_setup rr_row rr_bank cb_split desc_fetch \
-                   axi_rd_mux rr_input layer_demap rr_row_start regs axi_wr_mux
+PNR_UNITS       ?= ldpc_dp job_slots out_dma crc_deseg soft_demap uci_store harq_table harq_mgr \
+                   cb_buffer ldpc_seq descrambler uci_out job_setup uci_map rr_row rr_bank cb_split \
+                   desc_fetch axi_rd_mux rr_input uci_demux layer_demap rr_row_start regs axi_wr_mux
 PNR_P           ?= 64
 PNR_P_ldpc_dp   ?= 32
 PNR_CORES       ?= 2

@@ -254,14 +254,6 @@ def classify(section):
     return np.array(classes, dtype=np.int64), np.array(punct, dtype=np.int64)
 
 
-def class_res(classes, punct):
-    """RE indices of each class's sequence; a punctured RE is in ACK and in its own class."""
-    out = {ACK: np.flatnonzero((classes == ACK) | (punct == 1))}
-    for cls in (SCH, CSI1, CSI2):
-        out[cls] = np.flatnonzero(classes == cls)
-    return out
-
-
 # =============================================================================
 # UCI buffer (Interface specification, section 6.9)
 # =============================================================================
@@ -619,6 +611,33 @@ class StreamStalls:
                 self.open[4].append(self.open[3])
 
 
+def stall_summary(where, per_symbol=None):
+    """Stall cycles grouped by the beat count before them, as "beat x cycles" text.
+
+    With per_symbol, the packet's symbol start beats, each group also names
+    its symbol.
+    """
+    counts = {}
+    for beat in where:
+        counts[beat] = counts.get(beat, 0) + 1
+    parts = []
+    for beat in sorted(counts):
+        label = f"{beat}x{counts[beat]}"
+        if per_symbol:
+            symbol = max(l for l, start in enumerate(per_symbol) if start <= beat)
+            label += f" (symbol {symbol})"
+        parts.append(label)
+    return ", ".join(parts)
+
+
+def write_backpressure(memory, probability, salt):
+    """Random stalls on AW, W and B only, each from its own seed."""
+    from .axi import random_pauses
+    channels = (memory.write_if.aw_channel, memory.write_if.w_channel, memory.write_if.b_channel)
+    for index, channel in enumerate(channels):
+        channel.set_pause_generator(random_pauses(probability, salt + index))
+
+
 # =============================================================================
 # Burst checks (Interface specification, section 6.9)
 # =============================================================================
@@ -778,12 +797,8 @@ def expected_regions(job):
     return {region.cls: region.data for region in job.result.uci_regions}
 
 
-def region_errors(block, job, kept=None):
-    """A job's UCI buffer against the model, with the guard in the gaps and after it.
-
-    kept maps a class to the byte offsets that may still hold the guard (after
-    an abort or a write error); every other byte must be the model's.
-    """
+def region_errors(block, job):
+    """A job's UCI buffer against the model, with the guard in the gaps and after it."""
     errors = []
     section = Section.from_descriptor(job.desc.pack())
     if "section" not in job.extra:
@@ -804,9 +819,7 @@ def region_errors(block, job, kept=None):
             errors.append(f"{CLASS_NAMES[cls]}: model gives {len(expected)} bytes, "
                           f"section gives {length}")
             continue
-        allowed = (kept or {}).get(cls, ())
-        wrong = [n for n in range(length) if seen[n] != expected[n]
-                 and not (n in allowed and seen[n] == UCI_GUARD)]
+        wrong = [n for n in range(length) if seen[n] != expected[n]]
         if wrong:
             n = wrong[0]
             errors.append(f"{CLASS_NAMES[cls]} region differs at byte {n} of {length} "
@@ -913,6 +926,23 @@ def sized(n_symb, dmrs, res, dmrs_res=0, fh=0, ack_mode=ACK_NONE, kinds=(0, 0, 0
     return section
 
 
+def random_section(draw):
+    """A random section and N_RE, valid or not, for checks of the mapping against the model."""
+    n_symb = draw.randint(1, SYMBOLS)
+    dmrs = {l for l in range(n_symb) if draw.random() < 0.25}
+    res = draw.randint(1, 30)
+    section = Section(fh=draw.randint(0, 1), n_symb=n_symb, ack_mode=draw.randint(0, 2),
+                      ack_kind=draw.randint(0, 2), csi1_kind=draw.randint(0, 2),
+                      csi2_kind=draw.randint(0, 2),
+                      symbols=symbol_table(n_symb, dmrs, res, draw.choice((0, res // 2))))
+    total = section.n_re
+    section.q_rvd = draw.randint(0, total // 3)
+    section.q_ack = draw.randint(0, section.q_rvd if draw.random() < 0.8 else total // 3)
+    section.q_csi1 = draw.randint(0, total // 3) if draw.random() < 0.7 else 0
+    section.q_csi2 = draw.randint(0, total // 2) if draw.random() < 0.7 else 0
+    return section
+
+
 def sch_bits(section, layers, qm):
     return layers * qm * n_re_sch(section, section.n_re)
 
@@ -945,14 +975,6 @@ def raw_uci_job(section, n_re=None, name="", **fields):
     job.extra["section"] = section
     job.extra["n_re"] = n_re
     return job
-
-
-def write_backpressure(memory, probability, salt):
-    """Random stalls on AW, W and B only, each from its own seed."""
-    from .axi import random_pauses
-    channels = (memory.write_if.aw_channel, memory.write_if.w_channel, memory.write_if.b_channel)
-    for index, channel in enumerate(channels):
-        channel.set_pause_generator(random_pauses(probability, salt + index))
 
 
 # =============================================================================
@@ -1013,6 +1035,11 @@ def late_bursts(capture, job, after, bound):
     return late, waited
 
 
+# =============================================================================
+# Running jobs
+# =============================================================================
+
+
 async def run(block, jobs, ahead=8):
     """Post jobs at most ahead in front of the last retired one and wait for them all."""
     ahead = min(ahead, block.ring_size - 1)
@@ -1033,23 +1060,6 @@ async def run(block, jobs, ahead=8):
             await block.completions()
     for job in jobs:
         job.extra["retired"] = True
-
-
-def random_section(draw):
-    """A random section and N_RE, valid or not, for checks of the mapping against the model."""
-    n_symb = draw.randint(1, SYMBOLS)
-    dmrs = {l for l in range(n_symb) if draw.random() < 0.25}
-    res = draw.randint(1, 30)
-    section = Section(fh=draw.randint(0, 1), n_symb=n_symb, ack_mode=draw.randint(0, 2),
-                      ack_kind=draw.randint(0, 2), csi1_kind=draw.randint(0, 2),
-                      csi2_kind=draw.randint(0, 2),
-                      symbols=symbol_table(n_symb, dmrs, res, draw.choice((0, res // 2))))
-    total = section.n_re
-    section.q_rvd = draw.randint(0, total // 3)
-    section.q_ack = draw.randint(0, section.q_rvd if draw.random() < 0.8 else total // 3)
-    section.q_csi1 = draw.randint(0, total // 3) if draw.random() < 0.7 else 0
-    section.q_csi2 = draw.randint(0, total // 2) if draw.random() < 0.7 else 0
-    return section
 
 
 async def drain(block, beats, limit=50_000):
@@ -1073,22 +1083,3 @@ def resize(job, count, seed=0):
     resize_packet(job, count, seed=seed)
     job.extra["clean"] = False
     return job
-
-
-def stall_summary(where, per_symbol=None):
-    """Stall cycles grouped by the beat count before them, as "beat x cycles" text.
-
-    With per_symbol, the packet's symbol start beats, each group also names
-    its symbol.
-    """
-    counts = {}
-    for beat in where:
-        counts[beat] = counts.get(beat, 0) + 1
-    parts = []
-    for beat in sorted(counts):
-        label = f"{beat}x{counts[beat]}"
-        if per_symbol:
-            symbol = max(l for l, start in enumerate(per_symbol) if start <= beat)
-            label += f" (symbol {symbol})"
-        parts.append(label)
-    return ", ".join(parts)

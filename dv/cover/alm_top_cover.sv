@@ -1,5 +1,5 @@
 // =============================================================================
-// alm_top_cover.sv : job-level cover points of the decode path
+// alm_top_cover.sv : job-level cover points of the decode path and UCI
 // =============================================================================
 
 // The coverage data merge the points of one source line over every instance
@@ -16,7 +16,11 @@ module alm_top_cover
     input logic [JOB_SLOTS-1:0] wb_done,
     input job_param_t           param      [JOB_SLOTS],
     input logic                 fill_req,
-    input job_tag_t             fill_job
+    input job_tag_t             fill_job,
+    input logic                 tag_take,
+    input uci_tag_t             tag,
+    input logic                 map_accept,
+    input uci_param_t           map_entry
 );
 
   default clocking cb @(posedge clk);
@@ -57,6 +61,26 @@ module alm_top_cover
           && (job_tag_t'(fill_job - tag) < job_tag_t'(JOB_SLOTS))) begin
         fill_waits = 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // UCI jobs in the order the map takes them
+  // ---------------------------------------------------------------------------
+
+  logic       uci_job;
+  logic       plain_job;
+  logic [1:0] uci_history;
+
+  assign uci_job   = map_accept && !map_entry.reject &&  map_entry.uci_en;
+  assign plain_job = map_accept && !map_entry.reject && !map_entry.uci_en;
+
+  // Bit 0 is the last job taken, bit 1 the one before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uci_history <= '0;
+    end else if (uci_job || plain_job) begin
+      uci_history <= {uci_history[0], uci_job};
     end
   end
 
@@ -134,6 +158,38 @@ module alm_top_cover
                                       && (job.k_prime - K_W'(24)) % K_W'(64) != '0);
   c_fill_waits      : cover property (fill_req && fill_waits);
 
+  // ---------------------------------------------------------------------------
+  // RE classes and puncturing
+  // ---------------------------------------------------------------------------
+
+  c_re_sch          : cover property (tag_take && !tag.punct && tag.cls == UCI_CLASS_SCH);
+  c_re_ack          : cover property (tag_take && !tag.punct && tag.cls == UCI_CLASS_ACK);
+  c_re_csi1         : cover property (tag_take && !tag.punct && tag.cls == UCI_CLASS_CSI1);
+  c_re_csi2         : cover property (tag_take && !tag.punct && tag.cls == UCI_CLASS_CSI2);
+  c_punct_sch_re    : cover property (tag_take &&  tag.punct && tag.cls == UCI_CLASS_SCH);
+  c_punct_csi2_re   : cover property (tag_take &&  tag.punct && tag.cls == UCI_CLASS_CSI2);
+
+  // ---------------------------------------------------------------------------
+  // Placeholder kinds on each modulation
+  // ---------------------------------------------------------------------------
+
+  c_kind_one_qpsk   : cover property (tag_take && tag.kind == UCI_KIND_ONE && tag.qm == 4'd2);
+  c_kind_one_16qam  : cover property (tag_take && tag.kind == UCI_KIND_ONE && tag.qm == 4'd4);
+  c_kind_one_64qam  : cover property (tag_take && tag.kind == UCI_KIND_ONE && tag.qm == 4'd6);
+  c_kind_one_256qam : cover property (tag_take && tag.kind == UCI_KIND_ONE && tag.qm == 4'd8);
+  c_kind_two_qpsk   : cover property (tag_take && tag.kind == UCI_KIND_TWO && tag.qm == 4'd2);
+  c_kind_two_16qam  : cover property (tag_take && tag.kind == UCI_KIND_TWO && tag.qm == 4'd4);
+  c_kind_two_64qam  : cover property (tag_take && tag.kind == UCI_KIND_TWO && tag.qm == 4'd6);
+  c_kind_two_256qam : cover property (tag_take && tag.kind == UCI_KIND_TWO && tag.qm == 4'd8);
+
+  // ---------------------------------------------------------------------------
+  // Hopping and job mix
+  // ---------------------------------------------------------------------------
+
+  c_uci_fh_off      : cover property (uci_job && !map_entry.fh);
+  c_uci_fh_on       : cover property (uci_job &&  map_entry.fh);
+  c_plain_among_uci : cover property (uci_job && uci_history == 2'b10);
+
   // verilog_format: on
 
 endmodule
@@ -148,5 +204,9 @@ bind alm_top alm_top_cover u_alm_top_cover (
     .wb_done     (slots.wb_done),
     .param       (slot_view.param),
     .fill_req    (harq.fill_req),
-    .fill_job    (harq.fill_job)
+    .fill_job    (harq.fill_job),
+    .tag_take    (uci_tag.valid && uci_tag.ready),
+    .tag         (uci_tag.data),
+    .map_accept  (u_uci_map.accept),
+    .map_entry   (u_uci_map.entry)
 );

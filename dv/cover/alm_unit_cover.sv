@@ -1,5 +1,5 @@
 // =============================================================================
-// alm_unit_cover.sv : unit-level cover points, AXI errors and records
+// alm_unit_cover.sv : unit-level cover points, AXI errors, records and UCI
 // =============================================================================
 
 // The points are bound into the units, so unit and top-level runs both count.
@@ -132,4 +132,94 @@ bind alm_ldpc_seq alm_ldpc_seq_cover u_alm_ldpc_seq_cover (
     .clk             (clk),
     .rst_n           (rst_n),
     .scoreboard_stall((state == ST_DECODE) && head_valid && head_pending)
+);
+
+// =============================================================================
+// UCI map
+// =============================================================================
+
+module alm_uci_map_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic plan_all_steps
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  `include "alm_checker_guard.svh"
+
+  c_map_divide_all_steps : cover property (plan_all_steps);
+
+endmodule
+
+// A symbol's plan is queued after a division in every step
+bind alm_uci_map alm_uci_map_cover u_alm_uci_map_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .plan_all_steps((plan_state == P_DIVIDE) && plan_push && (divided == '1))
+);
+
+// =============================================================================
+// UCI writer
+// =============================================================================
+
+module alm_uci_out_cover
+  import alm_pkg::*;
+#(
+    parameter int PENDING_W = 5
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 page_end,
+    input logic                 partial_line,
+    input logic [          3:0] seg_used,
+    input logic                 write_error,
+    input logic [JOB_SLOTS-1:0] abort,
+    input logic [PENDING_W-1:0] pending [JOB_SLOTS]
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  `include "alm_checker_guard.svh"
+
+  logic in_flight_abort;
+
+  always_comb begin
+    in_flight_abort = 1'b0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (abort[s] && (pending[s] != '0)) begin
+        in_flight_abort = 1'b1;
+      end
+    end
+  end
+
+  // verilog_format: off
+
+  c_uci_page_end      : cover property (page_end);
+  c_uci_partial_line  : cover property (partial_line);
+  c_uci_four_segments : cover property (seg_used == 4'hf);
+  c_uci_write_error   : cover property (write_error);
+  c_uci_abort_pending : cover property (in_flight_abort);
+
+  // verilog_format: on
+
+endmodule
+
+// A segment cut short at the last line of a 4 KB page, and a class whose last
+// line carries fewer than 32 bytes
+bind alm_uci_out alm_uci_out_cover #(
+    .PENDING_W(PendingW)
+) u_alm_uci_out_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .page_end    (write_queue && !write_final
+                  && (seg_beats[write_seg] != SegCountW'(SEGMENT_BEATS - 1))
+                  && (write_class_line[PageLineW-1:0] == '1)),
+    .partial_line(w_valid && w_ready && w_last && (w_strb != '1)),
+    .seg_used    (seg_used),
+    .write_error (b_error),
+    .abort       (slots.abort),
+    .pending     (pending)
 );

@@ -319,7 +319,11 @@ async def reset_values_and_fields(dut):
     assert await regs.read_ok(CTRL) & ENABLE
     await regs.write_ok(RING_HEAD, 9)
     await regs.write_ok(RING_SIZE, 0)
+    await regs.write_ok(RING_BASE_LO, 0xFFFFFF80)
+    await regs.write_ok(RING_BASE_HI, 0xFF)
     assert await regs.read_ok(RING_HEAD) == 3, "RING_HEAD written while ENABLE was set"
+    assert await regs.read_ok(RING_BASE_LO) == 0, "RING_BASE_LO written while ENABLE was set"
+    assert await regs.read_ok(RING_BASE_HI) == 0, "RING_BASE_HI written while ENABLE was set"
     await regs.write_ok(CTRL, 0)
     await regs.write_ok(RING_HEAD, 0)
     assert await regs.read_ok(RING_HEAD) == 0

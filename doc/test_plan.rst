@@ -488,7 +488,8 @@ demultiplexer.
 
 ``make coverage`` runs every test folder of the regular suite under Verilator
 with line, branch and user coverage and merges the runs that pass. The
-perf folders are left out because of their length. The regular folders at
+perf folders, the two UCI perf folders included, are left out because of
+their length. The regular folders at
 P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb`` and
 ``top_four_layer_multicb``) are left out for CI time, because each needs a
 build of its own and nearly twice its simulator time under Verilator, so the
@@ -516,11 +517,26 @@ Excluded code                                      Reason
 =================================================  ================================
 ``tile_cost`` and ``pick_macro`` of both RAM       run only to choose the macro
 wrappers                                           localparam at elaboration
-``step``, ``ladder`` and ``x1_start`` of the       run only to build the jump-ahead
-descrambler                                        localparams
 ``column_matrix``, ``word_matrix`` and             run only to build the CRC and
 ``state_matrix`` of the output package             packer localparam matrices
+Default arms of the UCI map's walk and symbol      every state has an arm of its
+plan, the UCI writer's job intake, the             own, and the register takes no
+descriptor fetch and the output DMA's burst        other value after reset
+issue
+End of the UCI map's walk at a symbol with no      a UCI job that passes setup has
+REs after it                                       at least C REs in its symbols,
+                                                   so the walk always ends on a
+                                                   planned last symbol
 =================================================  ================================
+
+Only the two lines below the walk's ``else if`` are excluded. The branch
+point on that line stays counted as missed, because the line also holds a
+hit ``else`` point that a line exclusion would remove too.
+
+Verilator records no hits in the bodies of ``symbol_bit`` (descrambler) and
+``k0_numerator`` and ``times_layers`` (job setup), although the cover points
+show every modulation, RV and layer count in use. Their lines stay counted
+as missed and are not excluded.
 
 4.2 Cover points
 ----------------
@@ -565,24 +581,60 @@ Point (module)                  Hit when
 (LDPC sequencer)                pending write of its column
 ==============================  ===============================================
 
+The UCI points are given in the next table with a test of the regular suite
+that reaches each. The top-level points watch the tags that the UCI map
+hands to the descrambler and the jobs that the map takes, and the map and
+writer points are bound into those units.
+
+============================  ==========================================  ==================
+Point (module)                Hit when                                    Reached by
+============================  ==========================================  ==================
+``c_re_sch``, ``c_re_ack``,   an unpunctured RE of each class passes      top_uci_noiseless
+``c_re_csi1``,                from the UCI map to the descrambler
+``c_re_csi2`` (top)           (4 points)
+``c_punct_sch_re``,           a punctured RE whose zeros go to UL-SCH,    top_uci_noiseless
+``c_punct_csi2_re`` (top)     and one whose zeros go to CSI part 2
+``c_kind_<k>_<mod>`` (top)    an RE with one-bit and with two-bit         top_uci_noiseless
+                              placeholders on each modulation (8 points)
+``c_uci_fh_off``,             the map takes a UCI job without and with    top_uci_noiseless
+``c_uci_fh_on`` (top)         frequency hopping
+``c_plain_among_uci`` (top)   the map takes a UCI job after a job         top_uci_traffic
+                              without UCI that followed a UCI job
+``c_map_divide_all_steps``    a symbol's plan is queued after a division  uci_map
+(UCI map)                     in each of the four steps
+``c_uci_page_end``            a burst is cut short at the last line of a  uci_out
+(UCI writer)                  4 KB page while its class goes on
+``c_uci_partial_line``        the last line of a class is written with    top_uci_noiseless
+(UCI writer)                  fewer than 32 byte strobes
+``c_uci_four_segments``       all four buffer segments are in use         top_uci_noiseless
+(UCI writer)
+``c_uci_write_error``         a UCI burst's response is SLVERR or DECERR  top_uci_recovery
+(UCI writer)
+``c_uci_abort_pending``       a job is aborted while one of its UCI       top_uci_recovery
+(UCI writer)                  segments or bursts is outstanding
+============================  ==========================================  ==================
+
 The checkers carry cover points of their own (stalls, short and long
-packets, skipped CBs and others), which are reported and judged the same way.
+packets, skipped CBs, punctured REs in the UCI demultiplexer and others),
+which are reported and judged the same way.
 A point that no test reaches is listed with its reason in
 ``dv/coverage_missed.txt`` and reported as a known issue. The list is empty.
 
 4.3 Results
 -----------
 
-The figures of the last full ``make coverage`` run, on the current RTL within
-the CI run of section 8, are given in the next table. The run merged 53
-passing runs and no run failed.
+The figures of the last ``make coverage`` run on the current RTL are given
+in the next table. The run merged 67 passing runs of 51 folders, made with
+three jobs, and no run failed. The register test was run again under
+coverage after its ring-base case was added, and the report was then merged
+again from all runs.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          97.9 % (3369/3441)  90 %        make coverage
-Branch coverage        96.9 % (2019/2084)  90 %        make coverage
-Cover points           88 of 88 hit        all         make coverage
+Line coverage          98.2 % (4020/4094)  90 %        make coverage
+Branch coverage        97.2 % (2327/2393)  90 %        make coverage
+Cover points           132 of 132 hit      all         make coverage
 =====================  ==================  ==========  ==============
 
 5. Measurements

@@ -182,27 +182,37 @@ module alm_uci_out
   // Input beats
   // ===========================================================================
 
-  uci_beat_t beat;
-  logic      beat_valid;
-  logic      beat_take;
+  uci_beat_t                 beat;
+  logic                      beat_valid;
+  logic                      beat_take;
+  logic      [Classes-1:0]   in_onehot;
+  logic      [Classes-1:0]   beat_onehot;
+
+  // The class is decoded before the skid register, so the selects below start
+  // from a register rather than from the encoded field. SCH decodes to no class.
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      in_onehot[c] = (uci_in.data.cls == uci_class_t'(c + 1));
+    end
+  end
 
   alm_skid #(
-      .WIDTH($bits(uci_beat_t))
+      .WIDTH(Classes + $bits(uci_beat_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (uci_in.valid),
       .in_ready (uci_in.ready),
-      .in_data  (uci_in.data),
+      .in_data  ({in_onehot, uci_in.data}),
       .out_valid(beat_valid),
       .out_ready(beat_take),
-      .out_data (beat)
+      .out_data ({beat_onehot, beat})
   );
 
   logic [          1:0]      beat_class;
   logic                      beat_known;
   logic [    FillW-1:0]      fill;
-  logic [      FillW:0]      fill_sum;
+  logic [    FillW-1:0]      fill_sum;
   logic                      beat_spill;
   logic                      beat_ending;
   logic                      beat_word;
@@ -213,16 +223,37 @@ module alm_uci_out
   logic [SpanBytes-1:0][7:0] placed;
   logic [SpanBytes-1:0][7:0] merged;
 
-  // The beat's job tag is checked by the bound checker only
-  logic [    SEQ_W-1:0]      unused_beat_job;
-  assign unused_beat_job = beat.job;
+  // The beat's job tag is checked by the bound checker only, and its class
+  // arrives decoded
+  logic                      unused_beat_fields;
+  assign unused_beat_fields = ^{beat.job, beat.cls};
 
   // A beat of the SCH class or of a class already ended is taken and dropped
   // (the checker flags it).
-  assign beat_class = (beat.cls == UCI_CLASS_SCH) ? 2'd0 : 2'(beat.cls - 2'd1);
+  assign beat_class = {beat_onehot[2], beat_onehot[1]};
+
+  // Per-class decisions
+  logic [Classes-1:0] class_spill;
+  logic [Classes-1:0] class_ending;
+  logic [Classes-1:0] class_final;
+  logic [Classes-1:0] class_stall;
+  logic [  FillW:0]   class_sum    [Classes];
+
+  // Every class works out its line decisions from its own registers, and the
+  // decoded class only picks the result, to keep the class bits at the end of
+  // the fill arithmetic.
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      class_sum[c]     = (FillW + 1)'(class_fill[c]) + (FillW + 1)'(beat.count);
+      class_spill[c]   = class_sum[c][FillW];
+      class_ending[c]  = (UCI_BYTES_W'(beat.count) >= class_left[c]);
+      class_final[c]   = class_ending[c] && (class_sum[c] <= (FillW + 1)'(LineBytes));
+      class_stall[c]   = active[c] && (class_spill[c] || class_ending[c]) && !has_segment[c];
+    end
+  end
+
   // The class registers are read through one-hot selects, because a two-bit
   // index into three entries could read past the end
-  logic [    Classes-1:0] beat_onehot;
   logic [    Classes-1:0] flush_onehot;
   logic [    Classes-1:0] write_onehot;
   logic [      FillW-1:0] beat_fill;
@@ -242,9 +273,8 @@ module alm_uci_out
     write_class_line = '0;
     write_class_tail = '0;
     for (int c = 0; c < Classes; c++) begin
-      beat_onehot[c]  = (beat_class == 2'(c));
       flush_onehot[c] = (flush_class == 2'(c));
-      write_onehot[c] = (write_class == 2'(c));
+      write_onehot[c] = flush_pending ? flush_onehot[c] : beat_onehot[c];
       if (beat_onehot[c]) begin
         beat_fill   = class_fill[c];
         beat_left   = class_left[c];
@@ -261,15 +291,15 @@ module alm_uci_out
     end
   end
 
-  assign beat_known = (beat.cls != UCI_CLASS_SCH) && |(active & beat_onehot);
+  assign beat_known = |(active & beat_onehot);
   assign fill = beat_fill;
-  assign fill_sum = (FillW + 1)'(fill) + (FillW + 1)'(beat.count);
-  assign beat_spill = fill_sum[FillW];
-  assign beat_ending = (UCI_BYTES_W'(beat.count) >= beat_left);
+  assign fill_sum = fill + FillW'(beat.count);
+  assign beat_spill = |(beat_onehot & class_spill);
+  assign beat_ending = |(beat_onehot & class_ending);
   assign beat_word = beat_known && (beat_spill || beat_ending);
 
   assign beat_take   = beat_valid && (job_state == JOB_RUN) && (active != '0) && !flush_pending
-                       && (!beat_word || |(has_segment & beat_onehot));
+                       && !(|(class_stall & beat_onehot));
   assign flush_write = flush_pending && |(has_segment & flush_onehot);
 
   // Bytes of the beat placed after the class's partial line
@@ -302,16 +332,24 @@ module alm_uci_out
   logic [  Segments-1:0] seg_drop;
   logic [  Segments-1:0] seg_free;
 
+  // Segment or page about to close, per class
+  logic [   Classes-1:0] class_closing;
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      class_closing[c] = (seg_beats[class_seg[c]] == SegCountW'(SEGMENT_BEATS - 1))
+                         || (class_line[c][PageLineW-1:0] == '1);
+    end
+  end
+
   assign write = (beat_take && beat_word) || flush_write;
   assign write_class = flush_pending ? flush_class : beat_class;
   assign write_data = flush_pending ? flush_word : AXI_DATA_W'(merged);
-  assign write_final = flush_pending || (beat_ending && (fill_sum <= (FillW + 1)'(LineBytes)));
+  assign write_final = flush_pending || |(beat_onehot & class_final);
   assign write_seg = write_class_seg;
 
   // A segment leaves for writing when full, at its class's end, or at a page end
-  assign write_queue = write && (write_final
-                                 || (seg_beats[write_seg] == SegCountW'(SEGMENT_BEATS - 1))
-                                 || (write_class_line[PageLineW-1:0] == '1));
+  assign write_queue = write && (write_final || |(write_onehot & class_closing));
 
   // Class registers
   always_ff @(posedge clk) begin
@@ -353,7 +391,7 @@ module alm_uci_out
     end else begin
       if (beat_take && beat_known) begin
         class_left[beat_class] <= beat_ending ? '0 : beat_left - UCI_BYTES_W'(beat.count);
-        class_fill[beat_class] <= fill_sum[FillW-1:0];
+        class_fill[beat_class] <= fill_sum;
         if (beat_spill) begin
           class_word[beat_class] <= AXI_DATA_W'(merged[SpanBytes-1:LineBytes]);
         end else begin

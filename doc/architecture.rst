@@ -126,7 +126,11 @@ byte each, in arrival order. A beat of up to 16 LLRs either stays in the
 register or completes a line, which is written to the line buffer in the
 same cycle. A class's last line carries only its remaining bytes. When the
 last beat of a class leaves bytes beyond a full line, the input waits one
-cycle while the second line is written.
+cycle while the second line is written. The beat's class is decoded to one
+bit per class before the input register, and every class computes its line
+decisions (spill, end, last line, segment or page end) from its own
+registers, so the class bits only select finished results. This keeps the
+line-write decision within one clock period at full size.
 
 The line buffer is a 1R1W RAM of 64 lines of 256 bits, used as four
 segments of 16 lines. Each class fills a segment of its own, and a segment

@@ -335,25 +335,25 @@ Words 16 to 31 carry the UCI multiplexed on the PUSCH (TS 38.212 section
 6.2.7). The block reads them only when ``UCI_EN`` is set, and a job without
 UCI ignores words 17 to 31. The fields are given in the next table.
 
-====  =======  ============  ==================================================
-Word  Bits     Field         Meaning
-====  =======  ============  ==================================================
-16    0        UCI_EN        the job carries UCI
-16    1        FH            intra-slot frequency hopping
-16    7:4      N_SYMB        PUSCH symbols, 1 to 14, DMRS symbols included
-16    9:8      ACK_MODE      0 = no HARQ-ACK, 1 = at most two bits on
-                             reserved REs, 2 = more than two bits
-16    11:10    ACK_KIND      small-payload kind of HARQ-ACK
-16    13:12    CSI1_KIND     small-payload kind of CSI part 1
-16    15:14    CSI2_KIND     small-payload kind of CSI part 2
-17    15:0     Q_ACK         Q'_ACK, HARQ-ACK REs per layer over both hops
-17    31:16    Q_RVD         Q'_RVD, reserved REs per layer (ACK_MODE = 1)
-18    15:0     Q_CSI1        Q'_CSI1, CSI part 1 REs per layer
-18    31:16    Q_CSI2        Q'_CSI2, CSI part 2 REs per layer
-19-20 39:0     UCI_ADDR      UCI buffer address, 32-byte aligned
-21-27 \-       SYMBOL[l]     symbol l in bits 16 (l mod 2) + 15 to 16 (l mod 2)
-                             of word 21 + floor(l / 2), for l = 0 to 13
-====  =======  ============  ==================================================
+=====  =======  ============  ==================================================
+Word   Bits     Field         Meaning
+=====  =======  ============  ==================================================
+16     0        UCI_EN        the job carries UCI
+16     1        FH            intra-slot frequency hopping
+16     7:4      N_SYMB        PUSCH symbols, 1 to 14, DMRS symbols included
+16     9:8      ACK_MODE      0 = no HARQ-ACK, 1 = at most two bits on
+                              reserved REs, 2 = more than two bits
+16     11:10    ACK_KIND      small-payload kind of HARQ-ACK
+16     13:12    CSI1_KIND     small-payload kind of CSI part 1
+16     15:14    CSI2_KIND     small-payload kind of CSI part 2
+17     15:0     Q_ACK         Q'_ACK, HARQ-ACK REs per layer over both hops
+17     31:16    Q_RVD         Q'_RVD, reserved REs per layer (ACK_MODE = 1)
+18     15:0     Q_CSI1        Q'_CSI1, CSI part 1 REs per layer
+18     31:16    Q_CSI2        Q'_CSI2, CSI part 2 REs per layer
+19-20  39:0     UCI_ADDR      UCI buffer address, 32-byte aligned
+21-27  \-       SYMBOL[l]     symbol l in bits 16 (l mod 2) + 15 to 16 (l mod 2)
+                              of word 21 + floor(l / 2), for l = 0 to 13
+=====  =======  ============  ==================================================
 
 Each SYMBOL entry holds the REs per layer that symbol l contributes to the
 packet in bits 11:0 and the symbol's DMRS flag in bit 15. A DMRS symbol may

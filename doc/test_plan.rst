@@ -887,8 +887,8 @@ alm_uci_out                A full UCI buffer always holds a segment on its  unbo
                            used segment is filled by one class, queued, or
                            on W
 alm_uci_out_progress       The UCI writer's input is never blocked for 16   bounded, depth 28
-                           cycles, and blocked cycles not spent waiting for
-                           the memory stay within the checker's bound
+                           cycles, and blocked cycles not spent waiting
+                           for the memory stay within the checker's bound
 alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
                            duplicated, for both output styles
 =========================  ===============================================  ==========================

@@ -781,7 +781,9 @@ catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
 m31 did with the UCI change of the descrambler. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
-runs its unit test there after the unmutated copy has passed. A fault is
+runs its unit test there, beside the unmutated run of the same test. A
+fault is judged only once that unmutated run has passed, and a mutated run
+stops at its first failing case. A fault is
 killed when a test case fails, a bound checker's assertion fails or the
 cycle watchdog fires. A build error, a wall-clock time-out or a run that
 leaves no results is not a kill.

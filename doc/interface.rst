@@ -358,7 +358,8 @@ divisions, and a symbol range [a, b) holds symbols a to b - 1.
 Value                   Rule
 ======================  =====================================================
 hops                    [0, floor(N_SYMB / 2)) and [floor(N_SYMB / 2),
-                        N_SYMB) with FH, [0, N_SYMB) alone without
+                        N_SYMB) with FH, [0, N_SYMB) and the empty
+                        [N_SYMB, N_SYMB) without
 l_ACK(h)                first symbol of hop h without DMRS that follows
                         the hop's first DMRS symbol, or the hop's end when
                         there is none
@@ -378,7 +379,8 @@ G_ACK, G_CSI1, G_CSI2   NL * Qm * Q_ACK, NL * Qm * Q_CSI1 and
 
 The UCI section is invalid, and the job is rejected with ``PARAM_ERR``
 (section 4.2), when any of the following holds: N_SYMB is 0 or above 14;
-ACK_MODE or a kind is 3; the SYMBOL entries below N_SYMB do not add up to
+ACK_MODE is 3; CSI1_KIND or CSI2_KIND is 3; ACK_KIND is 3 with ACK_MODE
+1 or 2; the SYMBOL entries below N_SYMB do not add up to
 N_RE; UCI_ADDR is not 32-byte aligned; Q'_D > Q'_A with ACK_MODE = 1; in
 either hop, a step of section 6.8 has more REs to place than its capacity.
 The capacities of hop h, with S_ACK the sum of M_UCI(l) from l_ACK(h) to

@@ -1,4 +1,4 @@
-# asserts: 8
+# asserts: 9
 [options]
 mode prove
 depth 6

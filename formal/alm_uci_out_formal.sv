@@ -326,6 +326,23 @@ module alm_uci_out_formal
   a_entries      : assert property (@(posedge clk) !rst_n
                                     || ($countones(queued) == 32'(queue_length)));
 
+  // The class decoded ahead of the input skid matches the class it carries
+  localparam int BeatW = $bits(uci_beat_t);
+
+  function automatic logic [2:0] decoded(logic [1:0] cls);
+    return (cls == 2'd0) ? 3'b000 : 3'(1) << (cls - 2'd1);
+  endfunction
+
+  uci_beat_t skid_beat;
+  assign skid_beat = dut.u_in_skid.skid_data[BeatW-1:0];
+
+  a_decoded     : assert property (@(posedge clk) !rst_n
+                                   || ((!dut.beat_valid
+                                        || (dut.beat_onehot == decoded(dut.beat.cls)))
+                                       && (!dut.u_in_skid.skid_valid
+                                           || (dut.u_in_skid.skid_data[BeatW+:3]
+                                               == decoded(skid_beat.cls)))));
+
   // At most three segments fill at once, so a full buffer always holds a
   // segment on its way to W
   a_full_queued : assert property (@(posedge clk) !rst_n || !(&dut.seg_used) || dut.aw_waiting

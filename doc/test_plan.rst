@@ -888,11 +888,12 @@ The sizes and environment of the new jobs are as follows.
   marks rise at any time, and any response may be an error. The LLR values
   are held at zero, because no control decision depends on them.
 * ``alm_uci_out`` is proven by k-induction of depth 6 with bitwuzla, in a
-  few seconds, for any memory timing. Five helper properties make it
+  few seconds, for any memory timing. Six helper properties make it
   inductive: the queue holds at most four segments, each used segment is
   filled by one class, queued, or has its last line on W and is in exactly
-  one of these, no two classes fill one segment, and the queue holds
-  distinct segments.
+  one of these, no two classes fill one segment, the queue holds distinct
+  segments, and the class decoded ahead of the input skid buffer matches the
+  class its beat carries.
 * ``alm_uci_out_progress`` assumes that AWREADY and WREADY follow a valid
   within two stalled cycles and that, while a burst has its WLAST taken and
   no response, a response arrives within four cycles. At depth 28 the bound

@@ -987,39 +987,46 @@ A CI run (``bash .ci/run``) is allowed 120 minutes and aims at half an hour
 on eight cores and about 70 minutes on two. The make targets take their job
 count from ``nproc``, each Verilator model is built once and shared by the
 runs that use it, and ``.ci/run`` prints the wall and CPU time of every
-step. The figures below come from one whole run of ``.ci/run`` on the
-current RTL from a clean clone with an empty home folder on the eight-core
-machine, with no other work running. A step's time on two cores is
-estimated as its CPU time over two.
+step. Lint, elaboration, the model's checks and the proofs run one after
+another beside the test step, and the other steps run in turn. The figures
+below come from one whole run of ``.ci/run`` from a clean clone with an
+empty home folder on the eight-core machine. Other work (a gate-level run
+and single proofs, layouts and tests of the same RTL) shared the machine
+for part of the run, so the CPU times are somewhat inflated. A step's time
+on two cores is estimated as its CPU time over two, and the total adds the
+steps' CPU times.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       26        26       0.2 min
-test       4,274     709      36 min
-elab       3         3        0.0 min
-model      79        51       0.7 min
-coverage   3,327     555      28 min
-formal     285       283      2 min
-mutants    3,062     828      26 min
-total      11,065    2,465    92 min
+lint       39        81       0.3 min
+test       5,921     1,012    49 min
+elab       3         5        0.0 min
+model      69        117      0.6 min
+coverage   4,927     650      41 min
+formal     505       836      4 min
+mutants    1,840     299      15 min
+total      13,314    1,971    111 min
 =========  ========  =======  ========
 
-Every step passed, and the whole run took 41 minutes on eight cores. The
-estimate for two cores, about 92 minutes, is inside the 120-minute limit
-but above the 70-minute aim. The coverage step's builds now share
-Verilator's runtime objects and take about half the CPU they took before
-(section 8.4), which cut the step from 4,184 to 3,327 s. The test step
-grew from 3,709 to 4,274 s with the new top-level folders of this release
-(``top_rejected_ahead``, ``top_rr_row_wrap``, ``top_clip_boundary``,
-``top_max_repetition``, ``top_abort_same_index``, ``top_w1c_race`` and
-``top_et_bad_crc``) and the longer job-control bench. The mutant step grew
-from 1,999 to 3,062 s, most of it in the four decoder mutants (m16, m17,
-m18 and m20), whose runs took about twice their earlier time. Section 8.5
-gives the cause and the changes made to the runners since this run. The
-folders at P = 288 and P = 320 run in the test step only (section 4), and
-the three-CB recovery runs, the random runs at P = 96 and the full-size
-decoder unit run are in the perf suite.
+The whole run took 33 minutes on eight cores, inside the 45-minute aim of
+this release. The estimate for two cores, about 111 minutes, is inside the
+120-minute limit with little margin and above the 70-minute aim. The formal
+step of this run failed on ``alm_uci_out``, because the clone was taken
+before the proof harness gained the helper assertion that ties the UCI
+writer's stored class decode to the beat's class, which the change of the
+writer's class decode needs for induction. The proof passes alone on the
+current RTL and harness, and every other step passed. The test and coverage
+steps grew by about 1,650 and 1,600 s of CPU with the UCI folders
+(``uci_map``, ``uci_out``, ``uci_demux``, ``top_uci_noiseless``,
+``top_uci_params``, ``top_uci_traffic``, ``top_uci_recovery``,
+``top_uci_harq`` and ``top_uci_random``) and ``top_axi_resp``. The mutant
+step fell from 3,062 to 1,840 s of CPU with the runner changes of section
+8.5, although it gained eight rows. The folders at P = 288 and P = 320 run
+in the test step only (section 4), and the three-CB recovery runs, the
+random runs at P = 96, the full-size decoder unit run and the two UCI
+measurements (``top_uci_throughput`` and ``top_uci_input_stall``) are in the
+perf suite.
 
 8.2 Hangs
 ---------

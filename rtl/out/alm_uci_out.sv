@@ -561,7 +561,7 @@ module alm_uci_out
   // An error offered in this cycle stops the job's next burst already. It is
   // taken from BVALID, not the handshake, to keep BREADY out of the loop.
   assign aw_drop    = slots.abort[aw_slot] || wr_err[aw_slot]
-                      || (b_valid && b_resp[1] && (b_slot == aw_slot));
+                      || (b_valid && resp_error(b_resp) && (b_slot == aw_slot));
   assign aw_commit = aw_waiting && aw_open && (aw_drop || pend_room);
   assign aw_issue = aw_commit && !aw_drop;
 
@@ -694,10 +694,7 @@ module alm_uci_out
   assign b_ready = pend_valid;
   assign b_fire  = b_valid && b_ready;
 
-  // Bit 1 of BRESP marks an error (SLVERR or DECERR), and EXOKAY is success
-  logic unused_resp_low;
-  assign unused_resp_low = b_resp[0];
-  assign b_error = b_fire && b_resp[1];
+  assign b_error = b_fire && resp_error(b_resp);
 
   // Segments and bursts of each slot's job not yet finished. A segment counts
   // from its allocation until it is dropped or its burst's response returns.

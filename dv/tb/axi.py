@@ -555,3 +555,28 @@ class StreamSource:
 
     def idle(self):
         return self.source.idle()
+
+
+class DelayedResponses:
+    """Stands in for the B channel source: every response leaves after a fixed delay."""
+
+    def __init__(self, channel, bench, latency):
+        self.channel = channel
+        self.bench = bench
+        self.latency = latency
+        self.queue = deque()
+        self._transaction_obj = channel._transaction_obj
+        cocotb.start_soon(self._drain())
+
+    async def send(self, response):
+        self.queue.append((self.bench.cycle + self.latency, response))
+
+    def clear(self):
+        self.queue.clear()
+        self.channel.clear()
+
+    async def _drain(self):
+        while True:
+            await RisingEdge(self.bench.dut.clk)
+            while self.queue and self.queue[0][0] <= self.bench.cycle:
+                await self.channel.send(self.queue.popleft()[1])

@@ -13,7 +13,7 @@ from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 from alm_model import record
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import Descriptor, derive, job_param_fields, pack_job_param
-from tb.axi import ResponseIds
+from tb.axi import DelayedResponses, ResponseIds
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.watchdog import ProgressCheck, Watchdog, handshakes
@@ -40,31 +40,6 @@ UCI_WR_ERR = 1 << 10
 # =============================================================================
 # Memory with write-response latency and error injection
 # =============================================================================
-
-
-class DelayedResponses:
-    """Stands in for the B channel source: every response leaves after a fixed delay."""
-
-    def __init__(self, channel, bench, latency):
-        self.channel = channel
-        self.bench = bench
-        self.latency = latency
-        self.queue = deque()
-        self._transaction_obj = channel._transaction_obj
-        cocotb.start_soon(self._drain())
-
-    async def send(self, response):
-        self.queue.append((self.bench.cycle + self.latency, response))
-
-    def clear(self):
-        self.queue.clear()
-        self.channel.clear()
-
-    async def _drain(self):
-        while True:
-            await RisingEdge(self.bench.dut.clk)
-            while self.queue and self.queue[0][0] <= self.bench.cycle:
-                await self.channel.send(self.queue.popleft()[1])
 
 
 class LatencyRam(AxiRamWrite):

@@ -3,13 +3,13 @@
 # =============================================================================
 
 import logging
-from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 
+from tb.axi import DelayedResponses
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.watchdog import ProgressCheck, Watchdog, handshakes
@@ -49,31 +49,6 @@ INPUTS = ("entry_we", "entry_slot", "entry_reject", "entry_uci_en", "entry_uci_a
 # =============================================================================
 # Memory with response latency, backpressure and error ranges
 # =============================================================================
-
-
-class DelayedResponses:
-    """Stands in for the B channel source: every response leaves after a fixed delay."""
-
-    def __init__(self, channel, bench, latency):
-        self.channel = channel
-        self.bench = bench
-        self.latency = latency
-        self.queue = deque()
-        self._transaction_obj = channel._transaction_obj
-        cocotb.start_soon(self._drain())
-
-    async def send(self, response):
-        self.queue.append((self.bench.cycle + self.latency, response))
-
-    def clear(self):
-        self.queue.clear()
-        self.channel.clear()
-
-    async def _drain(self):
-        while True:
-            await RisingEdge(self.bench.dut.clk)
-            while self.queue and self.queue[0][0] <= self.bench.cycle:
-                await self.channel.send(self.queue.popleft()[1])
 
 
 class LatencyRam(AxiRamWrite):

@@ -2,6 +2,8 @@
 # test_uci_map.py : UCI RE classes and beat tags against the model
 # =============================================================================
 
+from dataclasses import dataclass
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
@@ -22,8 +24,14 @@ RE_PER_PRB = 12
 # Zc = 384, so N_RE_SCH >= C and E1 stays far below the combining limit
 TB = dict(tbs=8000, bg2=0, zc=384, iter_max=4)
 
-# Planning may stall the input only where the symbol before is this short
-SHORT_SYMBOL_BEATS = 64
+# Walk and plan cycles of a record, and the registers from the plan queue to
+# the tag port (five stages and the tag FIFO)
+JOB_MOVE = 1
+REJECTED_JOB = 1
+EMPTY_SYMBOL = 1
+PLAN_PLAIN = 6
+PLAN_DIVIDING = 18
+TAG_LATENCY = 6
 
 TAG_FIELDS = {"job": "tag_job", "cls": "tag_cls", "punct": "tag_punct", "kind": "tag_kind",
               "qm": "tag_qm", "sch_last": "tag_sch_last", "last": "tag_last"}
@@ -192,10 +200,12 @@ def invalid_uci_desc(draw):
 class Store:
     """Slot levels and the UCI store, as job control would drive them."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, times):
         self.dut = dut
+        self.times = times
         self.ready = 0
         self.lap = 0
+        self.ready_at = {}
 
     def idle(self):
         self.dut.uci_write.value = 0
@@ -223,6 +233,7 @@ class Store:
         self.dut.uci_entry.value = job.entry
         await FallingEdge(self.dut.clk)
         self.dut.uci_write.value = 0
+        self.ready_at[job.number] = self.times.cycle
         self.ready |= 1 << slot
         if (job.number // SLOTS) & 1:
             self.lap |= 1 << slot
@@ -235,11 +246,34 @@ class Store:
         self._drive()
 
 
+class TagTimes:
+    """Rising edges counted from the start, and the edge after which each tag
+    was offered and taken."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.taken = []
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            await ReadOnly()
+            if int(self.dut.tag_valid.value) and int(self.dut.tag_ready.value):
+                self.taken.append(self.cycle)
+
+    def start(self):
+        cocotb.start_soon(self._run())
+        return self
+
+
 class Bench:
     def __init__(self, dut, salt, stall=0.3):
         self.dut = dut
         self.draw = rng(salt)
-        self.store = Store(dut)
+        self.times = TagTimes(dut)
+        self.store = Store(dut, self.times)
         self.sink = FlatSink(dut, "tag_valid", "tag_ready", TAG_FIELDS, self.draw, stall)
         self.number = 0
 
@@ -248,6 +282,7 @@ class Bench:
         self.store.idle()
         self.dut.tag_ready.value = 0
         await reset(self.dut.clk, self.dut.rst_n)
+        self.times.start()
         Watchdog(self.dut.clk, cycles).start()
         self.progress = ProgressCheck(self.dut.clk, handshakes(self.dut, "tag_"), PROGRESS_LIMIT,
                                       log=self.dut._log).start()
@@ -259,32 +294,45 @@ class Bench:
             self.number += 1
         return out
 
-    async def run(self, descs, skipped=(), sink=True):
-        """Load the jobs in order as slots free up, and check every tag."""
+    async def run(self, descs, skipped=(), sink=True, spaced=False):
+        """Load the jobs in order as slots free up, and check every tag.
+
+        With spaced, a job is loaded only after every tag of the job before
+        has been taken, so the map waits for each slot. Returns the jobs.
+        """
         jobs = self.jobs(descs, skipped)
         self.sink.beats.clear()
+        self.times.taken.clear()
         if sink:
             self.sink.start()
         finished = [False] * len(jobs)
-        loader = cocotb.start_soon(self._load(jobs, finished))
+        loader = cocotb.start_soon(self._load(jobs, finished, spaced))
         await self._check(jobs, finished)
         await loader
         self.sink.stop()
+        return jobs
 
-    async def _load(self, jobs, finished):
+    async def _load(self, jobs, finished, spaced):
         for index, job in enumerate(jobs):
-            while self.store.busy(job.number):
+            while self.store.busy(job.number) or (spaced and not all(finished[:index])):
                 await FallingEdge(self.dut.clk)
+            if spaced:
+                for _ in range(self.draw.randint(0, 6)):
+                    await FallingEdge(self.dut.clk)
             await self.store.load(job)
             if job.rejected:
                 cocotb.start_soon(self._drop(jobs, index, finished))
 
     async def _drop(self, jobs, index, finished):
         """A rejected job holds its slot until the packets before it have
-        passed, as the layer demapper frees it after dropping its packet."""
+        passed, as the layer demapper frees it after dropping its packet.
+
+        Its record is written before it retires, so the slot is held a few
+        cycles at least, and the map's walk, waiting at it, always sees it.
+        """
         while not all(finished[:index]):
             await FallingEdge(self.dut.clk)
-        for _ in range(self.draw.randint(0, 20)):
+        for _ in range(self.draw.randint(4, 20)):
             await FallingEdge(self.dut.clk)
         finished[index] = True
         self.store.free(jobs[index].number)
@@ -321,6 +369,120 @@ def compare(job, seen):
         wrong = {name: (got[name], value) for name, value in fields.items() if got[name] != value}
         assert not wrong, (f"{job.describe()}: beat {beat} of {len(job.expected)}, "
                            f"(seen, expected) {wrong}")
+
+
+# =============================================================================
+# Plan timing
+# =============================================================================
+
+@dataclass
+class Record:
+    """One record of the plan queue: a symbol with REs, or a job without UCI."""
+    job: Job
+    symbol: int
+    beats: int
+    plan: int
+    first: bool
+
+
+def dividing_symbols(u):
+    """Symbols where a step ends inside the symbol (0 < r < M), by the steps of
+    the Interface specification, section 6.8."""
+    full = u.ack_mode == U.ACK_MODE_FULL
+    reserved = u.ack_mode == U.ACK_MODE_RESERVED
+    out = set()
+    for hop in u.hop:
+        left = [hop.q_a, hop.q_b, hop.q_c, hop.q_d]
+        for l in range(hop.first, hop.stop):
+            m = u.m_uci[l]
+            take = [0] * 4
+            avail = [m if l >= hop.l_ack else 0, 0, 0, 0]
+            take[0] = min(left[0], avail[0])
+            avail[1] = m - take[0] if l >= hop.l_csi else 0
+            take[1] = min(left[1], avail[1])
+            avail[2] = m - take[1] - (take[0] if full else 0) if l >= hop.l_csi else 0
+            take[2] = min(left[2], avail[2])
+            avail[3] = take[0] if reserved else 0
+            take[3] = min(left[3], avail[3])
+            if any(0 < left[s] < avail[s] for s in range(4)):
+                out.add(l)
+            left = [left[s] - take[s] for s in range(4)]
+    return out
+
+
+def plan_records(jobs):
+    """Records of the jobs in queue order, each with its planning time from the
+    record before: the walk to the job and over rejected jobs, the symbols
+    without REs passed over, and the symbol's plan."""
+    out = []
+    passed = 0
+    for job in jobs:
+        if job.rejected:
+            passed += 1
+            continue
+        walk = JOB_MOVE + REJECTED_JOB * passed
+        passed = 0
+        u = job.params.uci
+        per_re = 2 if u.layers > 2 else 1
+        if not u.uci_en:
+            out.append(Record(job, None, u.n_re * per_re, walk, True))
+            continue
+        dividing = dividing_symbols(u)
+        first = True
+        for l in range(u.symbols):
+            if not u.sym_re[l]:
+                walk += EMPTY_SYMBOL
+                continue
+            plan = PLAN_DIVIDING if l in dividing else PLAN_PLAIN
+            out.append(Record(job, l, u.sym_re[l] * per_re, walk + plan, first))
+            walk = 0
+            first = False
+    return out
+
+
+def spans(records, taken):
+    """(first, last) cycle of each record's tags."""
+    out = []
+    position = 0
+    for record in records:
+        out.append((taken[position], taken[position + record.beats - 1]))
+        position += record.beats
+    assert position == len(taken), f"{len(taken)} tags taken, records hold {position}"
+    return out
+
+
+def gaps(records, taken):
+    """Cycles without a tag before each record's first tag, from the record before."""
+    out = [0]
+    cycles = spans(records, taken)
+    for (_, last), (first, _) in zip(cycles, cycles[1:]):
+        out.append(first - last - 1)
+    return out
+
+
+def timing_errors(records, taken, ready_at):
+    """Each record's tags on consecutive cycles, and its first tag no later than
+    the bound of the Architecture, section 4.3: max(0, T - B) cycles without a
+    tag after the record before, or T + 6 cycles after the slot became ready
+    for the first record of a job whose slot came late."""
+    errors = []
+    before = None
+    for record, (first, last) in zip(records, spans(records, taken)):
+        where = (f"{record.job.describe()}: "
+                 + ("whole job" if record.symbol is None else f"symbol {record.symbol}"))
+        if last - first + 1 != record.beats:
+            errors.append(f"{where}: {record.beats} tags over {last - first + 1} cycles")
+        due = None
+        if before is not None:
+            due = before[0] + 1 + max(0, record.plan - before[1])
+        if record.first:
+            from_slot = ready_at[record.job.number] + record.plan + TAG_LATENCY
+            due = from_slot if due is None else max(due, from_slot)
+        if first > due:
+            errors.append(f"{where}: first tag {first - due} cycles late (planning time "
+                          f"{record.plan}, {before[1] if before else 0} beats before)")
+        before = (last, record.beats)
+    return errors
 
 
 # =============================================================================
@@ -425,62 +587,70 @@ def stall_case(res, layers, staggered=False):
 
 @cocotb.test()
 async def planning_stalls(dut):
-    """With every tag taken at once, no cycle goes without a tag after the
-    first symbol where the symbol before has at least 64 beats. The first
-    case is 30 PRBs on two layers at 256-QAM; the others put 64 beats in a
-    symbol on two and on four layers, with the steps ending on one symbol or
-    on three in a row. Stalls behind shorter symbols are logged, not
-    judged."""
+    """With every tag taken at once, each case of stall_case alone and with
+    the map waiting for its slot: 30 PRBs on two layers at 256-QAM, 64 beats
+    a symbol on two and on four layers, and symbols of 12 to 48 beats, with
+    the steps ending on one symbol or on three in a row. Every record is
+    judged against its planning time."""
     bench = Bench(dut, 4, stall=0.0)
     await bench.start()
-    judged = {}
     cases = [(30 * RE_PER_PRB, 2, False), (64, 2, False), (32, 4, False), (64, 2, True),
              (32, 4, True), (12, 2, False), (24, 1, False), (12, 2, True), (24, 2, True),
              (16, 4, True)]
+    errors = []
     for res, layers, staggered in cases:
-        stalls, first = await measure(bench, stall_case(res, layers, staggered))
+        jobs = await bench.run([stall_case(res, layers, staggered)])
+        records = plan_records(jobs)
+        errors += timing_errors(records, bench.times.taken, bench.store.ready_at)
+        waits = gaps(records, bench.times.taken)
         beats = res * (2 if layers > 2 else 1)
         dut._log.info("%d-beat symbols%s: first tag %d cycles after the slot is ready, "
-                      "stall cycles per symbol %s", beats, ", steps staggered" if staggered else "",
-                      first, stalls)
-        if beats >= SHORT_SYMBOL_BEATS:
-            judged[(res, layers, staggered)] = {l: n for l, n in stalls.items() if l > 1}
-    assert not any(judged.values()), f"stall cycles per symbol {judged}"
+                      "cycles without a tag before symbols %s", beats,
+                      ", steps staggered" if staggered else "",
+                      bench.times.taken[0] - bench.store.ready_at[jobs[0].number],
+                      {record.symbol: wait for record, wait in zip(records[1:], waits[1:])
+                       if wait})
+    assert not errors, "\n".join(errors[:20])
 
 
-async def measure(bench, desc):
-    """Run one job with ready held high; return the cycles without a tag in
-    each symbol after the first tag, and the cycles to the first tag."""
-    dut = bench.dut
-    job = bench.jobs([desc])[0]
-    dut.tag_ready.value = 1
-    starts = []
-    begin = 0
-    for l, (res, _) in enumerate(desc.symbols[:desc.n_symb]):
-        beats = res * (2 if desc.layers > 2 else 1)
-        starts += [l] * beats
-    await bench.store.load(job)
-    seen = []
-    stalls = {}
-    cycle = 0
-    while len(seen) < len(job.expected):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        cycle += 1
-        if int(dut.tag_valid.value):
-            if not seen:
-                begin = cycle
-            seen.append({name: int(getattr(dut, signal).value)
-                         for name, signal in TAG_FIELDS.items()})
-        elif seen:
-            symbol = starts[len(seen)]
-            stalls[symbol] = stalls.get(symbol, 0) + 1
-        assert cycle < 100_000, "job did not finish"
-    compare(job, seen)
-    await FallingEdge(dut.clk)
-    dut.tag_ready.value = 0
-    bench.store.free(job.number)
-    return stalls, begin
+@cocotb.test()
+async def plan_timing(dut):
+    """With every tag taken at once, random UCI sections of one to three PRBs a
+    symbol (symbols of 1 to 72 beats) and of up to eight, jobs without UCI of
+    up to 40 REs, parameter errors and rejected jobs, first back to back and
+    then each loaded only after the tags of the job before have left. Every
+    record's first tag and the spacing of its tags are judged."""
+    bench = Bench(dut, 6, stall=0.0)
+    await bench.start()
+    draw = bench.draw
+    errors = []
+    for spaced in (False, True):
+        descs = []
+        skipped = set()
+        for n in range(40):
+            roll = draw.random()
+            if roll < 0.1:
+                descs.append(plain_desc(draw, n_re=draw.randint(1, 40)))
+            elif roll < 0.15:
+                descs.append(invalid_uci_desc(draw))
+            elif roll < 0.2:
+                skipped.add(n)
+                descs.append(random_uci_desc(draw, prbs_max=2))
+            elif roll < 0.3:
+                descs.append(random_uci_desc(draw, prbs_max=8))
+            else:
+                descs.append(random_uci_desc(draw, prbs_max=draw.choice((1, 1, 2, 3))))
+        jobs = await bench.run(descs, skipped, spaced=spaced)
+        records = plan_records(jobs)
+        errors += timing_errors(records, bench.times.taken, bench.store.ready_at)
+        waits = gaps(records, bench.times.taken)
+        short = sum(1 for before, after in zip(records, records[1:]) if before.beats < 64
+                    and after.job is before.job)
+        dut._log.info("%s: %d records, %d after a symbol of fewer than 64 beats, %d cycles "
+                      "without a tag between records, %d records judged from the slot",
+                      "spaced" if spaced else "back to back", len(records), short,
+                      sum(waits[1:]), sum(1 for record in records if record.first))
+    assert not errors, "\n".join(errors[:20])
 
 
 @cocotb.test()

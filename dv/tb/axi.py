@@ -200,7 +200,8 @@ class _LatencyWrite(AxiRamWrite):
         while True:
             aw = await self.aw_channel.recv()
             b = await self._take_burst(aw)
-            pending.append((self.owner.cycle + self.owner.write_latency, b))
+            delay = self.owner.write_delays.get(int(getattr(aw, "awid", 0)), 0)
+            pending.append((self.owner.cycle + self.owner.write_latency + delay, b))
             arrived.set()
 
     async def _take_burst(self, aw):
@@ -242,17 +243,34 @@ class _LatencyWrite(AxiRamWrite):
             while not pending:
                 arrived.clear()
                 await arrived.wait()
-            due, b = pending.popleft()
-            while self.owner.cycle < due:
+            if not self.owner.write_delays:
+                due, b = pending.popleft()
+                while self.owner.cycle < due:
+                    await RisingEdge(self.clock)
+                await self.b_channel.send(b)
+                continue
+
+            # With delays by ID, the oldest response of each ID may pass those
+            # of other IDs, and the earliest due of them goes first
+            heads = {}
+            for index, (due, b) in enumerate(pending):
+                heads.setdefault(int(b.bid), index)
+            index = min(heads.values(), key=lambda n: pending[n][0])
+            if self.owner.cycle < pending[index][0]:
                 await RisingEdge(self.clock)
+                continue
+            _, b = pending[index]
+            del pending[index]
             await self.b_channel.send(b)
 
 
 class AxiMemory:
     """AXI4 slave memory for the block's master port.
 
-    Reads and writes answer after a fixed latency in cycles, every channel can
-    be given random backpressure, and address ranges can answer any response. The
+    Reads and writes answer after a fixed latency in cycles, and the write
+    responses of an ID in write_delays that many cycles later still, passing
+    those of other IDs. Every channel can be given random backpressure, and
+    address ranges can answer any response. The
     model watches the block's reset and drops everything in flight when it is
     asserted, because a response left over from before a reset would be taken
     as new.
@@ -265,6 +283,7 @@ class AxiMemory:
         self.clock = clock
         self.read_latency = read_latency
         self.write_latency = write_latency
+        self.write_delays = {}
         self.outstanding = outstanding
         self.errors = ErrorRanges()
         self.reads = []

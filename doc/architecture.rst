@@ -354,6 +354,34 @@ of the record status is the OR of the slot's status bit and the report's
 ``wr_err``. A job without a record retires through the same grant, so its
 retirement waits for its report as well.
 
+A report costs the record six cycles after the last UCI write response at
+the port, one for each register on the path given in the next table. The
+interface specification (section 6.9) gives this as the bound, and ``make
+test T=top_uci_waits`` measures it with the UCI write responses held back so
+that each is the last event its record waits for.
+
+======  =====================================================================
+Cycle   Register reached
+======  =====================================================================
+n       response taken at the port
+n + 1   response slice of the write-sharing block, offered to the UCI writer
+n + 2   the writer's count of open segments and bursts of the slot, now zero
+n + 3   the writer's report register (``uci_done``)
+n + 4   the output DMA's report register, which completes the record request
+n + 5   the output DMA's AW request, after the record grant
+n + 6   ``AWVALID`` of the write-sharing block, after its AW grant
+======  =====================================================================
+
+The first beat of a packet waits for its job only in the layer demapper,
+which returns to the pass state one cycle after a TLAST once the next job is
+live, so TREADY is low for that one cycle (Interface specification, section
+5). With the job set up while the packet before streams, and the last symbol
+of that packet at least as long as the planning time of the job's first
+record (section 4.3), its UCI tags and its descrambler jump are ready before
+its first beat reaches the descrambler, and
+``make test T=top_uci_waits`` finds the first beat taken one cycle after the
+TLAST before it, and in the cycle it is offered when the input was idle.
+
 A rejected job is still written and retired before its packet arrives,
 because the writer reports it as soon as its slot is live. ``make test
 T=out_dma`` checks that every record and every retirement follows its job's
@@ -481,17 +509,32 @@ available takes min(r, M), so the available counts of B, C and D follow from
 the takes before them in one cycle each. Only a step that ends inside the
 symbol (0 < r < M) divides, and each step has its own ``alm_seq_div`` with a
 12-bit quotient, so the four divisions of a symbol run side by side. Symbols
-without REs, DMRS symbols without data among them, take one cycle and
-produce no record. The counts of each step are reloaded at the first symbol
-of a hop. The planning times are given in the next table.
+without REs, DMRS symbols without data among them, produce no record. The
+counts of each step are reloaded at the first symbol of a hop. A job without
+UCI is one record, queued in the cycle the walk reaches it.
 
-==============================================  ==========
-Symbol                                          Cycles
-==============================================  ==========
-Without REs                                     1
-With REs, no step ending inside it              6
-With REs, one or more steps ending inside it    18
-==============================================  ==========
+The planning time T of a record is the number of cycles from the queueing of
+the record before it to its own queueing. It is the sum of the parts given in
+the next table.
+
+==================================================  ==========
+Part of the planning time                           Cycles
+==================================================  ==========
+Move of the walk to the next job                    1
+Rejected job passed over                            1 each
+Symbol without REs passed over                      1 each
+Symbol with REs, no step ending inside it           6
+Symbol with REs, one or more steps ending inside    18
+Job without UCI, after the move                     0
+==================================================  ==========
+
+A symbol with REs takes one cycle to read its entry, one cycle for each of
+steps A to D and one cycle to queue the record, which gives 6. A step that
+ends inside the symbol starts its division at the end of its own step cycle,
+and the division takes 12 cycles, one per quotient bit. Step D starts last,
+so its division ends 1 + 4 + 12 cycles after the read began and the record is
+queued in the cycle after, which gives 18. A division in step A alone ends
+three cycles earlier, but the table keeps 18 for every symbol that divides.
 
 Records wait in a two-entry queue, so the planner works up to two symbols
 ahead of the one being classified. The classifier takes one beat per cycle
@@ -511,13 +554,50 @@ Every stage moves only when the 32-entry tag FIFO has room, so a beat in
 flight always lands and no ready path runs back from the descrambler. The
 FIFO holds 32 tags of 15 bits in flops.
 
-The map offers a tag every cycle wherever the symbol before has at least 64
-beats, so the input keeps one beat per cycle there. ``make test T=uci_map``
-counts the cycles without a tag after the first symbol, with every tag taken
-at once, on jobs with frequency hopping, 256-QAM and DMRS only on symbols 0
-and 7, and judges the cases of 64 beats or more. The steps end either on the
-first data symbol of each hop (1 and 8) or on three symbols in a row (1 to 3
-and 8 to 10). The results are given in the next table.
+A queued record reaches the tag port through six registers: the five stages
+and the tag FIFO. With every tag taken as it is offered, the unit keeps the
+bounds given in the next table, where T is the planning time of a record and
+B is the number of beats of the record before it.
+
+==============================================  ===============================
+Event                                           Bound
+==============================================  ===============================
+Tags of one record                              one per cycle
+First tag of a job while the walk waits at      T + 6 cycles after the slot
+the job's slot                                  becomes ready
+Cycles without a tag between the last tag of    max(0, T - B)
+a record and the first tag of the next
+==============================================  ===============================
+
+The third bound holds because the planner starts a record in the cycle it
+queues the one before, and that record's B beats leave the queue one per
+cycle from the next cycle on at the earliest. The queue's second entry holds
+a finished plan back only while the record two ahead still streams, and the
+record before has then not yet started. For the first record of a job whose
+slot becomes ready after the walk has reached it, the later of the second and
+third bounds applies. The first tag of a UCI job therefore comes 25 cycles
+after its slot becomes ready when its first symbol carries REs and a step
+ends inside it, one cycle more for each symbol without REs before it, and 38
+cycles at most. A job without UCI has its first tag after 7 cycles.
+
+The input keeps one beat per cycle wherever a record has at least as many
+beats as the planning time of the record after it. Within a job T is at most
+30 cycles, because at most 12 symbols without REs lie between two that carry
+REs, and across jobs it is at most 38 cycles, with six rejected jobs (the
+other two slots hold the jobs on either side) and 13 symbols without REs
+passed over. Every record of 64 beats or more is
+therefore followed without a lost cycle.
+
+``make test T=uci_map`` judges every record against these bounds, with every
+tag taken at once. The testbench finds the symbols in which a step ends
+inside the symbol from the steps of the interface specification, section
+6.8. It runs random UCI sections with symbols of 1 to 72 beats and of up to
+eight PRBs, jobs without UCI of up to 40 REs, parameter errors and rejected
+jobs, first back to back and then each job set up only after the tags of the
+job before have left. It also runs fixed jobs with frequency hopping,
+256-QAM and DMRS only on symbols 0 and 7, whose steps end either on the first
+data symbol of each hop (1 and 8) or on three symbols in a row (1 to 3 and 8
+to 10). Their cycles without a tag are given in the next table.
 
 =================================================  ===========================
 Case                                               Cycles without a tag
@@ -529,11 +609,12 @@ symbol or on three
 12 or 24 beats, steps on one symbol                0
 24 or 32 beats, steps on three                     0
 12 beats, steps on three                           4, 5 and 5, before symbols
-                                                   2, 3 and 10
+                                                   2, 3 and 10 (bound 6 each)
 =================================================  ===========================
 
-In every case the first tag is offered 26 cycles after the job's slot is
-ready, most of it the 18-cycle plan of the first symbol.
+In every fixed case the first tag is offered 26 cycles after the job's slot
+is ready, which is the bound for an empty DMRS symbol 0 followed by a symbol
+in which every step divides.
 
 4.4 UCI tags in the descrambler
 -------------------------------
@@ -543,10 +624,15 @@ beat waits for its tag and a tag waits for its beat, and both are taken in the
 same cycle, so the pair keeps one beat per cycle when both are offered. The
 jump pipeline is unchanged. The tag travels with the beat through the output
 FIFO as ``llr_tag_beat_t``, and the checker asserts that the tag's job and
-last flag equal the beat's. The UCI RE map offers a job's first tag 26 cycles
-after its slot is ready (section 4.3), later than the jump's nine, so by these
-counts the tag rather than the jump sets the wait of a first beat whose job
-was set up just as its packet arrived. No top-level test measures it.
+last flag equal the beat's. The UCI RE map offers a UCI job's first tag up to
+38 cycles after its slot becomes ready, and 25 cycles after it when the first
+symbol carries REs and divides (section 4.3). That is later than the jump's
+nine, so the tag rather than the jump sets the wait of a first beat whose job
+was set up just as its packet arrived. The beats before the descrambler then
+fill the buffers of the front end, and the input stalls a few beats into the
+packet. When the job is set up while the packet before it streams, the tag is
+planned during that packet, and ``make test T=top_uci_waits`` finds the first
+beat taken one cycle after the TLAST before it.
 
 Placeholders are applied after the sign flips when the tag's kind is not
 zero. Every beat starts on a symbol, so lane n holds LLR n mod Qm of its

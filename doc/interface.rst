@@ -453,6 +453,13 @@ dropped whole and raises neither flag. Note that the block cannot tell a
 short packet from a late one, because TLAST ends the packet. TREADY is low
 for at least one cycle after each TLAST.
 
+When the job of the next packet has been set up by the cycle in which a TLAST
+is taken, TREADY is low for exactly one cycle after that TLAST, unless the
+block holds the input back for the units behind it. A first beat offered in
+the cycle after the TLAST is then taken one cycle later. The first beat of a
+packet whose job has been set up and which is offered to an idle input is
+taken in the cycle it is offered.
+
 6. Processing
 =============
 
@@ -731,7 +738,11 @@ AWVALID rises more than 4 cycles after the ABORT write response, with the
 same growth for waits on the AW channel, bursts already issued complete,
 and its remaining UCI LLRs are dropped. A job's UCI writes and its payload writes have no
 order between them. The record is written only after every UCI write
-response of the job has returned. A short packet's padding REs are classed
+response of the job has returned. When the last of these responses is the
+last event that the record waits for, and no payload burst of a later job is
+being issued, the record's AWVALID rises at most 6 cycles after the cycle in
+which that response is taken, and one cycle later for every address of
+another ID granted the AW channel ahead of it. A short packet's padding REs are classed
 like any others, so UCI regions that fall in them receive zero LLRs.
 
 7. Ordering rules

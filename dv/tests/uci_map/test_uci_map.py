@@ -479,8 +479,9 @@ def timing_errors(records, taken, ready_at):
             from_slot = ready_at[record.job.number] + record.plan + TAG_LATENCY
             due = from_slot if due is None else max(due, from_slot)
         if first > due:
+            after = f"{before[1]} beats before" if before else "first record of the run"
             errors.append(f"{where}: first tag {first - due} cycles late (planning time "
-                          f"{record.plan}, {before[1] if before else 0} beats before)")
+                          f"{record.plan}, {after})")
         before = (last, record.beats)
     return errors
 

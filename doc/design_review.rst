@@ -309,4 +309,5 @@ in the next table, numbered on from the second table.
        The claim is one beat per cycle wherever the symbol before has at
        least 64 beats.
      - top_uci_input_stall (``make perf``, stall cycles counted at the
-       stream port); uci_map: planning_stalls
+       stream port); uci_map: planning_stalls and plan_timing (every record
+       against its planning time, symbols of any length)

@@ -64,8 +64,11 @@ uci_map                     UCI RE map alone against the model's tags: random UC
                             sections with and without FH on 1 to 14 symbols, DMRS
                             of type A and B with and without data, every ACK mode,
                             counts that fill a hop, jobs without UCI and rejected
-                            jobs back to back under backpressure, planning stalls,
-                            reset in mid-job
+                            jobs back to back under backpressure, reset in mid-job,
+                            and with every tag taken at once, the first tag of every
+                            record against its planning time (Architecture, section
+                            4.3) on random symbols of 1 to 72 beats, back to back
+                            and with each job set up after the one before
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
@@ -258,6 +261,11 @@ top_uci_harq                top level at P = 64: TBs whose UCI, and so E, change
 top_uci_random              top level at P = 64, two seeds: random UCI sections,
                             allocations and UCI kinds among random plain jobs, with
                             random registers, memory latency and backpressure
+top_uci_waits               top level at P = 64: the first beat of UCI packets
+                            behind set-up jobs, one cycle after the TLAST before
+                            and at once into an idle input, and each record's AW
+                            within six cycles of its job's last UCI write response,
+                            with the UCI responses held 3,000 cycles
 top_uci_throughput          top level at P = 384 (perf suite): the rate-0.9
                             payload rate with two-bit HARQ-ACK on reserved REs and
                             CSI1 and CSI2 of 5 % of the REs each, with and without
@@ -377,6 +385,11 @@ HARQ-ACK, CSI1 and CSI2 in turn on one symbol      top_uci_traffic
 under AW, W and B stalls
 Every UCI step dividing after an empty DMRS        top_uci_input_stall (perf)
 symbol, input stalls counted
+UCI map records after symbols of fewer than 64     uci_map
+beats, judged against their planning time
+First beat of a UCI packet behind a set-up job     top_uci_waits
+Record AW after a job's last UCI write response    top_uci_waits
+held past its payload and write-back
 UCI step exactly filling its hop, one RE more      top_uci_params
 Abort in mid-UCI, UCI write error per region       top_uci_recovery
 Retransmission whose UCI changes E                 top_uci_harq
@@ -825,6 +838,16 @@ m36    UCI writer loads the job     proved equivalent in its own harness:
        JOB_READ                     JOB_PLACE and cannot change while the
                                     slot is live
 =====  ===========================  ==========================================
+
+The timing checks of ``uci_map`` and ``top_uci_waits`` were each run once
+against copies of the RTL with a delay planted by hand, in the same way as
+the table's faults but outside it. The UCI map's bench failed when every
+symbol plan without a division was queued one cycle or two cycles later,
+when every symbol plan stayed at least 128 cycles in its queueing state, and
+when the divisions were widened to 16 quotient bits.
+``top_uci_waits`` failed with the output DMA's record request one cycle
+later and with the layer demapper's return to the pass state one cycle
+later.
 
 The m36 harness sets up and frees slots in tag order. It assumes that setup
 writes only a slot that is not ready, which the job-control checker asserts

@@ -1087,7 +1087,7 @@ rr                      CB beats, decoder tokens, HARQ fill, AXI4      20,000   
 seq_div                 start, done                                    1,000     17
 tb_helpers              memory port channels, stream                   2,000     201
 uci_demux               input and both outputs                         2,000     41
-uci_map                 tags                                           2,000     40
+uci_map                 tags                                           2,000     69
 uci_out                 UCI beats, job reports, AW, W, B               2,000     216
 ======================  =============================================  ========  =========
 

@@ -464,8 +464,11 @@ def timing_errors(records, taken, ready_at):
     """Each record's tags on consecutive cycles, and its first tag no later than
     the bound of the Architecture, section 4.3: max(0, T - B) cycles without a
     tag after the record before, or T + 6 cycles after the slot became ready
-    for the first record of a job whose slot came late."""
+    for the first record of a job whose slot came late. Also returns the
+    number of records whose first tag came exactly at a bound that left at
+    least one cycle without a tag."""
     errors = []
+    exact = 0
     before = None
     for record, (first, last) in zip(records, spans(records, taken)):
         where = (f"{record.job.describe()}: "
@@ -482,8 +485,10 @@ def timing_errors(records, taken, ready_at):
             after = f"{before[1]} beats before" if before else "first record of the run"
             errors.append(f"{where}: first tag {first - due} cycles late (planning time "
                           f"{record.plan}, {after})")
+        elif first == due and (before is None or due > before[0] + 1):
+            exact += 1
         before = (last, record.beats)
-    return errors
+    return errors, exact
 
 
 # =============================================================================
@@ -602,7 +607,7 @@ async def planning_stalls(dut):
     for res, layers, staggered in cases:
         jobs = await bench.run([stall_case(res, layers, staggered)])
         records = plan_records(jobs)
-        errors += timing_errors(records, bench.times.taken, bench.store.ready_at)
+        errors += timing_errors(records, bench.times.taken, bench.store.ready_at)[0]
         waits = gaps(records, bench.times.taken)
         beats = res * (2 if layers > 2 else 1)
         dut._log.info("%d-beat symbols%s: first tag %d cycles after the slot is ready, "
@@ -643,14 +648,15 @@ async def plan_timing(dut):
                 descs.append(random_uci_desc(draw, prbs_max=draw.choice((1, 1, 2, 3))))
         jobs = await bench.run(descs, skipped, spaced=spaced)
         records = plan_records(jobs)
-        errors += timing_errors(records, bench.times.taken, bench.store.ready_at)
+        found, exact = timing_errors(records, bench.times.taken, bench.store.ready_at)
+        errors += found
         waits = gaps(records, bench.times.taken)
         short = sum(1 for before, after in zip(records, records[1:]) if before.beats < 64
                     and after.job is before.job)
         dut._log.info("%s: %d records, %d after a symbol of fewer than 64 beats, %d cycles "
-                      "without a tag between records, %d records judged from the slot",
-                      "spaced" if spaced else "back to back", len(records), short,
-                      sum(waits[1:]), sum(1 for record in records if record.first))
+                      "without a tag between records, %d records exactly at a bound that "
+                      "left a gap", "spaced" if spaced else "back to back", len(records), short,
+                      sum(waits[1:]), exact)
     assert not errors, "\n".join(errors[:20])
 
 

@@ -630,9 +630,11 @@ symbol carries REs and divides (section 4.3). That is later than the jump's
 nine, so the tag rather than the jump sets the wait of a first beat whose job
 was set up just as its packet arrived. The beats before the descrambler then
 fill the buffers of the front end, and the input stalls a few beats into the
-packet. When the job is set up while the packet before it streams, the tag is
-planned during that packet, and ``make test T=top_uci_waits`` finds the first
-beat taken one cycle after the TLAST before it.
+packet. The first beat reaches the descrambler 12 cycles after the slot
+becomes ready, so the input loses the cycles by which the first tag comes
+later than that. When the job is set up while the packet before it streams,
+the tag is planned during that packet, and ``make test T=top_uci_waits``
+finds the first beat taken one cycle after the TLAST before it.
 
 Placeholders are applied after the sign flips when the tag's kind is not
 zero. Every beat starts on a symbol, so lane n holds LLR n mod Qm of its

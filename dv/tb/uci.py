@@ -572,13 +572,16 @@ class StreamStalls:
 
     A packet runs from its first beat taken to its TLAST beat, so the cycles
     before the job is set up are not counted. Each stall is also kept as the
-    count of beats taken before it.
+    count of beats taken before it. The stall cycles between a TLAST, or the
+    start, and the next packet's first beat are kept apart in leads.
     """
 
     def __init__(self, dut):
         self.dut = dut
         self.packets = []            # [first cycle, last cycle, stall cycles, beats, stalled beats]
+        self.leads = []              # stall cycles before each packet's first beat
         self.open = None
+        self.waiting = 0
         self.cycle = 0
 
     def start(self):
@@ -595,6 +598,7 @@ class StreamStalls:
             await ReadOnly()
             if not int(dut.rst_n.value):
                 self.open = None
+                self.waiting = 0
                 continue
             valid = int(dut.s_axis_tvalid.value)
             ready = int(dut.s_axis_tready.value)
@@ -602,13 +606,17 @@ class StreamStalls:
                 if self.open is None:
                     self.open = [self.cycle, None, 0, 0, []]
                     self.packets.append(self.open)
+                    self.leads.append(self.waiting)
                 self.open[3] += 1
                 if int(dut.s_axis_tlast.value):
                     self.open[1] = self.cycle
                     self.open = None
+                    self.waiting = 0
             elif valid and self.open is not None:
                 self.open[2] += 1
                 self.open[4].append(self.open[3])
+            elif valid:
+                self.waiting += 1
 
 
 def stall_summary(where, per_symbol=None):
@@ -628,6 +636,109 @@ def stall_summary(where, per_symbol=None):
             label += f" (symbol {symbol})"
         parts.append(label)
     return ", ".join(parts)
+
+
+# =============================================================================
+# Where input stalls fall
+# =============================================================================
+
+# The claim of one beat per cycle needs this many beats in the symbol that
+# streams while the next symbol is planned (Architecture, section 4.3)
+PLAN_BEATS = 64
+
+
+@dataclass
+class PacketLayout:
+    per_re: int                  # beats per RE
+    symbols: list                # (symbol, first beat, beats) of every symbol with REs
+    cb_starts: list              # first beat of each CB's UL-SCH LLRs
+    classes: np.ndarray          # RE class, packet order
+    punct: np.ndarray            # RE punctured by HARQ-ACK, packet order
+
+
+def packet_layout(job):
+    """Symbols, CB starts and RE classes of a job's packet.
+
+    A job without UCI streams as one symbol of N_RE UL-SCH REs. A punctured
+    UL-SCH RE still counts towards its CB, because its zeros take its place.
+    """
+    from alm_model.frontend import beats_per_re
+    desc = job.desc
+    per_re = beats_per_re(desc.layers)
+    tx = job.extra.get("uci")
+    if tx is None:
+        classes = np.full(desc.n_re, SCH, dtype=np.int64)
+        punct = np.zeros(desc.n_re, dtype=np.int64)
+        symbols = [(0, 0, per_re * desc.n_re)]
+    else:
+        classes, punct = tx.classes, tx.punct
+        symbols, start = [], 0
+        for l, (res, _) in enumerate(tx.section.used):
+            if res:
+                symbols.append((l, per_re * start, per_re * res))
+            start += res
+    params = job.result.params if job.result is not None else derive(desc)
+    sch_res = np.flatnonzero(classes == SCH)
+    cb_starts, llrs = [], 0
+    for r in range(params.c):
+        cb_starts.append(per_re * int(sch_res[llrs // (desc.layers * desc.qm)]))
+        llrs += params.e_of(r)
+    return PacketLayout(per_re, symbols, cb_starts, classes, punct)
+
+
+def stall_places(job, where, reach=16):
+    """Stall cycles grouped by beat, each with its symbol, RE class and CB offset.
+
+    A group reads "beat x cycles (symbol l, class of the waiting beat, CB r +k)",
+    where k counts beats from the first beat of CB r. A stall within reach
+    beats of the last punctured CSI2 beat before it also gives that distance,
+    because such a beat is held downstream while later beats fill the front end.
+    """
+    layout = packet_layout(job)
+    cut = np.flatnonzero((layout.classes == CSI2) & (layout.punct == 1))
+    cut_beats = np.repeat(cut * layout.per_re, layout.per_re) + np.tile(np.arange(layout.per_re),
+                                                                       len(cut))
+    counts = {}
+    for beat in where:
+        counts[beat] = counts.get(beat, 0) + 1
+    parts = []
+    for beat in sorted(counts):
+        symbol = max((l for l, first, _ in layout.symbols if first <= beat), default=0)
+        re = min(beat // layout.per_re, len(layout.classes) - 1)
+        kind = CLASS_NAMES[int(layout.classes[re])]
+        if layout.punct[re]:
+            kind += " punctured"
+        cb = max((r for r, first in enumerate(layout.cb_starts) if first <= beat), default=None)
+        place = f"symbol {symbol}, {kind}"
+        if cb is not None:
+            place += f", CB {cb} +{beat - layout.cb_starts[cb]}"
+        before = cut_beats[cut_beats <= beat]
+        if len(before) and beat - before.max() <= reach:
+            place += f", punctured CSI2 +{beat - before.max()}"
+        parts.append(f"{beat}x{counts[beat]} ({place})")
+    return ", ".join(parts)
+
+
+def plan_errors(jobs):
+    """Reasons the one-beat-per-cycle claim does not cover jobs streamed back to back.
+
+    Every symbol that streams while the next one with REs is planned must have
+    PLAN_BEATS beats or more, the last symbol of a packet included when
+    another packet follows. The rate recovery slows below one beat per cycle
+    where Zc is below about 2 Qm NL, so Zc must be at least twice that.
+    """
+    errors = []
+    previous = None
+    for job in jobs:
+        desc = job.desc
+        if desc.zc < 4 * desc.qm * desc.layers:
+            errors.append(f"{job.name}: Zc = {desc.zc} below 4 Qm NL")
+        for l, _, beats in packet_layout(job).symbols:
+            if previous is not None and previous[1] < PLAN_BEATS:
+                errors.append(f"{job.name}: symbol {l} is planned while {previous[0]} streams "
+                              f"{previous[1]} beats")
+            previous = (f"symbol {l}" if "uci" in job.extra else "the packet", beats)
+    return errors
 
 
 def write_backpressure(memory, probability, salt):
@@ -1058,6 +1169,30 @@ async def run(block, jobs, ahead=8):
             posted += count
         else:
             await block.completions()
+    for job in jobs:
+        job.extra["retired"] = True
+
+
+async def run_set_up(block, jobs, settle=300):
+    """Post jobs, let every one be fetched and set up, then stream their packets back to back.
+
+    The first tag of a job comes 26 cycles after its slot is ready, so a
+    packet that arrives as its job is set up waits inside its first symbol.
+    Holding the packets settle cycles past the last descriptor fetch keeps
+    that wait out of the stall counts.
+    """
+    from cocotb.triggers import ClockCycles
+    assert len(jobs) < block.ring_size, f"{len(jobs)} jobs do not fit the ring at once"
+    base = block.retired
+    for job in jobs:
+        place(block, job, skew=job.extra.get("skew", 0))
+    await block.post()
+    await block.wait_fetched()
+    await ClockCycles(block.dut.clk, settle)
+    for job in jobs:
+        await block.send(job)
+    while block.retired < base + len(jobs):
+        await block.completions()
     for job in jobs:
         job.extra["retired"] = True
 

@@ -308,5 +308,6 @@ in the next table, numbered on from the second table.
        one streams, with one divider per step, and keeps two plans queued.
        The claim is one beat per cycle wherever the symbol before has at
        least 64 beats.
-     - top_uci_input_stall (``make perf``, stall cycles counted at the
-       stream port); uci_map: planning_stalls
+     - top_uci_input_stall and top_uci_stall_sweep (``make perf``, stall
+       cycles counted at the stream port); top_uci_stall_small; uci_map:
+       planning_stalls

@@ -265,6 +265,17 @@ top_uci_throughput          top level at P = 384 (perf suite): the rate-0.9
 top_uci_input_stall         top level at P = 384 (perf suite): input stall cycles
                             of a job whose four UCI steps all divide on the symbol
                             after an empty DMRS symbol, which must be zero
+top_uci_stall_sweep         top level at P = 384 (perf suite): input stall cycles
+                            inside every packet, which must be zero, on noiseless
+                            UCI jobs with and without FH, one to four layers, QPSK
+                            to 256-QAM, HARQ-ACK of at most two bits puncturing
+                            UL-SCH and CSI2 and of more than two bits, CB starts
+                            inside UCI symbols, one to four CBs, jobs back to back
+                            with and without UCI, and each TB again without UCI
+top_uci_stall_small         top level at P = 288: input stall cycles of one UCI job
+                            of two CBs at Zc = 208 with punctured CSI2 REs, whose
+                            CB 1 starts in the symbol after an empty DMRS symbol,
+                            which must be zero
 ==========================  =========================================================
 
 The UCI tests build their packets with the testbench's own UCI mapping
@@ -279,6 +290,19 @@ before it at a y placeholder. Every UCI burst is checked for its length, its
 start on a beat, its strobes and its place in its class's region, its W beats
 for WVALID held to WLAST, and each record for its place after the job's last
 UCI write response.
+
+The input-stall tests count the cycles with TVALID high and TREADY low from a
+packet's first beat to its TLAST, with the input offered at one beat per
+cycle and the next packet queued behind the last beat of the one before. The
+cycles before a packet's first beat are logged but not judged, because TREADY
+is low for at least one cycle after each TLAST. Each case must lie inside the
+claim of one beat per cycle (Architecture, section 4.3), which the test
+checks before it runs: every symbol that streams while the next symbol with
+REs is planned has at least 64 beats, the last symbol of a packet included
+when another packet follows, and Zc is at least 4 Qm NL, twice the size
+below which the rate recovery is known to slow. Each stall is logged with its
+symbol, the class of the beat that waits and its distance from the start of
+its CB.
 
 The segmentation rule gives C from Kcb alone, so no TB has two CBs below
 Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
@@ -375,8 +399,10 @@ UCI mapping set form against the step table        ``make model``
 UCI regions and the guard bytes around them        every top-level test with a UCI job
 HARQ-ACK, CSI1 and CSI2 in turn on one symbol      top_uci_traffic
 under AW, W and B stalls
-Every UCI step dividing after an empty DMRS        top_uci_input_stall (perf)
-symbol, input stalls counted
+Every UCI step dividing after an empty DMRS        top_uci_input_stall (perf),
+symbol, input stalls counted                       top_uci_stall_small
+Input stalls across FH, layers, modulations,       top_uci_stall_sweep (perf)
+HARQ-ACK modes, CB starts and back-to-back jobs
 UCI step exactly filling its hop, one RE more      top_uci_params
 Abort in mid-UCI, UCI write error per region       top_uci_recovery
 Retransmission whose UCI changes E                 top_uci_harq
@@ -488,10 +514,10 @@ demultiplexer.
 
 ``make coverage`` runs every test folder of the regular suite under Verilator
 with line, branch and user coverage and merges the runs that pass. The
-perf folders, the two UCI perf folders included, are left out because of
+perf folders, the three UCI perf folders included, are left out because of
 their length. The regular folders at
-P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb`` and
-``top_four_layer_multicb``) are left out for CI time, because each needs a
+P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb``,
+``top_four_layer_multicb`` and ``top_uci_stall_small``) are left out for CI time, because each needs a
 build of its own and nearly twice its simulator time under Verilator, so the
 coverage figures do not include them. The list with reasons is
 ``dv/coverage_skips.txt``. Every run starts
@@ -1026,7 +1052,8 @@ step fell from 3,062 to 1,840 s of CPU with the runner changes of section
 in the test step only (section 4), and the three-CB recovery runs, the
 random runs at P = 96, the full-size decoder unit run and the two UCI
 measurements (``top_uci_throughput`` and ``top_uci_input_stall``) are in the
-perf suite.
+perf suite. ``top_uci_stall_sweep`` was added to the perf suite and
+``top_uci_stall_small`` to the regular suite after this run.
 
 8.2 Hangs
 ---------

@@ -295,7 +295,12 @@ The input-stall tests count the cycles with TVALID high and TREADY low from a
 packet's first beat to its TLAST, with the input offered at one beat per
 cycle and the next packet queued behind the last beat of the one before. The
 cycles before a packet's first beat are logged but not judged, because TREADY
-is low for at least one cycle after each TLAST. Each case must lie inside the
+is low for at least one cycle after each TLAST. ``top_uci_stall_sweep`` and
+``top_uci_stall_small`` send their packets 300 cycles after the last of their
+descriptors has been fetched. A packet that arrives as its job is set up
+waits inside its first symbol for the job's first tag (Architecture, section
+4.4), and that symbol has no symbol before it, so the claim does not cover
+it. ``top_uci_input_stall`` sends its packet at once and counts that wait. Each case must lie inside the
 claim of one beat per cycle (Architecture, section 4.3), which the test
 checks before it runs: every symbol that streams while the next symbol with
 REs is planned has at least 64 beats, the last symbol of a packet included

@@ -102,11 +102,13 @@ def build(specs, number, plain):
 
 
 async def run_case(block, stalls, capture, name, jobs):
-    """Set jobs up, stream them back to back; returns the failures and a log line per packet."""
+    """Set jobs up and stream them back to back. Returns the failures and a log line per packet."""
     errors = uci.plan_errors(jobs)
     assert not errors, f"{name}: outside the claim: {'; '.join(errors)}"
-    for list_ in (capture.bursts, capture.others, capture.outputs, capture.w_gaps):
-        list_.clear()
+
+    # bursts of earlier cases would hit no region of these jobs
+    for kept in (capture.bursts, capture.others, capture.outputs, capture.w_gaps):
+        kept.clear()
     before = len(stalls.packets)
 
     await uci.run_set_up(block, jobs)

@@ -157,14 +157,18 @@ formal:
 # =============================================================================
 
 # Only the units listed in ci_units.txt run; a unit joins once its own tests pass.
-# M runs the named rows alone (make mutants M="m16 m20").
+# M runs the named rows alone (make mutants M="m16 m20"). MUTANT_BASE names the
+# build folder of an earlier make test whose passing runs stand for the
+# unmutated runs, if no source changed since.
 M ?=
+MUTANT_BASE ?=
 
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --units-file dv/mutants/ci_units.txt --sim "$(SIM_CMD)" \
 	  --assert-failure "$(SIM_ASSERT_FAIL)" --build $(BUILD)/mutants \
-	  --results $(BUILD)/mutants/results.tsv -j $(JOBS) $(M)
+	  --results $(BUILD)/mutants/results.tsv -j $(JOBS) \
+	  $(if $(MUTANT_BASE),--base-from $(MUTANT_BASE)) $(M)
 
 # =============================================================================
 # Synthesis and models

@@ -13,7 +13,10 @@ run stops at its first failing case, and a survivor runs every case.
 
 The unmutated runs start first, longest time limit first, and then the
 mutants in order of their seconds in the last results table, with the test's
-time limit standing in for a row that the table lacks.
+time limit standing in for a row that the table lacks. With --base-from, an
+unmutated run is taken from an earlier run of the test suite in that folder
+instead, if every seed of the test passed there and its results are newer
+than every file under rtl/, dv/ and tools/.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
@@ -35,6 +38,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 RUNNER = ROOT / "dv" / "run_tests.py"
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import ConfigError, expand, read_config, read_results  # noqa: E402
 COLUMNS = ("id", "file", "line", "old", "new", "unit", "class", "test")
 RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
 STARTED = "cocotb.regression"
@@ -188,6 +193,52 @@ def baseline(test, sim, build, assert_failure):
     return verdict == "pass", f"{verdict}: {detail}"
 
 
+def newest_source():
+    """Latest modification time of the files a test run depends on.
+
+    Python's byte-code caches are written by the runs themselves and are left out.
+    """
+    newest = 0.0
+    for top in ("rtl", "dv", "tools"):
+        for path in (ROOT / top).rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
+def earlier_base(test, folder, newest):
+    """(ok, detail) of the test's runs in an earlier suite run, or None to run it again.
+
+    Every seed must have passed there, as the run's times.tsv records it, and
+    its results must be newer than every source file.
+    """
+    config_path = ROOT / "dv" / "tests" / test / "test.cfg"
+    times = folder / "times.tsv"
+    if not config_path.is_file() or not times.is_file():
+        return None
+    try:
+        runs = expand(config_path.parent, read_config(config_path))
+    except ConfigError:
+        return None
+    status = {}
+    for line in times.read_text().splitlines()[1:]:
+        fields = line.split("\t")
+        if len(fields) >= 2:
+            status[fields[0]] = fields[1]
+    cases = 0
+    for run in runs:
+        results = folder / run.run_name / "results.xml"
+        if status.get(run.run_name) != "PASS" or not results.is_file():
+            return None
+        if min(results.stat().st_mtime, times.stat().st_mtime) <= newest:
+            return None
+        ok, _, found = read_results(results)
+        if not ok:
+            return None
+        cases += len(found)
+    return True, f"pass: {cases} cases in {len(runs)} runs of {folder}"
+
+
 def prove_in_harness(row, folder, harness):
     """Prove a harness's assertions on the mutated copy with SymbiYosys; (proved, detail).
 
@@ -316,6 +367,9 @@ def main():
     parser.add_argument("--times", type=Path, default=HERE / "results.tsv",
                         help="earlier results table whose seconds order the runs")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--base-from", type=Path, metavar="FOLDER",
+                        help="take the unmutated runs from this build folder of the test suite "
+                             "where they passed after the last change of the sources")
     args = parser.parse_args()
 
     if not args.sim:
@@ -351,13 +405,22 @@ def main():
     tests = sorted({row["test"] for row in rows})
     recorded = read_seconds(args.times)
 
+    base = {}
+    if args.base_from:
+        newest = newest_source()
+        for test in tests:
+            found = earlier_base(test, args.base_from.resolve(), newest)
+            if found:
+                base[test] = found
+                print(f"{'BASE':11s} {test:24s} unmutated {found[1]}", flush=True)
+
     # The seconds of a killed mutant say little about its unmutated test, so
     # the unmutated runs go first whatever the table says.
-    work = sorted(((time_limit(test), "base", test) for test in tests), key=lambda item: -item[0])
+    work = sorted(((time_limit(test), "base", test) for test in tests if test not in base),
+                  key=lambda item: -item[0])
     work += sorted(((recorded.get(row["id"], time_limit(row["test"])), "mutant", row) for row in rows),
                    key=lambda item: -item[0])
 
-    base = {}
     outcomes = {}
     passed = failed = known = 0
     records = {}

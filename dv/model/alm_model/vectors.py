@@ -2,8 +2,11 @@
 # vectors.py : test transport blocks from py3gpp's encoder chain
 # =============================================================================
 
-import functools
+import os
+import tempfile
 from dataclasses import dataclass, field
+from importlib import metadata
+from pathlib import Path
 
 import numpy as np
 import py3gpp
@@ -175,12 +178,53 @@ def _jump(state, taps, steps):
     return state
 
 
-# A retransmission or a repeated job asks for the same sequence again, and
-# py3gpp's generator takes about a second for 30,000 bits, so recent sequences
-# are kept. Callers get a copy.
-@functools.lru_cache(maxsize=32)
+# py3gpp's generator takes about a second for 30,000 bits, and a
+# retransmission, another seed or a later run of the same test asks for the
+# same c_init again. The longest sequence of each c_init is kept, in memory and
+# in the folder ALM_VECTOR_CACHE if set, and a shorter request takes its
+# prefix, because c(n) does not depend on the length asked for.
+_SEQUENCES = {}
+
+
+def _stored_sequence_path(c_init):
+    folder = os.environ.get("ALM_VECTOR_CACHE")
+    if not folder:
+        return None
+    return Path(folder) / f"prbs-py3gpp-{metadata.version('py3gpp')}-{c_init}.npy"
+
+
+def _load_sequence(path):
+    try:
+        return np.load(path)
+    except (OSError, ValueError, EOFError):
+        return None
+
+
+def _store_sequence(path, sequence):
+    """Written under a temporary name and renamed, since runs share the folder."""
+    try:
+        path.parent.mkdir(parents=True, exist_ok=True)
+        handle, temporary = tempfile.mkstemp(dir=path.parent, suffix=".tmp")
+        with os.fdopen(handle, "wb") as stream:
+            np.save(stream, sequence)
+        os.replace(temporary, path)
+    except OSError:
+        pass
+
+
 def _direct_sequence(c_init, length):
-    return py3gpp.nrPRBS(c_init, length).astype(np.int64)
+    held = _SEQUENCES.get(c_init)
+    if held is None or len(held) < length:
+        path = _stored_sequence_path(c_init)
+        stored = _load_sequence(path) if path is not None and path.is_file() else None
+        if stored is not None and (held is None or len(stored) > len(held)):
+            held = stored
+        if held is None or len(held) < length:
+            held = py3gpp.nrPRBS(c_init, length).astype(np.int8)
+            if path is not None:
+                _store_sequence(path, held)
+        _SEQUENCES[c_init] = held
+    return held[:length].astype(np.int64)
 
 
 def scrambling_sequence(c_init, length, offset=0):
@@ -191,7 +235,7 @@ def scrambling_sequence(c_init, length, offset=0):
     runs at about 30 kbit/s.
     """
     if offset < DIRECT_OFFSET:
-        return _direct_sequence(c_init, offset + length)[offset:].copy()
+        return _direct_sequence(c_init, offset + length)[offset:]
     x1 = _jump(1, (0, 3), 1600 + offset)
     x2 = _jump(c_init, (0, 1, 2, 3), 1600 + offset)
     out = np.zeros(length, dtype=np.int64)

@@ -15,7 +15,8 @@ ALM_BUILD_ONLY=1, and every run finds its model in that folder through
 ALM_MODEL_CACHE, so runs of one build share one model. A run starts as soon as
 its own model is built. --build-only stops after those builds. The wall and CPU
 time of every run are written to times.tsv in the build folder, and their
-totals end the listing.
+totals end the listing. Test vectors that later runs would compute again are
+kept in build/vectors (ALM_VECTOR_CACHE), whatever the build folder.
 
 Runs with the longest time limit start first. Among equal limits the unit
 runs go first, since most top-level folders keep a common limit whatever
@@ -46,6 +47,7 @@ KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS",
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 1800
 BUILD_CORES = 2
+VECTOR_CACHE = ROOT / "build" / "vectors"
 
 
 class ConfigError(Exception):
@@ -261,6 +263,7 @@ def test_env(test, rtl_root):
         ALM_PARAMS=config.get("PARAMS", ""),
         ALM_SEED=str(test.seed),
     )
+    env.setdefault("ALM_VECTOR_CACHE", str(VECTOR_CACHE))
     return env
 
 

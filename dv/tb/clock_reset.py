@@ -19,7 +19,10 @@ def start_clock(clock, period_ps=CLOCK_PERIOD_PS, reset_n=None):
         reset_n.value = 0
     high = period_ps // 2
     clock.value = 0
-    return cocotb.start_soon(Clock(clock, period_ps, unit="ps", period_high=high).start(start_high=False))
+    # The clock toggles in cocotb's C++ layer. A Python clock wakes the
+    # scheduler twice a cycle, which took 5 to 12 % of a top-level run's CPU.
+    clock_driver = Clock(clock, period_ps, unit="ps", period_high=high, impl="gpi")
+    return cocotb.start_soon(clock_driver.start(start_high=False))
 
 
 async def reset(clock, reset_n, cycles=4, models=()):

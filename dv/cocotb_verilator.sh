@@ -36,6 +36,15 @@ if [ "${ALM_COVERAGE:-0}" = 1 ]; then
   esac
 fi
 
+# The top-level tests reach the design only through its ports, so only the
+# top's own signals are made public there, which nearly halves their run time.
+# The unit testbenches look inside their units and keep every signal public.
+if [ "$ALM_TOP" = alm_top ]; then
+  args+=(--public-depth 1)
+else
+  args+=(--public-flat-rw)
+fi
+
 # Shared model
 # With ALM_MODEL_CACHE set, runs of the same build share one model folder. The
 # lock is held only while Verilator and make check or refresh it, and an
@@ -55,7 +64,7 @@ fi
 verilator -cc --exe -Mdir "$model_dir" --top-module "$ALM_TOP" \
   --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --vpi --prefix Vtop -o Vtop \
   --output-groups 4 \
   -LDFLAGS "-Wl,-rpath,$lib_dir -L$lib_dir -lcocotbvpi_verilator" \
   "${args[@]}" "$share_dir/lib/verilator/verilator.cpp" > build.log 2>&1 \

@@ -6,7 +6,8 @@
 
 Every test folder of the test suite runs except those named in
 dv/coverage_skips.txt, each with its reason, and a folder of another suite must
-be named there too. Only passing runs are merged. Line and branch figures are taken
+be named there too. A folder named in dv/coverage_seeds.txt runs only the seeds
+given there, each folder with its reason. Only passing runs are merged. Line and branch figures are taken
 from the merged Verilator data for the shipped RTL files, after the exclusions
 in dv/coverage_waivers.txt, and the target is 90 % of each in total. Every
 cover point of the checkers and of dv/cover is reported by name and must be
@@ -25,11 +26,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import ConfigError, read_config, read_results  # noqa: E402
+from run_tests import ConfigError, expand, folder_seeds, read_config, read_results  # noqa: E402
 
 RUNNER = ROOT / "dv" / "run_tests.py"
 SIM = ROOT / "dv" / "cocotb_verilator.sh"
 SKIPS = ROOT / "dv" / "coverage_skips.txt"
+SEEDS = ROOT / "dv" / "coverage_seeds.txt"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 MISSED = ROOT / "dv" / "coverage_missed.txt"
 TARGET_PERCENT = 90.0
@@ -80,6 +82,26 @@ def read_skips(path):
             raise ListError(f"{path.name}:{number}: a skipped test needs a reason")
         skips[fields[0]] = fields[1]
     return skips
+
+
+def read_seed_choice(path):
+    """folder -> (seeds, reason) for the folders that run only some seeds."""
+    chosen = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 2)
+        if len(fields) < 3:
+            raise ListError(f"{path.name}:{number}: a folder needs its seeds and a reason")
+        try:
+            seeds = {int(seed) for seed in fields[1].split(",") if seed}
+        except ValueError:
+            raise ListError(f"{path.name}:{number}: cannot read seeds '{fields[1]}'") from None
+        if not seeds:
+            raise ListError(f"{path.name}:{number}: no seed given")
+        chosen[fields[0]] = (seeds, fields[2])
+    return chosen
 
 
 def read_waivers(path):
@@ -278,15 +300,17 @@ def format_table(table, total):
 # Main
 # -----------------------------------------------------------------------------
 
-def runner_command(names, build, cache, jobs):
+def runner_command(names, build, cache, jobs, seeds):
+    choice = [f"--seeds={name}={','.join(map(str, sorted(seeds[name][0])))}"
+              for name in names if name in seeds]
     return [sys.executable, str(RUNNER), "--sim", str(SIM), "--build", str(build),
-            "--model-cache", str(cache), "-j", str(jobs), *names]
+            "--model-cache", str(cache), "-j", str(jobs), *choice, *names]
 
 
-def run_tests(names, build, cache, jobs):
+def run_tests(names, build, cache, jobs, seeds):
     """Run the tests through the runner, one shared model per build; return run -> status."""
     env = dict(os.environ, ALM_COVERAGE="1")
-    command = runner_command(names, build, cache, jobs)
+    command = runner_command(names, build, cache, jobs, seeds)
     results = {}
     with subprocess.Popen(command, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           text=True) as process:
@@ -318,6 +342,7 @@ def main():
 
     try:
         skips = read_skips(SKIPS)
+        seeds = read_seed_choice(SEEDS)
         waivers = read_waivers(WAIVERS)
         known_misses = read_skips(MISSED)
     except ListError as error:
@@ -338,16 +363,27 @@ def main():
         print("0 passed, 1 failed")
         return 1
     try:
-        suites = {name: read_config(ROOT / "dv" / "tests" / name / "test.cfg").get("SUITE", "test")
-                  for name in folders}
+        configs = {name: read_config(ROOT / "dv" / "tests" / name / "test.cfg") for name in folders}
     except ConfigError as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
         return 1
+    suites = {name: configs[name].get("SUITE", "test") for name in folders}
     names = [name for name in folders if name not in skips and suites[name] == "test"]
+    wrong = sorted(name for name in seeds if name not in folders or name in skips
+                   or not seeds[name][0] <= set(folder_seeds(configs[name])))
+    if wrong:
+        print(f"error: {SEEDS.name} names a folder that does not exist, is skipped or lacks "
+              f"the seeds given: {', '.join(wrong)}")
+        print("0 passed, 1 failed")
+        return 1
     print("not run under Verilator:")
     for name in sorted(skips):
         print(f"  {name:24s} {skips[name]}")
+    print("run under Verilator with some of their seeds:")
+    for name in sorted(seeds):
+        given = ", ".join(map(str, sorted(seeds[name][0])))
+        print(f"  {name:24s} seeds {given} of {len(folder_seeds(configs[name]))}: {seeds[name][1]}")
     if args.tests:
         unknown = sorted(set(args.tests) - set(folders))
         if unknown:
@@ -363,20 +399,23 @@ def main():
 
     # Models alone
     if args.build_only:
-        command = runner_command(names, tests_build, build / "models", args.jobs) + ["--build-only"]
+        command = runner_command(names, tests_build, build / "models", args.jobs, seeds) + ["--build-only"]
         built = subprocess.run(command, env=dict(os.environ, ALM_COVERAGE="1"))
         return 1 if failed else built.returncode
 
     # Runs
     if args.report_only:
         results = {}
+        expected = {test.run_name for name in names
+                    for test in expand(ROOT / "dv" / "tests" / name, configs[name],
+                                       seeds.get(name, (None,))[0])}
         for folder in sorted(tests_build.iterdir()):
-            if folder.name.split(".")[0] in names:
+            if folder.name in expected:
                 ok = read_results(folder / "results.xml")[0]
                 results[folder.name] = "PASS" if ok else "FAIL"
                 print(f"{results[folder.name]:11s} {folder.name:32s} (earlier run)")
     else:
-        results = run_tests(names, tests_build, build / "models", args.jobs)
+        results = run_tests(names, tests_build, build / "models", args.jobs, seeds)
     ran = {run.split(".")[0] for run in results}
     for name in names:
         if name not in ran:

@@ -114,13 +114,33 @@ def discover(selected):
     return folders
 
 
-def expand(folder, config):
-    seeds = [int(s) for s in config.get("SEEDS", "1").replace(",", " ").split()]
+def folder_seeds(config):
+    return [int(s) for s in config.get("SEEDS", "1").replace(",", " ").split()]
+
+
+def expand(folder, config, only=None):
+    """One Test per seed; only, if given, picks some of the folder's seeds."""
+    seeds = folder_seeds(config)
     tests = []
     for seed in seeds:
         run_name = folder.name if len(seeds) == 1 else f"{folder.name}.{seed}"
-        tests.append(Test(folder.name, folder, config, seed, run_name))
+        if only is None or seed in only:
+            tests.append(Test(folder.name, folder, config, seed, run_name))
     return tests
+
+
+def parse_seed_choice(texts):
+    """FOLDER=S[,S...] words -> {folder: set of seeds}."""
+    chosen = {}
+    for text in texts:
+        name, equals, seeds = text.partition("=")
+        try:
+            chosen[name] = {int(seed) for seed in seeds.split(",") if seed}
+        except ValueError:
+            raise ConfigError(f"cannot read seeds '{text}'") from None
+        if not equals or not chosen[name]:
+            raise ConfigError(f"cannot read seeds '{text}'")
+    return chosen
 
 
 def time_limit(test):
@@ -352,12 +372,19 @@ def main():
                         help="build each distinct model once in this folder, before the runs that use it")
     parser.add_argument("--build-only", action="store_true",
                         help="with --model-cache, build the models and run no test")
+    parser.add_argument("--seeds", action="append", default=[], metavar="FOLDER=S[,S]",
+                        help="run only these seeds of the folder")
     args = parser.parse_args()
     rtl_root = args.rtl_root.resolve() if args.rtl_root else None
 
     try:
         folders = discover(args.tests)
         configs = {f: read_config(f / "test.cfg", rtl_root) for f in folders}
+        chosen = parse_seed_choice(args.seeds)
+        for folder in folders:
+            unknown = chosen.get(folder.name, set()) - set(folder_seeds(configs[folder]))
+            if unknown:
+                raise ConfigError(f"{folder.name} has no seed {', '.join(map(str, sorted(unknown)))}")
     except ConfigError as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
@@ -365,7 +392,7 @@ def main():
 
     if not args.tests:
         folders = [f for f in folders if configs[f].get("SUITE", "test") == args.suite]
-    tests = [t for f in folders for t in expand(f, configs[f])]
+    tests = [t for f in folders for t in expand(f, configs[f], chosen.get(f.name))]
     if args.list:
         for test in tests:
             note = f"  (known issue: {test.config['KNOWN_ISSUE']})" if "KNOWN_ISSUE" in test.config else ""

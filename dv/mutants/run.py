@@ -13,10 +13,13 @@ run stops at its first failing case, and a survivor runs every case.
 
 The unmutated runs start first, longest time limit first, and then the
 mutants in order of their seconds in the last results table, with the test's
-time limit standing in for a row that the table lacks. With --base-from, an
-unmutated run is taken from an earlier run of the test suite in that folder
-instead, if every seed of the test passed there and its results are newer
-than every file under rtl/, dv/ and tools/.
+time limit standing in for a row that the table lacks. A row that the last
+table records as killed by a case in the second half of its test runs that
+case alone first, and counts as killed if the case fails there while the
+same case alone passes on the unmutated copy. Otherwise the whole test runs.
+With --base-from, an unmutated run is taken from an earlier run of the test
+suite in that folder instead, if every seed of the test passed there and its
+results are newer than every file under rtl/, dv/ and tools/.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
@@ -31,6 +34,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -100,6 +104,37 @@ def read_seconds(path):
     return found
 
 
+KILLER = re.compile(r"^1/(\d+) cases failed: (\w+) \((\d+) not run after the failure limit\)")
+KILLER_ALONE = re.compile(r"^(\w+) failed alone as case (\d+) of (\d+)")
+
+
+def read_killers(path):
+    """id -> (case, position, cases) of each row last killed in the second half of its test.
+
+    An earlier killing case saves too little to pay for its run alone on the
+    unmutated copy.
+    """
+    found = {}
+    if not path.is_file():
+        return found
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 6 or fields[3] != "killed":
+            continue
+        match = KILLER.match(fields[5])
+        if match:
+            case, total = match.group(2), int(match.group(1))
+            position = total - int(match.group(3))
+        else:
+            match = KILLER_ALONE.match(fields[5])
+            if not match:
+                continue
+            case, position, total = match.group(1), int(match.group(2)), int(match.group(3))
+        if 2 * position > total:
+            found[fields[0]] = (case, position, total)
+    return found
+
+
 def time_limit(test):
     config = ROOT / "dv" / "tests" / test / "test.cfg"
     text = config.read_text() if config.is_file() else ""
@@ -130,18 +165,22 @@ def plant(row, folder):
     return True
 
 
-def run_test(test, rtl, folder, sim, assert_failure=None, first_failure=False):
+def run_test(test, rtl, folder, sim, assert_failure=None, first_failure=False, case=None):
     """Run one test folder against the copy rtl; return (verdict, detail, seconds).
 
     A run stopped by the wall clock or ended without results still counts as
     failed if the simulator's log shows a failed assertion before that. With
-    first_failure the run ends at the first failing case.
+    first_failure the run ends at the first failing case, and with case only
+    that case runs.
     """
     folder.mkdir(parents=True, exist_ok=True)
     build = folder / "tests"
     env = dict(os.environ)
+    env.pop("COCOTB_TESTCASE", None)
     if first_failure:
         env["COCOTB_MAX_FAILURES"] = "1"
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"\.{case}$"
     start = time.monotonic()
     process = subprocess.run(
         [sys.executable, str(RUNNER), "--sim", sim, "--build", str(build), "-j", "1",
@@ -191,6 +230,23 @@ def baseline(test, sim, build, assert_failure):
         return False, "no such test"
     verdict, detail, _ = run_test(test, folder / "rtl", folder / test, sim, assert_failure)
     return verdict == "pass", f"{verdict}: {detail}"
+
+
+_lone_cases = {}
+_lone_lock = threading.Lock()
+
+
+def lone_case_passes(test, case, sim, build, assert_failure):
+    """True if the case alone passes on the unmutated copy; each case runs once."""
+    with _lone_lock:
+        entry = _lone_cases.setdefault((test, case), [threading.Lock(), None])
+    with entry[0]:
+        if entry[1] is None:
+            folder = build / "base" / f"{test}.{case}"
+            verdict, _, _ = run_test(test, build / "base" / "rtl", folder, sim, assert_failure,
+                                     case=case)
+            entry[1] = verdict == "pass"
+        return entry[1]
 
 
 def newest_source():
@@ -331,12 +387,18 @@ def prove_equivalent(row, folder, jobs=1):
     return False, f"eqy did not prove {top} equal (exit {process.returncode})"
 
 
-def run_mutant(row, sim, build, assert_failure, disposition):
+def run_mutant(row, sim, build, assert_failure, disposition, killer=None):
     """Plant and run one row; a survivor listed as equivalent is proved at once."""
     folder = build / row["id"]
     copy_rtl(folder)
     if not plant(row, folder):
         return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
+    if killer:
+        case, position, total = killer
+        verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder / "alone", sim,
+                                            assert_failure, case=case)
+        if verdict == "fail" and lone_case_passes(row["test"], case, sim, build, assert_failure):
+            return "killed", f"{case} failed alone as case {position} of {total}: {detail}", seconds
     verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim, assert_failure,
                                         first_failure=True)
     result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
@@ -404,6 +466,7 @@ def main():
     copy_rtl(args.build / "base")
     tests = sorted({row["test"] for row in rows})
     recorded = read_seconds(args.times)
+    killers = read_killers(args.times)
 
     base = {}
     if args.base_from:
@@ -456,7 +519,7 @@ def main():
                 future = pool.submit(baseline, item, args.sim, args.build, args.assert_failure)
             else:
                 future = pool.submit(run_mutant, item, args.sim, args.build, args.assert_failure,
-                                     dispositions.get(item["id"]))
+                                     dispositions.get(item["id"]), killers.get(item["id"]))
             futures[future] = (kind, item)
         waiting = []
         for future in as_completed(futures):

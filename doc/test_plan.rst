@@ -494,7 +494,11 @@ P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb`` and
 ``top_four_layer_multicb``) are left out for CI time, because each needs a
 build of its own and nearly twice its simulator time under Verilator, so the
 coverage figures do not include them. The list with reasons is
-``dv/coverage_skips.txt``. Every run starts
+``dv/coverage_skips.txt``. Of the eight folders that run more than one seed
+in ``make test``, seven run seed 1 alone under coverage and
+``top_uci_noiseless`` runs seeds 1 and 2, because the seeds left out add no
+hit to the figures (section 8.6). Their list with reasons is
+``dv/coverage_seeds.txt``. Every run starts
 from a random state (``+verilator+rand+reset+2``), as the simulator runs of
 ``make test`` do. Each distinct build is compiled once and shared by the runs
 that use it. The step fails when line or branch coverage of the shipped RTL
@@ -624,15 +628,17 @@ A point that no test reaches is listed with its reason in
 -----------
 
 The figures of the last ``make coverage`` run on the current RTL are given
-in the next table. The run merged 67 passing runs of 51 folders, made with
-three jobs, and no run failed. The register test was run again under
-coverage after its ring-base case was added, and the report was then merged
-again from all runs.
+in the next table. The run merged 52 passing runs of 51 folders, made with
+two jobs, and no run failed. Seed 2 of ``top_uci_noiseless`` was run after
+the others under the same models, when it joined ``dv/coverage_seeds.txt``,
+and the report was then merged again from all runs. Merged with the later
+seeds of every multi-seed folder as well, the data gave the same figures and
+the same missed lines and branches (section 8.6).
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.2 % (4020/4094)  90 %        make coverage
+Line coverage          98.2 % (4032/4106)  90 %        make coverage
 Branch coverage        97.2 % (2327/2393)  90 %        make coverage
 Cover points           132 of 132 hit      all         make coverage
 =====================  ==================  ==========  ==============
@@ -783,7 +789,12 @@ m31 did with the UCI change of the descrambler. ``make mutants`` plants each one
 in its own copy of the RTL under the build folder, never in the product, and
 runs its unit test there, beside the unmutated run of the same test. A
 fault is judged only once that unmutated run has passed, and a mutated run
-stops at its first failing case. A fault is
+stops at its first failing case. In CI the unmutated runs are taken from
+the test step, which ran the same tests on the same sources just before.
+A fault that the last results table shows killed by a case in the second
+half of its test runs that case alone first. It is killed if the case fails
+there and the same case alone passes on the unmutated copy, and otherwise
+the whole test runs. A fault is
 killed when a test case fails, a bound checker's assertion fails or the
 cycle watchdog fires. A build error, a wall-clock time-out or a run that
 leaves no results is not a kill.
@@ -1077,16 +1088,18 @@ a hang at their cycle watchdog.
 
 The whole CI run is held within 45 minutes on eight cores as test folders
 are added. On eight cores the test and coverage steps take at least their
-CPU time over eight and at least their longest single run. The coverage step
-repeats every run under Verilator at about 1.8 times the CPU time, as
-section 8.1 shows, so every CPU-minute added to ``make test`` costs nearly
-three in CI. The longest folders of one ``make test`` run
-of the whole suite with two jobs, on the shared eight-core machine, are
-given in the next table. CPU seconds are summed over a folder's seeds. The
-machine was loaded by other runs, so wall times are inflated by about half
-and only the CPU times compare with section 8.1. All 47 runs passed, in
-2,708 s of CPU. The four-CB folders of section 8.1 were added later and
-were not part of that run.
+CPU time over eight and at least their longest single run. In the run of
+section 8.1 the coverage step repeated every run under Verilator at about
+1.8 times the CPU time, so every CPU-minute added to ``make test`` cost
+nearly three in CI. Since the changes of section 8.6 a top-level run under
+coverage takes about half its former CPU time, and the later seeds of the
+multi-seed folders are not repeated. The longest folders of one
+``make test`` run of the whole suite with two jobs, on the shared eight-core
+machine, are given in the next table. CPU seconds are summed over a folder's
+seeds. The machine was loaded by other runs, so wall times are inflated by
+about half and only the CPU times compare with section 8.1. All 47 runs
+passed, in 2,708 s of CPU. The four-CB folders of section 8.1 were added
+later and were not part of that run.
 
 ======================  =====  ======  ==================================
 Folder                  Runs   CPU s   Longest case
@@ -1278,7 +1291,9 @@ cocotb, cocotbext-axi, NumPy and py3gpp took 1.05 s), which is about 1 % of
 the test step over its 56 runs, so start-up was left as it is. The test
 step runs nothing twice. The unmutated runs of ``make mutants`` repeat ten
 unit tests of the test step (655 s of CPU in the run above), and were kept
-so that ``make mutants`` judges its mutants on its own.
+then so that ``make mutants`` judges its mutants on its own. CI now takes
+them from the test step (section 8.6), and ``make mutants`` without
+``MUTANT_BASE`` still runs them itself.
 
 In the run of section 8.1 lint, elab, model and formal took 363 s of wall
 time and 393 s of CPU one after another, most of it formal on one core.
@@ -1318,3 +1333,134 @@ minutes) against 2,465 s. On two cores the steps are bound by their CPU.
 The mutant step's CPU falls by about 38 %, from 3,062 s to about 1,900 s,
 which brings the two-core estimate of section 8.1 from 92 to about 83
 minutes. These are estimates until the next whole CI run measures them.
+
+8.6 CPU time
+------------
+
+After the run of section 8.1 the flow was changed again to bring a whole
+run's CPU time towards 8,400 s, which is 70 minutes on two cores. The
+simulator runs the same test folders, seeds and cases, the proofs and
+mutant rows are the same, and coverage is still measured over the regular
+suite against the targets of section 4. The changes are listed in the next
+table.
+
+=================  ===========================================================
+Target             Change
+=================  ===========================================================
+``make coverage``  The top-level builds make only the top's own signals
+                   public (``--public-depth 1`` in place of
+                   ``--public-flat-rw``), since the top-level tests use only
+                   the top's ports. The unit builds keep every signal public,
+                   because the job-control test reads signals inside its unit.
+``make coverage``  The multi-seed folders run only the seeds listed in
+                   ``dv/coverage_seeds.txt`` (section 4).
+every simulation   The clock toggles in cocotb's C++ layer instead of a
+                   Python task.
+every simulation   The scrambling sequences from py3gpp are kept for each
+                   ``c_init``, longest first, in memory and in
+                   ``build/vectors``, where later runs of the same sources
+                   find them. A shorter request takes a prefix.
+``make mutants``   With ``MUTANT_BASE``, which ``.ci/run`` sets to the test
+                   step's build folder, an unmutated run is taken from the
+                   test step if every seed passed there and no file under
+                   ``rtl/``, ``dv/`` or ``tools/`` changed after it.
+``make mutants``   A fault whose last killing case lies in the second half of
+                   its test runs that case alone first (section 6).
+=================  ===========================================================
+
+A sampling profile of one ``top_e2e`` run in the simulator put about 55 % of
+its CPU time in the simulator and the rest in Python, mostly cocotb's
+scheduler and the AXI models. py3gpp's scrambling sequence took 5.5 %, its
+LDPC encoder 3 % and the Python clock 4.5 %. In the ``ldpc`` unit test the
+simulator took about 40 %, the clock 6 % and the progress check of section
+8.2 another 6 %. The reference model took 1.5 % of ``top_e2e`` and 4.4 % of
+the ``ldpc`` test. Four of the simulator's own options were tried as well
+and saved nothing (Tools, section 3).
+
+The paired measurements are given in the next table. Each pair ran side by
+side, one job each, on the shared eight-core machine, so only the two
+figures of one row compare. The coverage runs are of ``top_e2e`` with the
+coverage options of ``make coverage``.
+
+================================================  ==========  ==========
+Measurement                                       Before      After
+================================================  ==========  ==========
+Top-level coverage model at P = 64, build CPU     227 s       200 s
+``top_e2e`` under coverage, all signals public    40 s        22 s
+against the top's own, CPU
+``top_e2e`` under coverage, Python against        21 s        19 s
+C++ clock, CPU
+``top_e2e`` and ``top_regs`` in the simulator,    41 s        39 s
+Python against C++ clock, CPU
+================================================  ==========  ==========
+
+Both ``top_e2e`` coverage runs of the first change held the same 4,206
+points. Nine were hit only with every signal public and three only with the
+top's own. They lie in loops and chains of ``if`` in combinational blocks,
+whose evaluations the two builds schedule differently, and in branches taken
+in the first cycles before reset, whose random values differ between the two
+builds. The two clocks gave the same hit points and 64 different hit counts.
+
+The eight multi-seed folders were run under ``make coverage`` with two jobs,
+first with all 24 runs and the earlier scripts, then with the runs of
+``dv/coverage_seeds.txt`` and the new scripts. Their runs took 852 s of wall
+time summed over the runs before and 223 s after. In the first of these runs
+the later seeds of the four unit folders hit no point that their seed 1
+misses. Each later seed of the four top-level folders hit 31 to 90 points,
+checkers included, that its seed 1 misses, so their data was merged with the
+whole coverage run of section 4.3. Six of those seeds added one line and one
+branch to the run's figures, both the default arm of the state case of the
+CRC power unit (``alm_crc_power``), which only a random start state reaches,
+before reset. Seed 2 of ``top_uci_noiseless``, the shortest of the six, was
+added to the list, and with it the figures and the list of missed lines and
+branches are the same as with every seed.
+
+The whole ``make coverage`` of section 4.3 ran with two jobs in 1,105 s of
+wall time and 2,087 s of CPU, with the two top-level models already built
+by a first attempt of the same run in 279 s (P = 384) and 158 s (P = 64) of
+CPU. Seed 2 of ``top_uci_noiseless`` added about 13 s. The step therefore
+takes about 2,540 s of CPU where the run of section 8.1 took 4,927 s. The
+same step with the earlier scripts was not run again on the current RTL,
+so the effect of the first change on the whole run's figures is not
+measured apart. The figures of section 4.3 meet every target.
+
+The whole ``make test`` ran afterwards with two jobs. All 73 runs passed, in
+1,673 s of wall time and 3,447 s of CPU. It found the scrambling sequences
+that the coverage run had left in ``build/vectors``, which in CI is the other
+way round. The run of section 8.5, with fewer folders and a heavier load on
+the machine, took 5,133 s, so the two do not compare, and the saving of the
+test step is taken from the pairs above.
+
+Ten rows of the mutant table (m11 to m17, m19, m20 and m39, of the job and
+decoder units) were run with one job, first with the earlier runner, then
+with the new one and ``MUTANT_BASE`` pointing at the whole ``make test``
+above. Every row was killed in both runs. The first run took 767 s of wall
+time and 764 s of CPU, the second 114 s and 122 s. The second run took the
+unmutated runs of ``ldpc``, ``job_ctrl`` and ``axi_rd_mux`` from the test
+step, and m20 failed ``reset_in_traffic`` alone in 14 s, where its whole run
+had taken 253 s. m15 failed ``segmentation_boundary`` alone in 2 s. The load
+differed, because the rows that neither change touches took 1.7 times as
+long in the first run.
+
+The estimate for a whole CI run takes the step times of section 8.1 and
+applies the measured ratios, since the step times measured here ran at other
+loads. The coverage step of section 8.1 spent about 1,081 s on builds
+(section 8.4) and 3,846 s on runs. Shared out by the runs' CPU in the whole
+``make test`` above, the top-level runs still made take 54 % of the run CPU,
+the unit runs still made 28 % and the seeds left out 18 %. With 0.55 for the
+narrower public signals and 0.9 for the clock on the top-level runs, 0.88
+for the top-level builds and no change for the unit runs and builds, the
+coverage step falls from 4,927 s to about 3,100 s. The test step falls by
+about 5 %, the clock pair's saving, to about 5,600 s. The mutant step loses
+the unmutated runs, about 470 s of CPU in the test step above and so about
+800 s at the load of section 8.1, and about 230 s of m20, which leaves about
+800 s. With formal, model, lint and elab unchanged, a whole run would take
+about 10,100 s of CPU, about 84 minutes on two cores, against 111 minutes
+before. That is inside the 120-minute limit but above the 70-minute aim. The
+next whole CI run measures it.
+
+The remaining CPU time is mostly the simulator and cocotb's scheduler in
+the top-level runs of the test step. The per-cycle monitors of the
+testbenches (the response-ID checker, the port log and the progress check)
+still sample every rising edge, and the AXI models of cocotbext-axi wake
+every cycle. Neither was changed.

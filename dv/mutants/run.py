@@ -13,7 +13,13 @@ run stops at its first failing case, and a survivor runs every case.
 
 The unmutated runs start first, longest time limit first, and then the
 mutants in order of their seconds in the last results table, with the test's
-time limit standing in for a row that the table lacks.
+time limit standing in for a row that the table lacks. A row that the last
+table records as killed by a case in the second half of its test runs that
+case alone first, and counts as killed if the case fails there while the
+same case alone passes on the unmutated copy. Otherwise the whole test runs.
+With --base-from, an unmutated run is taken from an earlier run of the test
+suite in that folder instead, if every seed of the test passed there and its
+results are newer than every file under rtl/, dv/ and tools/.
 
 A survivor listed as equivalent in dispositions.tsv passes only if eqy proves
 the mutated module equal to the original in the same run, at the parameters
@@ -28,6 +34,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -35,6 +42,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 RUNNER = ROOT / "dv" / "run_tests.py"
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import ConfigError, expand, read_config, read_results  # noqa: E402
 COLUMNS = ("id", "file", "line", "old", "new", "unit", "class", "test")
 RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN ISSUE|KNOWN PASS)\s+(\S+)\s+([\d.]+) s  (.*)$")
 STARTED = "cocotb.regression"
@@ -95,6 +104,37 @@ def read_seconds(path):
     return found
 
 
+KILLER = re.compile(r"^1/(\d+) cases failed: (\w+) \((\d+) not run after the failure limit\)")
+KILLER_ALONE = re.compile(r"^(\w+) failed alone as case (\d+) of (\d+)")
+
+
+def read_killers(path):
+    """id -> (case, position, cases) of each row last killed in the second half of its test.
+
+    An earlier killing case saves too little to pay for its run alone on the
+    unmutated copy.
+    """
+    found = {}
+    if not path.is_file():
+        return found
+    for line in path.read_text().splitlines():
+        fields = line.split("\t")
+        if line.startswith("#") or len(fields) < 6 or fields[3] != "killed":
+            continue
+        match = KILLER.match(fields[5])
+        if match:
+            case, total = match.group(2), int(match.group(1))
+            position = total - int(match.group(3))
+        else:
+            match = KILLER_ALONE.match(fields[5])
+            if not match:
+                continue
+            case, position, total = match.group(1), int(match.group(2)), int(match.group(3))
+        if 2 * position > total:
+            found[fields[0]] = (case, position, total)
+    return found
+
+
 def time_limit(test):
     config = ROOT / "dv" / "tests" / test / "test.cfg"
     text = config.read_text() if config.is_file() else ""
@@ -125,18 +165,22 @@ def plant(row, folder):
     return True
 
 
-def run_test(test, rtl, folder, sim, assert_failure=None, first_failure=False):
+def run_test(test, rtl, folder, sim, assert_failure=None, first_failure=False, case=None):
     """Run one test folder against the copy rtl; return (verdict, detail, seconds).
 
     A run stopped by the wall clock or ended without results still counts as
     failed if the simulator's log shows a failed assertion before that. With
-    first_failure the run ends at the first failing case.
+    first_failure the run ends at the first failing case, and with case only
+    that case runs.
     """
     folder.mkdir(parents=True, exist_ok=True)
     build = folder / "tests"
     env = dict(os.environ)
+    env.pop("COCOTB_TESTCASE", None)
     if first_failure:
         env["COCOTB_MAX_FAILURES"] = "1"
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"\.{case}$"
     start = time.monotonic()
     process = subprocess.run(
         [sys.executable, str(RUNNER), "--sim", sim, "--build", str(build), "-j", "1",
@@ -186,6 +230,69 @@ def baseline(test, sim, build, assert_failure):
         return False, "no such test"
     verdict, detail, _ = run_test(test, folder / "rtl", folder / test, sim, assert_failure)
     return verdict == "pass", f"{verdict}: {detail}"
+
+
+_lone_cases = {}
+_lone_lock = threading.Lock()
+
+
+def lone_case_passes(test, case, sim, build, assert_failure):
+    """True if the case alone passes on the unmutated copy; each case runs once."""
+    with _lone_lock:
+        entry = _lone_cases.setdefault((test, case), [threading.Lock(), None])
+    with entry[0]:
+        if entry[1] is None:
+            folder = build / "base" / f"{test}.{case}"
+            verdict, _, _ = run_test(test, build / "base" / "rtl", folder, sim, assert_failure,
+                                     case=case)
+            entry[1] = verdict == "pass"
+        return entry[1]
+
+
+def newest_source():
+    """Latest modification time of the files a test run depends on.
+
+    Python's byte-code caches are written by the runs themselves and are left out.
+    """
+    newest = 0.0
+    for top in ("rtl", "dv", "tools"):
+        for path in (ROOT / top).rglob("*"):
+            if path.is_file() and "__pycache__" not in path.parts:
+                newest = max(newest, path.stat().st_mtime)
+    return newest
+
+
+def earlier_base(test, folder, newest):
+    """(ok, detail) of the test's runs in an earlier suite run, or None to run it again.
+
+    Every seed must have passed there, as the run's times.tsv records it, and
+    its results must be newer than every source file.
+    """
+    config_path = ROOT / "dv" / "tests" / test / "test.cfg"
+    times = folder / "times.tsv"
+    if not config_path.is_file() or not times.is_file():
+        return None
+    try:
+        runs = expand(config_path.parent, read_config(config_path))
+    except ConfigError:
+        return None
+    status = {}
+    for line in times.read_text().splitlines()[1:]:
+        fields = line.split("\t")
+        if len(fields) >= 2:
+            status[fields[0]] = fields[1]
+    cases = 0
+    for run in runs:
+        results = folder / run.run_name / "results.xml"
+        if status.get(run.run_name) != "PASS" or not results.is_file():
+            return None
+        if min(results.stat().st_mtime, times.stat().st_mtime) <= newest:
+            return None
+        ok, _, found = read_results(results)
+        if not ok:
+            return None
+        cases += len(found)
+    return True, f"pass: {cases} cases in {len(runs)} runs of {folder}"
 
 
 def prove_in_harness(row, folder, harness):
@@ -280,12 +387,18 @@ def prove_equivalent(row, folder, jobs=1):
     return False, f"eqy did not prove {top} equal (exit {process.returncode})"
 
 
-def run_mutant(row, sim, build, assert_failure, disposition):
+def run_mutant(row, sim, build, assert_failure, disposition, killer=None):
     """Plant and run one row; a survivor listed as equivalent is proved at once."""
     folder = build / row["id"]
     copy_rtl(folder)
     if not plant(row, folder):
         return "line gone", f"{row['file']}:{row['line']} no longer holds the old text", 0.0
+    if killer:
+        case, position, total = killer
+        verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder / "alone", sim,
+                                            assert_failure, case=case)
+        if verdict == "fail" and lone_case_passes(row["test"], case, sim, build, assert_failure):
+            return "killed", f"{case} failed alone as case {position} of {total}: {detail}", seconds
     verdict, detail, seconds = run_test(row["test"], folder / "rtl", folder, sim, assert_failure,
                                         first_failure=True)
     result = {"fail": "killed", "pass": "survived"}.get(verdict, verdict)
@@ -316,6 +429,9 @@ def main():
     parser.add_argument("--times", type=Path, default=HERE / "results.tsv",
                         help="earlier results table whose seconds order the runs")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--base-from", type=Path, metavar="FOLDER",
+                        help="take the unmutated runs from this build folder of the test suite "
+                             "where they passed after the last change of the sources")
     args = parser.parse_args()
 
     if not args.sim:
@@ -350,14 +466,24 @@ def main():
     copy_rtl(args.build / "base")
     tests = sorted({row["test"] for row in rows})
     recorded = read_seconds(args.times)
+    killers = read_killers(args.times)
+
+    base = {}
+    if args.base_from:
+        newest = newest_source()
+        for test in tests:
+            found = earlier_base(test, args.base_from.resolve(), newest)
+            if found:
+                base[test] = found
+                print(f"{'BASE':11s} {test:24s} unmutated {found[1]}", flush=True)
 
     # The seconds of a killed mutant say little about its unmutated test, so
     # the unmutated runs go first whatever the table says.
-    work = sorted(((time_limit(test), "base", test) for test in tests), key=lambda item: -item[0])
+    work = sorted(((time_limit(test), "base", test) for test in tests if test not in base),
+                  key=lambda item: -item[0])
     work += sorted(((recorded.get(row["id"], time_limit(row["test"])), "mutant", row) for row in rows),
                    key=lambda item: -item[0])
 
-    base = {}
     outcomes = {}
     passed = failed = known = 0
     records = {}
@@ -393,7 +519,7 @@ def main():
                 future = pool.submit(baseline, item, args.sim, args.build, args.assert_failure)
             else:
                 future = pool.submit(run_mutant, item, args.sim, args.build, args.assert_failure,
-                                     dispositions.get(item["id"]))
+                                     dispositions.get(item["id"]), killers.get(item["id"]))
             futures[future] = (kind, item)
         waiting = []
         for future in as_completed(futures):

@@ -39,6 +39,16 @@ def random_pauses(probability, salt):
         yield draw.random() < probability
 
 
+def long_pauses(run, stall, salt):
+    """Runs of up to run open cycles between stalls of stall / 2 to stall cycles."""
+    draw = rng(salt)
+    while True:
+        for _ in range(draw.randint(1, run)):
+            yield False
+        for _ in range(draw.randint(stall // 2, stall)):
+            yield True
+
+
 def paced(interval):
     """Allow one transfer every interval cycles on average (3.5 gives 2 in 7)."""
     credit = 1.0
@@ -200,7 +210,13 @@ class _LatencyWrite(AxiRamWrite):
         while True:
             aw = await self.aw_channel.recv()
             b = await self._take_burst(aw)
-            pending.append((self.owner.cycle + self.owner.write_latency, b))
+            due = self.owner.cycle + self.owner.write_latency
+            delay = self.owner.write_delay
+            if delay is not None:
+                awid = int(getattr(aw, "awid", 0))
+                due = max(due + delay(awid), self.owner.last_due.get(awid, 0))
+                self.owner.last_due[awid] = due
+            pending.append((due, b))
             arrived.set()
 
     async def _take_burst(self, aw):
@@ -238,6 +254,9 @@ class _LatencyWrite(AxiRamWrite):
         return b
 
     async def _respond(self, pending, arrived):
+        if self.owner.write_delay is not None:
+            await self._respond_by_due(pending)
+            return
         while True:
             while not pending:
                 arrived.clear()
@@ -246,6 +265,21 @@ class _LatencyWrite(AxiRamWrite):
             while self.owner.cycle < due:
                 await RisingEdge(self.clock)
             await self.b_channel.send(b)
+
+    async def _respond_by_due(self, pending):
+        """Send each response once due, earliest first, whatever the order of their AWs.
+
+        Dues never fall within one ID, so each ID keeps its AW order as AXI4
+        requires, while IDs overtake one another.
+        """
+        while True:
+            await RisingEdge(self.clock)
+            ready = sorted((entry for entry in enumerate(pending) if entry[1][0] <= self.owner.cycle),
+                           key=lambda entry: (entry[1][0], entry[0]))
+            for position in sorted((entry[0] for entry in ready), reverse=True):
+                del pending[position]
+            for _, (_, b) in ready:
+                await self.b_channel.send(b)
 
 
 class AxiMemory:
@@ -256,10 +290,15 @@ class AxiMemory:
     model watches the block's reset and drops everything in flight when it is
     asserted, because a response left over from before a reset would be taken
     as new.
+
+    With write_delay, a function of AWID giving extra cycles per burst, write
+    responses leave in order of their due cycle, so responses of different
+    IDs overtake one another and those of one ID stay in order.
     """
 
     def __init__(self, dut, prefix="m_axi", clock=None, reset=None, read_latency=MEMORY_LATENCY,
-                 write_latency=MEMORY_LATENCY, outstanding=OUTSTANDING, size=2**40):
+                 write_latency=MEMORY_LATENCY, outstanding=OUTSTANDING, size=2**40,
+                 write_delay=None):
         clock = clock if clock is not None else dut.clk
         reset = reset if reset is not None else dut.rst_n
         self.clock = clock
@@ -273,6 +312,8 @@ class AxiMemory:
         self.watched = []
         self.id_flip = 0
         self.cycle = 0
+        self.write_delay = write_delay
+        self.last_due = {}
         self.mem = SparseMemory(size)
         bus = AxiBus.from_prefix(dut, prefix)
         self.write_if = _LatencyWrite(self, bus.write, clock, reset, False, self.mem)

@@ -172,17 +172,19 @@ class Block:
     Every job submitted is also run through the model in job order, with the
     LLR_CLIP and MS_OFFSET values the block holds when the job is posted.
     With fill_ignored set, the stream fields that the job's layer count leaves
-    unused carry seeded random data instead of the model's zeros.
+    unused carry seeded random data instead of the model's zeros. write_delay
+    goes to the memory (AxiMemory).
     """
 
     def __init__(self, dut, p, layout=None, ring_size=16, read_latency=40, write_latency=40,
-                 fill_ignored=True):
+                 fill_ignored=True, write_delay=None):
         self.dut = dut
         self.p = p
         self.layout = layout or Layout()
         self.ring_size = ring_size
         self.read_latency = read_latency
         self.write_latency = write_latency
+        self.write_delay = write_delay
         self.model = DecoderModel(p=p)
         self.jobs = []
         self.tail = 0
@@ -200,7 +202,7 @@ class Block:
         await FallingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self.memory = AxiMemory(dut, read_latency=self.read_latency,
-                                write_latency=self.write_latency)
+                                write_latency=self.write_latency, write_delay=self.write_delay)
         self.regs = RegisterMaster(dut)
         self.stream = StreamSource(dut)
         self.monitor = PortMonitor(dut).start()

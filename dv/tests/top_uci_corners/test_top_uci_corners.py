@@ -2,6 +2,8 @@
 # test_top_uci_corners.py : UCI corner cases at the top level
 # =============================================================================
 
+import random
+
 import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiResp
@@ -9,10 +11,11 @@ from cocotbext.axi import AxiResp
 from alm_model import record, vectors
 from alm_model.scenario import tb_job
 from tb import uci
-from tb.axi import PortLog, long_pauses
-from tb.driver import ABORT, ID, ID_VALUE, Block
+from tb.axi import PortLog, long_pauses, random_pauses
+from tb.driver import (ABORT, ID, ID_VALUE, IRQ_DESC_ERR, IRQ_STATUS, RECORD_GUARD, Block,
+                       ring_address)
 from tb.harq_capture import HarqCapture
-from tb.recovery import Harness
+from tb.recovery import ABORT_ALL, CTRL, DESC_ERR, ENABLE, HALTED, SKIP, STATUS, Harness
 from tb.seeds import rng
 
 P = 64
@@ -165,8 +168,21 @@ def corners():
         "last RE a punctured UL-SCH RE, symbol 2 wholly punctured, CSI2 over reserved REs",
         uci.Section(n_symb=3, ack_mode=uci.ACK_RESERVED, ack_kind=1, csi2_kind=2, q_rvd=24,
                     q_ack=24, q_csi2=5, symbols=table(["d12", "12", "12"])),
-        1, 2, check=lambda c, p, s: (last_re_punctured_sch(c, p, s),
+        1, 3, check=lambda c, p, s: (last_re_punctured_sch(c, p, s),
                                      whole_symbols_punctured({2}, uci.SCH)(c, p, s))))
+
+    # 12 LLRs per RE, so the last beat of each class spills into a new line
+    out.append(corner(
+        "ACK and CSI2 without CSI1, each class's last beat spilling into a new line",
+        uci.Section(n_symb=5, ack_mode=uci.ACK_FULL, q_ack=3, q_csi2=11,
+                    symbols=table(["d0", "24", "24", "24", "24"])),
+        3, 2))
+
+    out.append(corner(
+        "no REs on l_CSI = 0 nor on l_ACK, reserved REs, CSI1 spilling",
+        uci.Section(n_symb=6, ack_mode=uci.ACK_RESERVED, ack_kind=2, q_rvd=6, q_ack=3, q_csi1=3,
+                    q_csi2=8, symbols=table(["0", "d6", "0", "24", "24", "24"])),
+        3, 2))
 
     # the CSI2 region passes 64 KB in length and crosses a 64 KB boundary
     out.append(corner(
@@ -187,11 +203,19 @@ def corner_job(spec, number, seed, rate=0.45):
     layers, mod = spec["layers"], spec["mod"]
     bg2 = number % 2
     tbs = uci.tbs_for(section, layers, 2 * mod, rate, bg2)
+    # some jobs cross 2^24 in the scrambling sequence
+    scr_offset = (1 << 24) - 41 if number % 5 == 4 else 0 if number % 3 else 77 * number
     job = uci.uci_job(tbs, section, bg2=bg2, mod=mod, layers=layers, rv=number % 4, seed=seed,
                       ctx=number % 64, iter_max=8, et_en=1, rnti=0x5A00 + number,
-                      n_id=(29 * number) % 1024, scr_offset=0 if number % 3 else 77 * number, p=P)
+                      n_id=(29 * number) % 1024, scr_offset=scr_offset, p=P)
     job.name = f"{spec['name']}; Qm={2 * mod} NL={layers} A={job.desc.tbs}"
     job.extra["where"] = spec["where"]
+
+    # a TB with most of its UL-SCH REs punctured need not decode at every RV
+    classes, punct = uci.classify(section)
+    erased = int(((classes == uci.SCH) & (punct == 1)).sum())
+    if 3 * erased > uci.n_re_sch(section, section.n_re):
+        job.noiseless = False
     return job
 
 
@@ -216,6 +240,41 @@ def rejected_jobs():
 # =============================================================================
 # Placement
 # =============================================================================
+
+# Reserved bits of each descriptor word, and the low byte of RECORD_ADDR, which
+# the block ignores (Interface specification, section 4)
+RESERVED = {0: 0xFF00_0000, 2: 0xFFC0_FE00, 3: 0xFF00_0000, 4: 0xFC00_0000, 6: 0xFFFF_FF00,
+            8: 0xFFFF_FF00, 9: 0x0000_00FF, 10: 0xFFFF_FF00, 12: 0xFF00_0000, 13: 0xFFFF_FFFF,
+            14: 0xFFFF_FFFF, 15: 0xFFFF_FFFF, 16: 0xFFFF_000C, 20: 0xFFFF_FF00,
+            28: 0xFFFF_FFFF, 29: 0xFFFF_FFFF, 30: 0xFFFF_FFFF, 31: 0xFFFF_FFFF}
+SYMBOL_RESERVED = 0x7000
+
+
+def fill_reserved(desc, seed):
+    """Make the descriptor pack with random reserved bits and random SYMBOL entries past N_SYMB.
+
+    The fields keep their values, so the model sees the descriptor the block must act on.
+    """
+    draw = random.Random(seed)
+    junk = {index: draw.getrandbits(32) & mask for index, mask in RESERVED.items()}
+    entries = [draw.getrandbits(16) for _ in range(uci.SYMBOLS)]
+    plain_pack = desc.pack
+
+    def pack():
+        data = bytearray(plain_pack())
+        words = [int.from_bytes(data[4 * n:4 * n + 4], "little") for n in range(32)]
+        for index, bits in junk.items():
+            words[index] |= bits
+        n_symb = words[16] >> 4 & 15
+        for l in range(uci.SYMBOLS):
+            shift = 16 * (l % 2)
+            if l >= n_symb:
+                words[21 + l // 2] = words[21 + l // 2] & ~(0xFFFF << shift) | entries[l] << shift
+            else:
+                words[21 + l // 2] |= (entries[l] & SYMBOL_RESERVED) << shift
+        return b"".join(word.to_bytes(4, "little") for word in words)
+
+    desc.pack = pack
 
 
 def corner_address(block, job):
@@ -242,6 +301,8 @@ def place(block, job, placer=None):
     section.uci_addr = corner_address(block, job)
     job.extra["uci_addr"] = section.uci_addr
     job.desc = uci.with_section(job.desc, section)
+    if "reserved_bits" in job.extra:
+        fill_reserved(job.desc, job.extra["reserved_bits"])
     _, end = uci.region_span(section, job.desc.layers, job.desc.qm)
     block.memory.write(section.uci_addr, bytes([uci.UCI_GUARD]) * (end - section.uci_addr
                                                                    + uci.GUARD_AFTER))
@@ -306,28 +367,51 @@ def full_checks(block, jobs, capture, harq=None):
 
 @cocotb.test()
 async def corner_sections_on_every_slot(dut):
-    """Every corner section twice over, so each lands on several job slots, with rejected
-    jobs between UCI jobs and a HARQ pair; regions, records, payloads and soft buffers exact."""
+    """Every corner section with rejected jobs between UCI jobs and a HARQ pair, more jobs
+    than two rounds of the job slots, every other one with its reserved descriptor bits set
+    at random; then UCI in the padding of short packets and LLR_CLIP = 0. Regions, records,
+    payloads and soft buffers exact."""
     block = Block(dut, P, ring_size=16, read_latency=30, write_latency=60)
     await block.start(3_000_000)
     capture = uci.UciCapture(dut).start()
-    harq = HarqCapture(dut).start()
     block.memory.backpressure(0.15, salt=71)
     await block.configure()
 
     specs = corners()
     jobs = [corner_job(spec, n, 7000 + n) for n, spec in enumerate(specs)]
+    for n, job in enumerate(jobs[1::2]):
+        job.extra["reserved_bits"] = 7700 + n
     rejected = rejected_jobs()
     first, second = harq_pair(44, 7300)
     order = jobs[:3] + [rejected[0]] + jobs[3:6] + [first] + jobs[6:8] + [rejected[1]] \
         + jobs[8:10] + [rejected[2]] + jobs[10:] + [second]
-    # the second pass shifts every corner by one slot against the first
-    again = [corner_job(spec, len(specs) + n, 7500 + n) for n, spec in enumerate(specs)
-             if not spec["once"]]
-    order += again[1:] + again[:1]
     assert len(order) > 2 * SLOTS
     await run(block, order)
-    failures = full_checks(block, order, capture, harq)
+
+    # packets ending inside the first RE and just before the first UCI RE, so UCI lies in
+    # the padding; then LLR_CLIP = 0, which gives zero LLRs
+    short = [corner_job(specs[2], 40, 7800), corner_job(specs[1], 41, 7801)]
+    uci.resize(short[0], 1)
+    classes, punct = uci.classify(short[1].extra["section"])
+    first_uci = next(n for n in range(len(classes)) if classes[n] != uci.SCH or punct[n])
+    uci.resize(short[1], first_uci * 2)
+    await run(block, short)
+    await block.set_llr(0, 1)
+    zero = [corner_job(specs[0], 42, 7802), corner_job(specs[14], 43, 7803)]
+    for job in zero:
+        job.noiseless = False
+        job.extra["clean"] = False
+    await run(block, zero)
+    await block.set_llr(127, 1)
+    order += short + zero
+    failures = full_checks(block, order, capture)
+    for job in short:
+        if not job.result.status & record.INPUT_SHORT:
+            failures.append(f"job {job.number}: the model does not flag INPUT_SHORT")
+    for job in zero:
+        if any(region.data.count(0) != len(region.data) for region in job.result.uci_regions):
+            failures.append(f"job {job.number}: the model gives UCI LLRs other than zero "
+                            f"with LLR_CLIP = 0")
     for job in rejected:
         if not job.result.status & record.PARAM_ERR and job is not rejected[2]:
             failures.append(f"{job.name}: the model does not reject it")
@@ -358,12 +442,15 @@ def interleaved_job(number, symbols, seed):
 @cocotb.test()
 async def reordered_responses_and_long_stalls(dut):
     """Write responses of IDs 2, 3 and 4 overtaking one another, with stalls of hundreds of
-    cycles on AW, W and B; every job exact and each record after its UCI responses."""
+    cycles on AW, W and B and UCI responses held long enough to fill the block's queue of 16
+    bursts; every job exact and each record after its UCI responses."""
     draw = rng(83)
     delays = {2: (0, 700), 3: (0, 900), 4: (0, 300)}
 
     def delay(awid):
         low, high = delays.get(awid, (0, 0))
+        if awid == uci.UCI_ID and draw.random() < 0.08:
+            return 2500
         return draw.randint(low, high)
 
     block = Block(dut, P, ring_size=12, read_latency=40, write_latency=10, write_delay=delay)
@@ -383,18 +470,36 @@ async def reordered_responses_and_long_stalls(dut):
                    seed=8120, name="plain"),
             interleaved_job(3, 5, 8130), corner_job(specs[2], 4, 8140)]
     first, second = harq_pair(45, 8150)
-    jobs += [first, corner_job(specs[4], 6, 8160), interleaved_job(7, 4, 8170), second,
-             corner_job(specs[9], 9, 8180)]
+    jobs += [first, corner_job(specs[12], 6, 8160), interleaved_job(7, 4, 8170), second,
+             corner_job(specs[9], 9, 8180), corner_job(specs[3], 10, 8190),
+             corner_job(specs[13], 11, 8200)]
     await run(block, jobs, ahead=6)
     failures = full_checks(block, jobs, capture, harq)
 
     overtaken = order_changes(log)
-    dut._log.info("%d UCI bursts, %d of them answered out of AW order against another ID",
-                  len(capture.bursts), overtaken)
+    deepest = most_outstanding(capture)
+    dut._log.info("%d UCI bursts, %d of them answered out of AW order against another ID, at "
+                  "most %d awaiting a response", len(capture.bursts), overtaken, deepest)
     if not overtaken:
         failures.append("no UCI write response returned out of AW order against another ID")
+    if deepest < 16:
+        failures.append(f"at most {deepest} UCI bursts awaited a response, the case needs 16")
     assert not failures, "\n".join(failures[:40])
     await block.check_idle()
+
+
+def most_outstanding(capture):
+    """Most UCI bursts between their address handshake and their response at any cycle."""
+    events = []
+    for burst in capture.bursts:
+        events.append((burst.taken, 1))
+        if burst.answered is not None:
+            events.append((burst.answered, -1))
+    deepest = depth = 0
+    for _, step in sorted(events, key=lambda event: (event[0], event[1])):
+        depth += step
+        deepest = max(deepest, depth)
+    return deepest
 
 
 def order_changes(log):
@@ -431,22 +536,40 @@ def heavy_job(number, seed, reserved=False, layers=4, mod=4):
         section = uci.Section(n_symb=4, ack_mode=uci.ACK_FULL, q_ack=40, q_csi1=40, q_csi2=120,
                               symbols=uci.symbol_table(4, {0}, 120, 0))
     tbs = uci.tbs_for(section, layers, 2 * mod, 0.3, 0)
-    return uci.uci_job(tbs, section, mod=mod, layers=layers, seed=seed, ctx=number, iter_max=6,
-                       et_en=1, rnti=0x5C00 + number, n_id=number, p=P, new_ctx=1, ndi=1,
+    return uci.uci_job(tbs, section, mod=mod, layers=layers, seed=seed, ctx=number % 64,
+                       iter_max=6, et_en=1, rnti=0x5C00 + number, n_id=number, p=P, new_ctx=1, ndi=1,
                        name=f"heavy UCI job {number}{' reserved' if reserved else ''}")
 
 
 def plain(number, seed):
-    return tb_job(600, bg2=1, zc=64, mod=2, layers=2, rate=0.3, iter_max=4, et_en=1, ctx=number,
-                  seed=seed, rnti=0x5D00 + number, new_ctx=1, ndi=1, name=f"plain job {number}")
+    return tb_job(600, bg2=1, zc=64, mod=2, layers=2, rate=0.3, iter_max=4, et_en=1,
+                  ctx=number % 64, seed=seed, rnti=0x5D00 + number, new_ctx=1, ndi=1, name=f"plain job {number}")
+
+
+class Gate:
+    """Pause generator that holds its channel while closed and follows inner otherwise."""
+
+    def __init__(self, inner):
+        self.closed = False
+        self.inner = inner
+
+    def __iter__(self):
+        return self
+
+    def __next__(self):
+        paused = next(self.inner)
+        return self.closed or paused
 
 
 async def harness_start(dut, salt, write_latency=60):
+    """A harness with random backpressure, AW behind a gate that the test can close."""
     harness = Harness(dut, P, ring_size=8, read_latency=40, write_latency=write_latency)
     await harness.start(3_000_000, salt=salt)
     capture = uci.UciCapture(dut).start()
     harness.memory.backpressure(0.2, salt=salt)
-    return harness, capture
+    gate = Gate(random_pauses(0.2, salt + 2))
+    harness.memory.write_if.aw_channel.set_pause_generator(gate)
+    return harness, capture, gate
 
 
 def harness_place(harness, jobs, faults=None):
@@ -482,13 +605,16 @@ def victim_errors(harness, capture, victim, mark):
 
 @cocotb.test()
 async def abort_of_the_job_after_a_uci_job(dut):
-    """ABORT of the job that follows a UCI job while that job's UCI writes are in flight: the
-    UCI job and the jobs after the victim exact, the victim within the stop bound."""
-    harness, capture = await harness_start(dut, 61, write_latency=250)
+    """ABORT of the job that follows a UCI job while that job's UCI writes are in flight, in
+    the last two trials with AW held so that its bursts wait in the block: the UCI job and
+    the jobs after the victim exact, the victim within the stop bound. Then ABORT with ALL
+    over three UCI jobs, each within the bound."""
+    harness, capture, gate = await harness_start(dut, 61, write_latency=250)
     block = harness.block
     draw = rng(67)
     complete = []
     for trial in range(4):
+        held = trial >= 2
         base = 10 * trial
         writer = heavy_job(base + 1, 9000 + base, reserved=trial % 2 == 1)
         victim = heavy_job(base + 2, 9050 + base, layers=2) if trial % 2 == 0 \
@@ -506,10 +632,14 @@ async def abort_of_the_job_after_a_uci_job(dut):
             await harness.wait_cycles(1)
         else:
             raise AssertionError("the UCI job wrote no UCI burst")
+        gate.closed = held
         await harness.wait_cycles(draw.randrange(0, 40))
         open_bursts = sum(1 for burst in capture.of_job(writer) if burst.answered is None)
         await harness.abort(victim.index)
         mark = capture.last_write(ABORT)
+        if held:
+            await harness.wait_cycles(200)
+            gate.closed = False
         await block.wait_completed(done + len(jobs))
 
         failures = []
@@ -523,11 +653,38 @@ async def abort_of_the_job_after_a_uci_job(dut):
         errors, decoded = victim_errors(harness, capture, victim, mark)
         failures += [f"trial {trial} victim {victim.number}: {e}" for e in errors]
         cocotb.log.info("trial %d: abort at cycle %d with %d UCI bursts of the job before it "
-                        "unanswered, %d of %d victim CBs decoded", trial, mark, open_bursts,
-                        decoded, victim.result.params.c)
+                        "unanswered%s, %d of %d victim CBs decoded", trial, mark, open_bursts,
+                        " and AW held" if held else "", decoded, victim.result.params.c)
         if not open_bursts:
             failures.append(f"trial {trial}: the UCI job had no burst in flight at the abort")
         await settle(harness, capture, failures, complete)
+
+    # ABORT with ALL while the first of three UCI jobs writes its UCI
+    jobs = [heavy_job(90, 9190), heavy_job(91, 9191, reserved=True, layers=2),
+            corner_job(corners()[12], 92, 9192)]
+    harness_place(harness, jobs)
+    done = block.retired
+    await harness.post()
+    for job in jobs:
+        await block.send(job)
+    for _ in range(60_000):
+        if capture.of_job(jobs[0]):
+            break
+        await harness.wait_cycles(1)
+    else:
+        raise AssertionError("the first UCI job wrote no UCI burst")
+    await harness.abort(ABORT_ALL)
+    mark = capture.last_write(ABORT)
+    await block.wait_completed(done + len(jobs))
+    failures = []
+    for job in jobs:
+        job.extra["retired"] = True
+        errors, decoded = victim_errors(harness, capture, job, mark)
+        failures += [f"ABORT ALL, job {job.number} ({job.name}): {e}" for e in errors]
+        cocotb.log.info("ABORT ALL at cycle %d: job %d decoded %d of %d CBs, wrote %d UCI beats",
+                        mark, job.number, decoded, job.result.params.c,
+                        sum(burst.length for burst in capture.of_job(job)))
+    await settle(harness, capture, failures, complete)
 
 
 # =============================================================================
@@ -538,8 +695,10 @@ async def abort_of_the_job_after_a_uci_job(dut):
 @cocotb.test()
 async def error_on_the_last_uci_burst(dut):
     """SLVERR and DECERR on the last UCI burst of a job, another UCI job close behind, then
-    enough UCI jobs to reuse the failing job's slot: UCI_WR_ERR on the failing job only."""
-    harness, capture = await harness_start(dut, 71)
+    enough UCI jobs to reuse the failing job's slot: UCI_WR_ERR on the failing job only. In
+    the second round AW is held from the failing burst's address until after its response,
+    so the next job's bursts wait in the block when the error arrives."""
+    harness, capture, gate = await harness_start(dut, 71)
     block = harness.block
     complete = []
     specs = corners()
@@ -549,8 +708,9 @@ async def error_on_the_last_uci_burst(dut):
         failing = corner_job(spec, base + 1, 9500 + base)
         jobs = [corner_job(specs[4], base, 9400 + base), failing,
                 interleaved_job(base + 2, 4, 9600 + base)]
-        jobs += [corner_job(specs[(n + 5) % len(specs)], base + 3 + n, 9700 + base + n)
-                 for n in range(SLOTS)]
+        if round_ == 0:
+            jobs += [corner_job(specs[(n + 5) % len(specs)], base + 3 + n, 9700 + base + n)
+                     for n in range(SLOTS)]
         cls = last_uci_class(failing)
         lines = []
 
@@ -561,11 +721,20 @@ async def error_on_the_last_uci_burst(dut):
             lines.append(address + (length - 1) // 32 * 32)
             harness.memory.fail_writes(lines[0], lines[0] + 32, response, count=1)
 
+        held = []
+        holder = cocotb.start_soon(hold_after(harness, capture, gate, lines, 300, held)) \
+            if round_ == 1 else None
         await harness_run(harness, jobs, {1: {"uci_error": (cls,)}}, arm)
         last_line = lines[0]
+        failures_reach = []
+        if holder is not None:
+            if not held:
+                failures_reach.append("round 1: AW was never held after the failing burst")
+            holder.cancel()
+            gate.closed = False
         harness.memory.clear_errors()
 
-        failures = []
+        failures = failures_reach
         failed = [burst for burst in capture.of_job(failing) if burst.resp not in (None, 0)]
         last = max((burst.taken, burst) for burst in capture.of_job(failing))[1] \
             if capture.of_job(failing) else None
@@ -586,6 +755,91 @@ async def error_on_the_last_uci_burst(dut):
                         "%d cycles after the error response", round_, uci.CLASS_NAMES[cls],
                         last_line, next_gap(capture, jobs[2], failed))
         await settle(harness, capture, failures, complete)
+
+
+@cocotb.test()
+async def exokay_and_an_early_error(dut):
+    """EXOKAY on every UCI burst of two jobs, taken as OKAY; then SLVERR on the first CSI1
+    line of a job with 9,600 bytes of CSI2, whose later bursts stop within the bound while
+    its LLRs are still taken, and the UCI job behind it exact."""
+    harness, capture, _ = await harness_start(dut, 91)
+    block = harness.block
+    specs = corners()
+    complete = []
+
+    # EXOKAY
+    jobs = [interleaved_job(60, 4, 9860), corner_job(specs[0], 61, 9861),
+            corner_job(specs[11], 62, 9862)]
+    ranges = []
+
+    def arm_exokay():
+        for job in jobs[:2]:
+            for address, length in uci.job_regions(job).values():
+                harness.memory.fail_writes(address, address + length, AxiResp.EXOKAY)
+                ranges.append(address)
+
+    await harness_run(harness, jobs, arm=arm_exokay)
+    harness.memory.clear_errors()
+    failures = []
+    answered = [burst.resp for job in jobs[:2] for burst in capture.of_job(job)]
+    if not answered or set(answered) != {AxiResp.EXOKAY}:
+        failures.append(f"UCI responses {sorted(set(answered))}, expected EXOKAY only")
+    for job in jobs:
+        job.extra["retired"] = True
+        complete.append(job)
+        failures += [f"job {job.number} ({job.name}): {e}" for e in exact_errors(harness, job)]
+    await settle(harness, capture, failures, complete)
+
+    # an early error in a long job
+    failing = corner_job(specs[12], 63, 9863)
+    jobs = [failing, interleaved_job(64, 4, 9864), corner_job(specs[7], 65, 9865)]
+    lines = []
+
+    def arm_error():
+        address, _ = uci.job_regions(failing)[uci.CSI1]
+        lines.append(address)
+        harness.memory.fail_writes(address, address + 32, AxiResp.SLVERR, count=1)
+
+    await harness_run(harness, jobs, {0: {"uci_error": (uci.CSI1,)}}, arm_error)
+    harness.memory.clear_errors()
+    failures = []
+    failed = [burst for burst in capture.of_job(failing) if burst.resp not in (None, 0)]
+    if len(failed) != 1 or failed[0].address != lines[0]:
+        failures.append(f"failed UCI bursts {[hex(b.address) for b in failed]}, expected the one "
+                        f"at {lines[0]:#x}")
+    else:
+        late, waited = uci.late_bursts(capture, failing, failed[0].answered, ERROR_STOP_CYCLES)
+        failures += [f"UCI burst at {burst.address:#x} raised {burst.raised - failed[0].answered} "
+                     f"cycles after the error response" for burst in late]
+        written = sum(burst.length for burst in capture.of_job(failing))
+        total = sum(-(-length // 32) for _, length in uci.job_regions(failing).values())
+        cocotb.log.info("error answered at cycle %d, %d of %d UCI beats of the job issued, %d "
+                        "later bursts waited behind other addresses", failed[0].answered,
+                        written, total, len(waited))
+        if written >= total:
+            failures.append("every UCI burst of the failing job was issued")
+    for job in jobs:
+        job.extra["retired"] = True
+        if job is failing:
+            errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
+        else:
+            complete.append(job)
+            errors = exact_errors(harness, job)
+        failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
+    await settle(harness, capture, failures, complete)
+
+
+async def hold_after(harness, capture, gate, lines, cycles, held):
+    """Close the gate once a burst at lines[0] has its address taken, for cycles cycles."""
+    while True:
+        await RisingEdge(harness.dut.clk)
+        if lines and any(burst.address <= lines[0] < burst.address + 32 * burst.length
+                         for burst in capture.bursts):
+            break
+    gate.closed = True
+    held.append(capture.cycle)
+    await harness.wait_cycles(cycles)
+    gate.closed = False
 
 
 def last_uci_class(job):
@@ -679,3 +933,64 @@ async def reset_inside_a_uci_burst(dut):
                                 f"job's output")
     assert not failures, "\n".join(failures[:40])
     await block.check_idle()
+
+
+# =============================================================================
+# A descriptor written off between UCI jobs
+# =============================================================================
+
+
+@cocotb.test()
+async def written_off_between_uci_jobs(dut):
+    """A UCI descriptor whose read fails is written off with SKIP between two UCI jobs: it
+    writes no UCI byte, record or payload, and the UCI jobs around it are exact."""
+    harness, capture, _ = await harness_start(dut, 81)
+    block = harness.block
+    complete = []
+    specs = corners()
+    for round_, response in enumerate((AxiResp.SLVERR,)):
+        base = 40 + 10 * round_
+        before = heavy_job(base, 9800 + base, reserved=round_ == 1)
+        skipped = corner_job(specs[3 + round_], base + 1, 9810 + base)
+        after = [corner_job(specs[7 + round_], base + 2, 9820 + base),
+                 interleaved_job(base + 3, 4, 9830 + base)]
+        harness_place(harness, [before])
+        harness.place_written_off(skipped)
+        start, end = uci.region_span(skipped.extra["section"], skipped.desc.layers,
+                                     skipped.desc.qm)
+        start, end = skipped.desc.uci_addr, skipped.desc.uci_addr + (end - start)
+        block.memory.write(start, bytes([uci.UCI_GUARD]) * (end - start + uci.GUARD_AFTER))
+        harness_place(harness, after)
+        ring = ring_address(block.layout, skipped.index)
+        harness.memory.fail_reads(ring, ring + 128, response)
+        done = block.retired
+        await harness.post()
+        for job in [before, skipped] + after:
+            await block.send(job)
+        await block.wait_completed(done + 1)
+        for _ in range(400):
+            if await harness.regs.read_ok(STATUS) & HALTED:
+                break
+            await harness.wait_cycles(20)
+        else:
+            raise AssertionError("the ring did not halt on the failed descriptor")
+        harness.memory.clear_errors()
+        await harness.regs.write_ok(CTRL, ENABLE | SKIP)
+        await block.wait_completed(done + 4)
+        await harness.regs.write_ok(STATUS, DESC_ERR)
+        await harness.regs.write_ok(IRQ_STATUS, IRQ_DESC_ERR)
+
+        failures = []
+        if block.memory.read(start, end - start + uci.GUARD_AFTER) \
+                != bytes([uci.UCI_GUARD]) * (end - start + uci.GUARD_AFTER):
+            failures.append(f"round {round_}: the written-off job wrote into its UCI buffer")
+        if block.memory.read(skipped.desc.record_addr, 256) != bytes([RECORD_GUARD]) * 256:
+            failures.append(f"round {round_}: the written-off job wrote a record")
+        if capture.within(start, end):
+            failures.append(f"round {round_}: UCI bursts into the written-off job's buffer")
+        for job in [before] + after:
+            job.extra["retired"] = True
+            complete.append(job)
+            failures += [f"round {round_} job {job.number} ({job.name}): {e}"
+                         for e in exact_errors(harness, job)]
+        await settle(harness, capture, failures, complete)

@@ -1,0 +1,79 @@
+# =============================================================================
+# test_top_uci_soak.py : long random UCI traffic, one run per seed
+# =============================================================================
+
+import cocotb
+
+from alm_model import record
+from tb import uci
+from tb.driver import Block
+from tb.harq_capture import HarqCapture
+from tb.seeds import rng
+from top_uci_corners.test_top_uci_corners import corner_job, corners, full_checks, run
+from top_uci_random.test_top_uci_random import random_plain_job, random_uci_job
+
+P = 64
+BATCHES = 6
+BATCH_JOBS = 10
+
+
+def soak_job(draw, number, specs):
+    roll = draw.random()
+    for _ in range(10 if roll < 0.2 else 0):
+        spec = draw.choice([spec for spec in specs if not spec["once"]])
+        try:
+            job = corner_job(spec, number, draw.getrandbits(20), rate=draw.uniform(0.2, 0.7))
+        except ValueError:
+            # the drawn rate gives a TB that the block rejects, so draw again
+            continue
+        # a random LLR_CLIP and MS_OFFSET need not decode; the sign check stays
+        job.noiseless = False
+        return job
+    while True:
+        try:
+            if roll < 0.8:
+                return random_uci_job(draw, number)
+            return random_plain_job(draw, number)
+        except ValueError:
+            # a TB that the block would reject, for example K' < 2 Zc
+            continue
+
+
+@cocotb.test()
+async def random_uci_soak(dut):
+    """Batches of random UCI sections, corner sections and plain jobs, each batch under its
+    own registers, ring depth, memory latency, backpressure and write-response order."""
+    draw = rng(131)
+    reorder = draw.random() < 0.6
+    spread = draw.randint(0, 600)
+
+    def delay(awid):
+        return draw.randint(0, spread)
+
+    block = Block(dut, P, ring_size=draw.randint(3, 16), read_latency=draw.randint(1, 150),
+                  write_latency=draw.randint(1, 150), write_delay=delay if reorder else None)
+    await block.start(20_000_000)
+    capture = uci.UciCapture(dut).start()
+    harq = HarqCapture(dut).start()
+    await block.configure()
+    specs = corners()
+    jobs = []
+    for batch in range(BATCHES):
+        block.memory.backpressure(draw.choice((0.0, draw.uniform(0.0, 0.6))),
+                                  salt=draw.getrandbits(16))
+        block.stream.stall(draw.choice((0.0, draw.uniform(0.0, 0.5))), salt=draw.getrandbits(16))
+        await block.set_llr(draw.randint(1, 127), draw.randint(0, 15))
+        chunk = [soak_job(draw, len(jobs) + n, specs) for n in range(BATCH_JOBS)]
+        await run(block, chunk, ahead=draw.randint(1, 8))
+        jobs += chunk
+        dut._log.info("batch %d: %d jobs retired", batch, len(jobs))
+    failures = full_checks(block, jobs, capture, harq)
+    flags = {}
+    for job in jobs:
+        for name in record.flag_names(job.result.status):
+            flags[name] = flags.get(name, 0) + 1
+    dut._log.info("%d jobs, %d UCI bursts, write responses %s, flags %s", len(jobs),
+                  len(capture.bursts), f"reordered up to {spread} cycles" if reorder else "in order",
+                  flags)
+    assert not failures, "\n".join(failures[:40])
+    await block.check_idle()

@@ -258,6 +258,20 @@ top_uci_harq                top level at P = 64: TBs whose UCI, and so E, change
 top_uci_random              top level at P = 64, two seeds: random UCI sections,
                             allocations and UCI kinds among random plain jobs, with
                             random registers, memory latency and backpressure
+top_uci_corners             top level at P = 64: UCI sections at their corners among
+                            rejected jobs and a HARQ pair over more than two rounds
+                            of the job slots, every other job with its reserved
+                            descriptor bits set, then short packets and LLR_CLIP = 0;
+                            write responses of IDs 2 to 4 out of AW order with stalls
+                            of hundreds of cycles; ABORT of the job after a UCI job,
+                            and ABORT with ALL; errors on a job's last UCI burst, its
+                            slot then reused; EXOKAY on UCI writes and an error early
+                            in a 9,600-byte class; a descriptor written off between
+                            UCI jobs; reset inside a UCI burst
+top_uci_soak                top level at P = 64 (perf suite), ten seeds: 60 jobs per
+                            seed of random and corner UCI sections and plain jobs,
+                            with registers, ring depth, latency, backpressure and
+                            response order drawn per seed or per batch
 top_uci_throughput          top level at P = 384 (perf suite): the rate-0.9
                             payload rate with two-bit HARQ-ACK on reserved REs and
                             CSI1 and CSI2 of 5 % of the REs each, with and without
@@ -381,11 +395,28 @@ UCI step exactly filling its hop, one RE more      top_uci_params
 Abort in mid-UCI, UCI write error per region       top_uci_recovery
 Retransmission whose UCI changes E                 top_uci_harq
 Reset while UCI bursts are written                 top_uci_traffic
+One RE per class, regions back to back at 32       top_uci_corners
+bytes per RE, classes over 4 KB and over 64 KB
+Every RE of a symbol punctured, the last RE of     top_uci_corners
+the packet punctured or of a UCI class
+Empty symbols at l_CSI and l_ACK, a symbol of      top_uci_corners
+4,095 REs, N_SYMB of 1 and 14, every class empty
+UCI buffer across 4 GB and with address bits       top_uci_corners
+39:32 set, reserved descriptor bits set
+UCI write responses out of AW order against IDs    top_uci_corners
+2 and 3, 16 UCI bursts awaiting a response
+ABORT of the job after a UCI job, also with the    top_uci_corners
+UCI job's bursts waiting on AW, and ABORT of all
+Error on a job's last UCI burst, also with the     top_uci_corners
+next job's bursts waiting on AW, the slot reused
+Descriptor written off between UCI jobs            top_uci_corners
+Reset inside a UCI burst's W beats                 top_uci_corners
 HARQ-ACK, CSI part 1 and CSI part 2 in turn, one   uci_out
 RE of 16 LLRs each, with memory backpressure
 UCI regions starting 1 to 17 lines below 4 KB      uci_out
 UCI write error in each class, abort in mid-job    uci_out
-EXOKAY taken as OKAY by every requester            top_axi_resp
+EXOKAY taken as OKAY by every requester            top_axi_resp, top_uci_corners (UCI
+                                                   writes)
 An error on one beat of a read burst                top_axi_errors, top_axi_resp
 =================================================  ==============================================
 

@@ -184,6 +184,17 @@ def corners():
                     q_csi2=8, symbols=table(["0", "d6", "0", "24", "24", "24"])),
         3, 2))
 
+    # one UL-SCH RE, so E is NL * Qm and the CB splitter's last beat is first or last
+    out.append(corner(
+        "a single UL-SCH RE, first in the packet",
+        uci.Section(n_symb=2, ack_mode=uci.ACK_NONE, q_csi1=24, symbols=table(["d1", "24"])),
+        4, 4))
+    out.append(corner(
+        "a single UL-SCH RE, last in the packet",
+        uci.Section(n_symb=2, ack_mode=uci.ACK_NONE, csi1_kind=1, q_csi1=24,
+                    symbols=table(["24", "d1"])),
+        2, 3, check=last_re_class(uci.SCH)))
+
     # the CSI2 region passes 64 KB in length and crosses a 64 KB boundary
     out.append(corner(
         "CSI2 of 67,200 bytes",
@@ -234,7 +245,24 @@ def rejected_jobs():
                        symbols=[(0xFFF, 1)] * uci.SYMBOLS)
     third.desc = uci.with_section(third.desc, junk)
     third.extra["section"] = junk
-    return [first, second, third]
+    return [first, second, third] + wrapping_jobs()
+
+
+def wrapping_jobs():
+    """Sections over capacity whose sums of counts wrap to a small value in 16 bits."""
+    out = []
+    symbols = table(["d0", "12"])
+    for name, mode, q_ack, q_rvd, q_csi1, q_csi2, rule in (
+            ("step B, Q'_ACK + Q'_CSI1 = 2^16", uci.ACK_FULL, 12, 0, (1 << 16) - 12, 0, "STEP_"),
+            ("step C, Q'_ACK + Q'_CSI2 = 2^16", uci.ACK_FULL, 12, 0, 0, (1 << 16) - 12, "STEP_C"),
+            ("step C over reserved REs, Q'_CSI1 + Q'_CSI2 = 2^16", uci.ACK_RESERVED, 1, 6, 6,
+             (1 << 16) - 6, "STEP_C")):
+        section = uci.Section(n_symb=2, ack_mode=mode, q_ack=q_ack, q_rvd=q_rvd, q_csi1=q_csi1,
+                              q_csi2=q_csi2, symbols=symbols)
+        reasons = uci.rejections(section, section.n_re)
+        assert reasons and all(reason.startswith(rule) for reason in reasons), f"{name}: {reasons}"
+        out.append(uci.raw_uci_job(section, name=f"{name}, rejected", mod=1))
+    return out
 
 
 # =============================================================================
@@ -384,7 +412,8 @@ async def corner_sections_on_every_slot(dut):
     rejected = rejected_jobs()
     first, second = harq_pair(44, 7300)
     order = jobs[:3] + [rejected[0]] + jobs[3:6] + [first] + jobs[6:8] + [rejected[1]] \
-        + jobs[8:10] + [rejected[2]] + jobs[10:] + [second]
+        + jobs[8:10] + [rejected[2]] + jobs[10:13] + rejected[3:5] + jobs[13:16] \
+        + [rejected[5]] + jobs[16:] + [second]
     assert len(order) > 2 * SLOTS
     await run(block, order)
 
@@ -484,6 +513,58 @@ async def reordered_responses_and_long_stalls(dut):
         failures.append("no UCI write response returned out of AW order against another ID")
     if deepest < 16:
         failures.append(f"at most {deepest} UCI bursts awaited a response, the case needs 16")
+    assert not failures, "\n".join(failures[:40])
+    await block.check_idle()
+
+
+@cocotb.test()
+async def responses_held_across_nine_jobs(dut):
+    """B held until the block stops issuing UCI bursts of several small UCI jobs, 16 of them
+    awaiting a response, then W held for 12,000 cycles inside a UCI burst; every job exact."""
+    block = Block(dut, P, ring_size=12, read_latency=30, write_latency=30)
+    await block.start(2_000_000)
+    capture = uci.UciCapture(dut).start()
+    write_if = block.memory.write_if
+    b_gate, w_gate = Gate(random_pauses(0.0, 1)), Gate(random_pauses(0.1, 2))
+    write_if.b_channel.set_pause_generator(b_gate)
+    write_if.w_channel.set_pause_generator(w_gate)
+    await block.configure()
+    specs = corners()
+    jobs = [corner_job(specs[(0, 1, 6)[n % 3]], 70 + n, 9870 + n) for n in range(9)]
+    b_gate.closed = True
+    runner = cocotb.start_soon(run(block, jobs, ahead=8))
+
+    # B held: the block must stop at 16 UCI bursts awaiting a response
+    quiet = 0
+    last = 0
+    while quiet < 3000:
+        await RisingEdge(dut.clk)
+        quiet = quiet + 1 if len(capture.bursts) == last else 0
+        last = len(capture.bursts)
+    waiting = sum(1 for burst in capture.bursts if burst.answered is None)
+    owners = {job.number for job in jobs for burst in capture.of_job(job)}
+    b_gate.closed = False
+
+    # W held inside a UCI burst
+    held = False
+    while not runner.done():
+        await RisingEdge(dut.clk)
+        if capture.waiting and capture.waiting[0][0] == uci.UCI_ID \
+                and 0 < len(capture.waiting[0][1].beats) < capture.waiting[0][1].length:
+            w_gate.closed = True
+            for _ in range(12_000):
+                await RisingEdge(dut.clk)
+            w_gate.closed = False
+            held = True
+            break
+    await runner
+    failures = full_checks(block, jobs, capture)
+    dut._log.info("B held: %d UCI bursts of %d jobs awaited a response when the block stopped; "
+                  "W held inside a burst: %s", waiting, len(owners), held)
+    if waiting < 16:
+        failures.append(f"{waiting} UCI bursts awaited a response with B held, the case needs 16")
+    if not held:
+        failures.append("no UCI burst was part way through W after B was released")
     assert not failures, "\n".join(failures[:40])
     await block.check_idle()
 

@@ -3,10 +3,11 @@
 # =============================================================================
 
 import cocotb
+from cocotb.triggers import SimTimeoutError, with_timeout
 
 from alm_model import record
 from tb import uci
-from tb.driver import Block
+from tb.driver import COMPLETED_COUNT, STATUS, Block
 from tb.harq_capture import HarqCapture
 from tb.seeds import rng
 from top_uci_corners.test_top_uci_corners import corner_job, corners, full_checks, run
@@ -15,6 +16,10 @@ from top_uci_random.test_top_uci_random import random_plain_job, random_uci_job
 P = 64
 BATCHES = 6
 BATCH_JOBS = 10
+
+# A batch takes about 50 us; far longer means a hang, which the cycle watchdog
+# would end only after hours of simulation
+BATCH_LIMIT_US = 400
 
 
 def soak_job(draw, number, specs):
@@ -52,7 +57,7 @@ async def random_uci_soak(dut):
 
     block = Block(dut, P, ring_size=draw.randint(3, 16), read_latency=draw.randint(1, 150),
                   write_latency=draw.randint(1, 150), write_delay=delay if reorder else None)
-    await block.start(20_000_000)
+    await block.start(4_000_000)
     capture = uci.UciCapture(dut).start()
     harq = HarqCapture(dut).start()
     await block.configure()
@@ -64,7 +69,15 @@ async def random_uci_soak(dut):
         block.stream.stall(draw.choice((0.0, draw.uniform(0.0, 0.5))), salt=draw.getrandbits(16))
         await block.set_llr(draw.randint(1, 127), draw.randint(0, 15))
         chunk = [soak_job(draw, len(jobs) + n, specs) for n in range(BATCH_JOBS)]
-        await run(block, chunk, ahead=draw.randint(1, 8))
+        try:
+            await with_timeout(run(block, chunk, ahead=draw.randint(1, 8)), BATCH_LIMIT_US, "us")
+        except SimTimeoutError:
+            retired = await block.regs.read_ok(COMPLETED_COUNT)
+            status = await block.regs.read_ok(STATUS)
+            names = "\n".join(f"job {job.number}: {job.name}" for job in chunk)
+            raise AssertionError(f"batch {batch} not retired within {BATCH_LIMIT_US} us: "
+                                 f"COMPLETED_COUNT {retired}, STATUS {status:#x}, "
+                                 f"{block.monitor.beats} stream beats taken\n{names}") from None
         jobs += chunk
         dut._log.info("batch %d: %d jobs retired", batch, len(jobs))
     failures = full_checks(block, jobs, capture, harq)

@@ -842,7 +842,8 @@ async def error_on_the_last_uci_burst(dut):
 async def exokay_and_an_early_error(dut):
     """EXOKAY on every UCI burst of two jobs, taken as OKAY; then SLVERR on the first CSI1
     line of a job with 9,600 bytes of CSI2, whose later bursts stop within the bound while
-    its LLRs are still taken, and the UCI job behind it exact."""
+    its LLRs are still taken, and the UCI job behind it exact; then DECERR in two classes
+    of one job."""
     harness, capture, _ = await harness_start(dut, 91)
     block = harness.block
     specs = corners()
@@ -899,6 +900,46 @@ async def exokay_and_an_early_error(dut):
                         written, total, len(waited))
         if written >= total:
             failures.append("every UCI burst of the failing job was issued")
+    for job in jobs:
+        job.extra["retired"] = True
+        if job is failing:
+            errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
+        else:
+            complete.append(job)
+            errors = exact_errors(harness, job)
+        failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
+    await settle(harness, capture, failures, complete)
+
+    # errors in two classes of one job, the second burst issued before the first error returns
+    failing = interleaved_job(66, 4, 9866)
+    failing.extra["where"] = None
+    jobs = [failing, corner_job(specs[0], 67, 9867)]
+    lines = []
+
+    def arm_two():
+        for cls in (uci.ACK, uci.CSI2):
+            address, _ = uci.job_regions(failing)[cls]
+            lines.append(address)
+            harness.memory.fail_writes(address, address + 32, AxiResp.DECERR, count=1)
+
+    await harness_run(harness, jobs, {0: {"uci_error": (uci.ACK, uci.CSI2)}}, arm_two)
+    harness.memory.clear_errors()
+    failures = []
+    failed = sorted((burst for burst in capture.of_job(failing) if burst.resp not in (None, 0)),
+                    key=lambda burst: burst.answered)
+    if not failed or failed[0].address not in lines:
+        failures.append(f"failed UCI bursts {[hex(b.address) for b in failed]}, expected those "
+                        f"at {[hex(line) for line in lines]}")
+    else:
+        late, _ = uci.late_bursts(capture, failing, failed[0].answered, ERROR_STOP_CYCLES)
+        failures += [f"UCI burst at {burst.address:#x} raised {burst.raised - failed[0].answered} "
+                     f"cycles after the first error response" for burst in late]
+        cocotb.log.info("two error ranges: %d bursts failed, the second raised %d cycles before "
+                        "the first error response", len(failed),
+                        failed[0].answered - failed[-1].raised if len(failed) > 1 else 0)
+        if len(failed) < 2:
+            failures.append("the second failing burst was not issued before the first error "
+                            "response, so the case was not reached")
     for job in jobs:
         job.extra["retired"] = True
         if job is failing:

@@ -334,7 +334,9 @@ class AxiMemory:
             if probability > 0:
                 channel.set_pause_generator(random_pauses(probability, salt + index))
             else:
+                # clearing the generator keeps its last value, which may be a pause
                 channel.clear_pause_generator()
+                channel.pause = False
 
     # Error injection
     def fail_reads(self, start, end, resp=AxiResp.SLVERR, count=None):
@@ -574,6 +576,7 @@ class StreamSource:
         """One beat every interval cycles on average; 1 means every cycle."""
         if interval <= 1.0:
             self.source.clear_pause_generator()
+            self.source.pause = False
         else:
             self.source.set_pause_generator(paced(interval))
 

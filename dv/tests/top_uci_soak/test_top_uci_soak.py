@@ -44,6 +44,24 @@ def soak_job(draw, number, specs):
             continue
 
 
+def stuck_report(capture, jobs):
+    """Each placed job of a stuck batch with its section and UCI bursts."""
+    lines = []
+    for job in jobs:
+        if job.result is None:
+            continue
+        section = job.extra.get("section")
+        bursts = capture.of_job(job)
+        lines.append(f"job {job.number} (index {job.index}): {job.name}, {len(job.beats)} beats, "
+                     f"descriptor {job.desc.pack().hex()}")
+        if section is not None:
+            lines.append(f"  {section}")
+        lines += [f"  UCI burst {burst.address:#x} x{burst.length} raised {burst.raised} taken "
+                  f"{burst.taken} W beats {len(burst.beats)} answered {burst.answered}"
+                  for burst in bursts]
+    return "\n".join(lines)
+
+
 @cocotb.test()
 async def random_uci_soak(dut):
     """Batches of random UCI sections, corner sections and plain jobs, each batch under its
@@ -74,10 +92,11 @@ async def random_uci_soak(dut):
         except SimTimeoutError:
             retired = await block.regs.read_ok(COMPLETED_COUNT)
             status = await block.regs.read_ok(STATUS)
-            names = "\n".join(f"job {job.number}: {job.name}" for job in chunk)
             raise AssertionError(f"batch {batch} not retired within {BATCH_LIMIT_US} us: "
                                  f"COMPLETED_COUNT {retired}, STATUS {status:#x}, "
-                                 f"{block.monitor.beats} stream beats taken\n{names}") from None
+                                 f"{block.monitor.beats} stream beats taken of "
+                                 f"{sum(len(job.beats) for job in block.jobs)} placed\n"
+                                 f"{stuck_report(capture, chunk)}") from None
         jobs += chunk
         dut._log.info("batch %d: %d jobs retired", batch, len(jobs))
     failures = full_checks(block, jobs, capture, harq)

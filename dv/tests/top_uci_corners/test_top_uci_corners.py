@@ -30,7 +30,7 @@ ERROR_STOP_CYCLES = 2
 
 CORNER_BASE = 0x0500_0000
 CORNER_STRIDE = 0x0004_0000
-ABOVE_4G = 0x00_FFFF_FFA0
+ACROSS_4G = 0x00_FFFF_FFA0
 HIGH_BITS = 0xA7_1234_5FE0
 
 
@@ -51,7 +51,7 @@ def table(entries):
 def corner(name, section, mod, layers, where=None, check=None, once=False):
     """One corner: where places the buffer, check asserts the shape it was built for.
 
-    A corner marked once is long and runs in the first pass only.
+    A corner marked once is long, and the soak leaves it out.
     """
     return dict(name=name, section=section, mod=mod, layers=layers, where=where, check=check,
                 once=once)
@@ -150,7 +150,7 @@ def corners():
         "UCI buffer across the 4 GB boundary",
         uci.Section(fh=1, n_symb=10, ack_mode=uci.ACK_FULL, q_ack=5, q_csi1=6, q_csi2=9,
                     symbols=uci.symbol_table(10, {0, 5}, 24, 12)),
-        2, 2, where=("at", ABOVE_4G)))
+        2, 2, where=("at", ACROSS_4G)))
 
     out.append(corner(
         "UCI buffer with address bits 39:32 set, one line below a page",
@@ -231,7 +231,8 @@ def corner_job(spec, number, seed, rate=0.45):
 
 
 def rejected_jobs():
-    """A section over its capacity, a valid section on a bad TB, and junk UCI words with UCI_EN clear."""
+    """A section over its capacity, a valid section on a bad TB, junk UCI words with UCI_EN
+    clear, and sections whose capacity sums wrap in 16 bits."""
     over = uci.Section(fh=1, n_symb=8, ack_mode=uci.ACK_FULL, q_ack=10, q_csi1=20, q_csi2=43,
                        symbols=uci.symbol_table(8, {0, 4}, 12))
     assert uci.rejections(over, over.n_re) == ["STEP_C_HOP_1"], uci.rejections(over, over.n_re)
@@ -618,13 +619,14 @@ def heavy_job(number, seed, reserved=False, layers=4, mod=4):
                               symbols=uci.symbol_table(4, {0}, 120, 0))
     tbs = uci.tbs_for(section, layers, 2 * mod, 0.3, 0)
     return uci.uci_job(tbs, section, mod=mod, layers=layers, seed=seed, ctx=number % 64,
-                       iter_max=6, et_en=1, rnti=0x5C00 + number, n_id=number, p=P, new_ctx=1, ndi=1,
-                       name=f"heavy UCI job {number}{' reserved' if reserved else ''}")
+                       iter_max=6, et_en=1, rnti=0x5C00 + number, n_id=number, p=P, new_ctx=1,
+                       ndi=1, name=f"heavy UCI job {number}{' reserved' if reserved else ''}")
 
 
 def plain(number, seed):
     return tb_job(600, bg2=1, zc=64, mod=2, layers=2, rate=0.3, iter_max=4, et_en=1,
-                  ctx=number % 64, seed=seed, rnti=0x5D00 + number, new_ctx=1, ndi=1, name=f"plain job {number}")
+                  ctx=number % 64, seed=seed, rnti=0x5D00 + number, new_ctx=1, ndi=1,
+                  name=f"plain job {number}")
 
 
 class Gate:

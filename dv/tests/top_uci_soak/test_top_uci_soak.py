@@ -104,8 +104,8 @@ async def random_uci_soak(dut):
     for job in jobs:
         for name in record.flag_names(job.result.status):
             flags[name] = flags.get(name, 0) + 1
+    order = f"reordered up to {spread} cycles" if reorder else "in order"
     dut._log.info("%d jobs, %d UCI bursts, write responses %s, flags %s", len(jobs),
-                  len(capture.bursts), f"reordered up to {spread} cycles" if reorder else "in order",
-                  flags)
+                  len(capture.bursts), order, flags)
     assert not failures, "\n".join(failures[:40])
     await block.check_idle()

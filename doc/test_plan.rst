@@ -263,11 +263,12 @@ top_uci_corners             top level at P = 64: UCI sections at their corners a
                             of the job slots, every other job with its reserved
                             descriptor bits set, then short packets and LLR_CLIP = 0;
                             write responses of IDs 2 to 4 out of AW order with stalls
-                            of hundreds of cycles; ABORT of the job after a UCI job,
-                            and ABORT with ALL; errors on a job's last UCI burst, its
-                            slot then reused; EXOKAY on UCI writes and an error early
-                            in a 9,600-byte class; a descriptor written off between
-                            UCI jobs; reset inside a UCI burst
+                            of hundreds of cycles; B held until 16 UCI bursts wait,
+                            then W held inside a burst; ABORT of the job after a UCI
+                            job, and ABORT with ALL; errors on a job's last UCI
+                            burst, its slot then reused; EXOKAY on UCI writes and an
+                            error early in a 9,600-byte class; a descriptor written
+                            off between UCI jobs; reset inside a UCI burst
 top_uci_soak                top level at P = 64 (perf suite), ten seeds: 60 jobs per
                             seed of random and corner UCI sections and plain jobs,
                             with registers, ring depth, latency, backpressure and
@@ -401,10 +402,13 @@ Every RE of a symbol punctured, the last RE of     top_uci_corners
 the packet punctured or of a UCI class
 Empty symbols at l_CSI and l_ACK, a symbol of      top_uci_corners
 4,095 REs, N_SYMB of 1 and 14, every class empty
+One UL-SCH RE, first or last in the packet         top_uci_corners
+UCI capacity sums of exactly 2^16 rejected         top_uci_corners
 UCI buffer across 4 GB and with address bits       top_uci_corners
 39:32 set, reserved descriptor bits set
 UCI write responses out of AW order against IDs    top_uci_corners
-2 and 3, 16 UCI bursts awaiting a response
+2 and 3, 16 UCI bursts awaiting a response, W
+held for 12,000 cycles inside a UCI burst
 ABORT of the job after a UCI job, also with the    top_uci_corners
 UCI job's bursts waiting on AW, and ABORT of all
 Error on a job's last UCI burst, also with the     top_uci_corners
@@ -1055,9 +1059,9 @@ steps grew by about 1,650 and 1,600 s of CPU with the UCI folders
 step fell from 3,062 to 1,840 s of CPU with the runner changes of section
 8.5, although it gained eight rows. The folders at P = 288 and P = 320 run
 in the test step only (section 4), and the three-CB recovery runs, the
-random runs at P = 96, the full-size decoder unit run and the two UCI
-measurements (``top_uci_throughput`` and ``top_uci_input_stall``) are in the
-perf suite.
+random runs at P = 96, the full-size decoder unit run, the two UCI
+measurements (``top_uci_throughput`` and ``top_uci_input_stall``) and the
+UCI soak (``top_uci_soak``) are in the perf suite.
 
 8.2 Hangs
 ---------
@@ -1141,6 +1145,12 @@ progress checks of section 8.2 and the response-ID monitor, on a less
 loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 ``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
 differ in load as well, so the share of the checks is not measured apart.
+
+``top_uci_corners`` was added after that run. Run alone with
+``make test T=top_uci_corners`` it took 180 s of CPU on the shared machine,
+and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
+the perf suite and took 166 to 217 s of CPU per seed in the seeds measured
+(``make perf T=top_uci_soak``).
 
 8.4 Builds
 ----------

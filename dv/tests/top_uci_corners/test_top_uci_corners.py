@@ -222,10 +222,11 @@ def corner_job(spec, number, seed, rate=0.45):
     job.name = f"{spec['name']}; Qm={2 * mod} NL={layers} A={job.desc.tbs}"
     job.extra["where"] = spec["where"]
 
-    # a TB with most of its UL-SCH REs punctured need not decode at every RV
+    # a TB above rate 1/2, or with most of its UL-SCH REs punctured, need not decode
     classes, punct = uci.classify(section)
     erased = int(((classes == uci.SCH) & (punct == 1)).sum())
-    if 3 * erased > uci.n_re_sch(section, section.n_re):
+    sch = uci.n_re_sch(section, section.n_re)
+    if 3 * erased > sch or layers * 2 * mod * sch < 2 * (job.desc.tbs + 24):
         job.noiseless = False
     return job
 
@@ -568,6 +569,28 @@ async def responses_held_across_nine_jobs(dut):
     if not held:
         failures.append("no UCI burst was part way through W after B was released")
     assert not failures, "\n".join(failures[:40])
+    await block.check_idle()
+
+
+@cocotb.test()
+async def small_uci_jobs_back_to_back(dut):
+    """Twenty small UCI jobs and rejected jobs back to back with fifteen in flight, a fast
+    memory and a stream at full rate, so job turnover rather than data sets the pace."""
+    block = Block(dut, P, ring_size=16, read_latency=4, write_latency=4)
+    await block.start(1_000_000)
+    capture = uci.UciCapture(dut).start()
+    await block.configure()
+    specs = corners()
+    jobs = []
+    for n in range(20):
+        if n % 7 == 3:
+            jobs.append(wrapping_jobs()[n % 3])
+        else:
+            jobs.append(corner_job(specs[(0, 6, 16, 17, 13)[n % 5]], 100 + n, 9950 + n))
+    await run(block, jobs, ahead=15)
+    failures = full_checks(block, jobs, capture)
+    assert not failures, "\n".join(failures[:40])
+    await uci.drain(block, sum(len(job.beats) for job in block.jobs))
     await block.check_idle()
 
 

@@ -264,7 +264,8 @@ top_uci_corners             top level at P = 64: UCI sections at their corners a
                             descriptor bits set, then short packets and LLR_CLIP = 0;
                             write responses of IDs 2 to 4 out of AW order with stalls
                             of hundreds of cycles; B held until 16 UCI bursts wait,
-                            then W held inside a burst; ABORT of the job after a UCI
+                            then W held inside a burst; twenty small UCI jobs back to
+                            back with fifteen in flight; ABORT of the job after a UCI
                             job, and ABORT with ALL; errors on a job's last UCI
                             burst, its slot then reused; EXOKAY on UCI writes and an
                             error early in a 9,600-byte class; a descriptor written
@@ -413,6 +414,8 @@ ABORT of the job after a UCI job, also with the    top_uci_corners
 UCI job's bursts waiting on AW, and ABORT of all
 Error on a job's last UCI burst, also with the     top_uci_corners
 next job's bursts waiting on AW, the slot reused
+Twenty small UCI jobs back to back, fifteen in     top_uci_corners
+flight, with rejected jobs among them
 Descriptor written off between UCI jobs            top_uci_corners
 Reset inside a UCI burst's W beats                 top_uci_corners
 HARQ-ACK, CSI part 1 and CSI part 2 in turn, one   uci_out
@@ -1147,7 +1150,7 @@ loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 differ in load as well, so the share of the checks is not measured apart.
 
 ``top_uci_corners`` was added after that run. Run alone with
-``make test T=top_uci_corners`` it took 180 s of CPU on the shared machine,
+``make test T=top_uci_corners`` it took 209 s of CPU on the shared machine,
 and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
 the perf suite and took 166 to 217 s of CPU per seed in the seeds measured
 (``make perf T=top_uci_soak``).

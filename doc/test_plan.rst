@@ -1152,7 +1152,7 @@ differ in load as well, so the share of the checks is not measured apart.
 ``top_uci_corners`` was added after that run. Run alone with
 ``make test T=top_uci_corners`` it took 209 s of CPU on the shared machine,
 and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
-the perf suite and took 166 to 217 s of CPU per seed in the seeds measured
+the perf suite, where its ten seeds took 1,542 s of CPU, 125 to 217 s each
 (``make perf T=top_uci_soak``).
 
 8.4 Builds

@@ -261,6 +261,22 @@ top_uci_harq                top level at P = 64: TBs whose UCI, and so E, change
 top_uci_random              top level at P = 64, two seeds: random UCI sections,
                             allocations and UCI kinds among random plain jobs, with
                             random registers, memory latency and backpressure
+top_uci_corners             top level at P = 64: UCI sections at their corners among
+                            rejected jobs and a HARQ pair over more than two rounds
+                            of the job slots, every other job with its reserved
+                            descriptor bits set, then short packets and LLR_CLIP = 0;
+                            write responses of IDs 2 to 4 out of AW order with stalls
+                            of hundreds of cycles; B held until 16 UCI bursts wait,
+                            then W held inside a burst; twenty small UCI jobs back to
+                            back with fifteen in flight; ABORT of the job after a UCI
+                            job, and ABORT with ALL; errors on a job's last UCI
+                            burst, its slot then reused; EXOKAY on UCI writes and an
+                            error early in a 9,600-byte class; a descriptor written
+                            off between UCI jobs; reset inside a UCI burst
+top_uci_soak                top level at P = 64 (perf suite), ten seeds: 60 jobs per
+                            seed of random and corner UCI sections and plain jobs,
+                            with registers, ring depth, latency, backpressure and
+                            response order drawn per seed or per batch
 top_uci_waits               top level at P = 64: the first beat of UCI packets
                             behind set-up jobs, one cycle after the TLAST before
                             and at once into an idle input, and each record's AW
@@ -425,11 +441,33 @@ UCI step exactly filling its hop, one RE more      top_uci_params
 Abort in mid-UCI, UCI write error per region       top_uci_recovery
 Retransmission whose UCI changes E                 top_uci_harq
 Reset while UCI bursts are written                 top_uci_traffic
+One RE per class, regions back to back at 32       top_uci_corners
+bytes per RE, classes over 4 KB and over 64 KB
+Every RE of a symbol punctured, the last RE of     top_uci_corners
+the packet punctured or of a UCI class
+Empty symbols at l_CSI and l_ACK, a symbol of      top_uci_corners
+4,095 REs, N_SYMB of 1 and 14, every class empty
+One UL-SCH RE, first or last in the packet         top_uci_corners
+UCI capacity sums of exactly 2^16 rejected         top_uci_corners
+UCI buffer across 4 GB and with address bits       top_uci_corners
+39:32 set, reserved descriptor bits set
+UCI write responses out of AW order against IDs    top_uci_corners
+2 and 3, 16 UCI bursts awaiting a response, W
+held for 12,000 cycles inside a UCI burst
+ABORT of the job after a UCI job, also with the    top_uci_corners
+UCI job's bursts waiting on AW, and ABORT of all
+Error on a job's last UCI burst, also with the     top_uci_corners
+next job's bursts waiting on AW, the slot reused
+Twenty small UCI jobs back to back, fifteen in     top_uci_corners
+flight, with rejected jobs among them
+Descriptor written off between UCI jobs            top_uci_corners
+Reset inside a UCI burst's W beats                 top_uci_corners
 HARQ-ACK, CSI part 1 and CSI part 2 in turn, one   uci_out
 RE of 16 LLRs each, with memory backpressure
 UCI regions starting 1 to 17 lines below 4 KB      uci_out
 UCI write error in each class, abort in mid-job    uci_out
-EXOKAY taken as OKAY by every requester            top_axi_resp
+EXOKAY taken as OKAY by every requester            top_axi_resp, top_uci_corners (UCI
+                                                   writes)
 An error on one beat of a read burst                top_axi_errors, top_axi_resp
 =================================================  ==============================================
 
@@ -1089,10 +1127,11 @@ steps grew by about 1,650 and 1,600 s of CPU with the UCI folders
 step fell from 3,062 to 1,840 s of CPU with the runner changes of section
 8.5, although it gained eight rows. The folders at P = 288 and P = 320 run
 in the test step only (section 4), and the three-CB recovery runs, the
-random runs at P = 96, the full-size decoder unit run and the two UCI
-measurements (``top_uci_throughput`` and ``top_uci_input_stall``) are in the
-perf suite. ``top_uci_stall_sweep`` was added to the perf suite and
-``top_uci_stall_small`` to the regular suite after this run.
+random runs at P = 96, the full-size decoder unit run, the two UCI
+measurements (``top_uci_throughput`` and ``top_uci_input_stall``) and the
+UCI soak (``top_uci_soak``) are in the perf suite. ``top_uci_stall_sweep``
+was added to the perf suite and ``top_uci_stall_small`` to the regular suite
+after this run.
 
 8.2 Hangs
 ---------
@@ -1178,6 +1217,12 @@ progress checks of section 8.2 and the response-ID monitor, on a less
 loaded machine, ``descrambler`` took 106 s, ``crc_deseg`` 30 s and
 ``job_ctrl`` 24 s of CPU, against 111 s, 36 s and 28 s here. The two runs
 differ in load as well, so the share of the checks is not measured apart.
+
+``top_uci_corners`` was added after that run. Run alone with
+``make test T=top_uci_corners`` it took 209 s of CPU on the shared machine,
+and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
+the perf suite, where its ten seeds took 1,542 s of CPU, 125 to 217 s each
+(``make perf T=top_uci_soak``).
 
 8.4 Builds
 ----------

@@ -39,6 +39,16 @@ def random_pauses(probability, salt):
         yield draw.random() < probability
 
 
+def long_pauses(run, stall, salt):
+    """Runs of up to run open cycles between stalls of stall / 2 to stall cycles."""
+    draw = rng(salt)
+    while True:
+        for _ in range(draw.randint(1, run)):
+            yield False
+        for _ in range(draw.randint(stall // 2, stall)):
+            yield True
+
+
 def paced(interval):
     """Allow one transfer every interval cycles on average (3.5 gives 2 in 7)."""
     credit = 1.0
@@ -200,8 +210,13 @@ class _LatencyWrite(AxiRamWrite):
         while True:
             aw = await self.aw_channel.recv()
             b = await self._take_burst(aw)
-            delay = self.owner.write_delays.get(int(getattr(aw, "awid", 0)), 0)
-            pending.append((self.owner.cycle + self.owner.write_latency + delay, b))
+            due = self.owner.cycle + self.owner.write_latency
+            delay = self.owner.write_delay
+            if delay is not None:
+                awid = int(getattr(aw, "awid", 0))
+                due = max(due + delay(awid), self.owner.last_due.get(awid, 0))
+                self.owner.last_due[awid] = due
+            pending.append((due, b))
             arrived.set()
 
     async def _take_burst(self, aw):
@@ -243,47 +258,53 @@ class _LatencyWrite(AxiRamWrite):
             while not pending:
                 arrived.clear()
                 await arrived.wait()
-            if not self.owner.write_delays:
-                due, b = pending.popleft()
-                while self.owner.cycle < due:
-                    await RisingEdge(self.clock)
-                await self.b_channel.send(b)
-                continue
-
-            # With delays by ID, the oldest response of each ID may pass those
-            # of other IDs, and the earliest due of them goes first
-            heads = {}
-            for index, (due, b) in enumerate(pending):
-                heads.setdefault(int(b.bid), index)
-            index = min(heads.values(), key=lambda n: pending[n][0])
-            if self.owner.cycle < pending[index][0]:
+            # a delay set after the memory was built takes effect from here
+            if self.owner.write_delay is not None:
+                await self._respond_by_due(pending)
+                return
+            due, b = pending.popleft()
+            while self.owner.cycle < due:
                 await RisingEdge(self.clock)
-                continue
-            _, b = pending[index]
-            del pending[index]
             await self.b_channel.send(b)
+
+    async def _respond_by_due(self, pending):
+        """Send each response once due, earliest first, whatever the order of their AWs.
+
+        Dues never fall within one ID, so each ID keeps its AW order as AXI4
+        requires, while IDs overtake one another.
+        """
+        while True:
+            await RisingEdge(self.clock)
+            ready = sorted((entry for entry in enumerate(pending) if entry[1][0] <= self.owner.cycle),
+                           key=lambda entry: (entry[1][0], entry[0]))
+            for position in sorted((entry[0] for entry in ready), reverse=True):
+                del pending[position]
+            for _, (_, b) in ready:
+                await self.b_channel.send(b)
 
 
 class AxiMemory:
     """AXI4 slave memory for the block's master port.
 
-    Reads and writes answer after a fixed latency in cycles, and the write
-    responses of an ID in write_delays that many cycles later still, passing
-    those of other IDs. Every channel can be given random backpressure, and
-    address ranges can answer any response. The
+    Reads and writes answer after a fixed latency in cycles, every channel can
+    be given random backpressure, and address ranges can answer any response. The
     model watches the block's reset and drops everything in flight when it is
     asserted, because a response left over from before a reset would be taken
     as new.
+
+    With write_delay, a function of AWID giving extra cycles per burst, write
+    responses leave in order of their due cycle, so responses of different
+    IDs overtake one another and those of one ID stay in order.
     """
 
     def __init__(self, dut, prefix="m_axi", clock=None, reset=None, read_latency=MEMORY_LATENCY,
-                 write_latency=MEMORY_LATENCY, outstanding=OUTSTANDING, size=2**40):
+                 write_latency=MEMORY_LATENCY, outstanding=OUTSTANDING, size=2**40,
+                 write_delay=None):
         clock = clock if clock is not None else dut.clk
         reset = reset if reset is not None else dut.rst_n
         self.clock = clock
         self.read_latency = read_latency
         self.write_latency = write_latency
-        self.write_delays = {}
         self.outstanding = outstanding
         self.errors = ErrorRanges()
         self.reads = []
@@ -292,6 +313,8 @@ class AxiMemory:
         self.watched = []
         self.id_flip = 0
         self.cycle = 0
+        self.write_delay = write_delay
+        self.last_due = {}
         self.mem = SparseMemory(size)
         bus = AxiBus.from_prefix(dut, prefix)
         self.write_if = _LatencyWrite(self, bus.write, clock, reset, False, self.mem)
@@ -312,7 +335,9 @@ class AxiMemory:
             if probability > 0:
                 channel.set_pause_generator(random_pauses(probability, salt + index))
             else:
+                # clearing the generator keeps its last value, which may be a pause
                 channel.clear_pause_generator()
+                channel.pause = False
 
     # Error injection
     def fail_reads(self, start, end, resp=AxiResp.SLVERR, count=None):
@@ -552,6 +577,7 @@ class StreamSource:
         """One beat every interval cycles on average; 1 means every cycle."""
         if interval <= 1.0:
             self.source.clear_pause_generator()
+            self.source.pause = False
         else:
             self.source.set_pause_generator(paced(interval))
 

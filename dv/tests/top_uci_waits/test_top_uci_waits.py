@@ -148,7 +148,7 @@ async def record_after_last_uci_response(dut):
     last UCI write response, and never before it."""
     block = Block(dut, P, read_latency=40, write_latency=40)
     await block.start(600_000)
-    block.memory.write_delays[uci.UCI_ID] = UCI_RESPONSE_DELAY
+    block.memory.write_delay = lambda awid: UCI_RESPONSE_DELAY if awid == uci.UCI_ID else 0
     await block.configure()
     capture = uci.UciCapture(dut).start()
 

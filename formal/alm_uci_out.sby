@@ -1,4 +1,4 @@
-# asserts: 9
+# asserts: 15
 [options]
 mode prove
 depth 6

@@ -27,6 +27,7 @@ module alm_uci_out_formal
     input logic                            rst_n,
     input logic                            in_valid,
     input logic [                     1:0] in_cls,
+    input logic                            in_punct,
     input logic [            FE_CNT_W-1:0] in_count,
     input logic [FE_LLRS-1:0][LLR_W-1:0]   in_llr,
     input logic                            aw_ready,
@@ -80,6 +81,7 @@ module alm_uci_out_formal
 
   assign uci_in.valid      = in_valid;
   assign uci_in.data.cls   = uci_class_t'(in_cls);
+  assign uci_in.data.punct = in_punct;
   assign uci_in.data.count = in_count;
   assign uci_in.data.llr   = in_llr;
   assign uci_wr.aw_ready   = aw_ready;
@@ -151,6 +153,9 @@ module alm_uci_out_formal
       stream_left[0] <= (!reject[load_slot] && uci_en[load_slot]) ? ack_bytes[load_slot] : '0;
       stream_left[1] <= (!reject[load_slot] && uci_en[load_slot]) ? csi1_bytes[load_slot] : '0;
       stream_left[2] <= (!reject[load_slot] && uci_en[load_slot]) ? csi2_bytes[load_slot] : '0;
+    end else if (in_fire && in_punct) begin
+      stream_left[0] <= stream_left[0] - 8'(in_count);
+      stream_left[2] <= stream_left[2] - 8'(in_count);
     end else if (in_fire) begin
       stream_left[in_class] <= stream_left[in_class] - 8'(in_count);
     end
@@ -158,6 +163,7 @@ module alm_uci_out_formal
 
   // A beat offered and not taken stays, unchanged
   logic                            held;
+  logic                            held_punct;
   logic [                     1:0] held_cls;
   logic [            FE_CNT_W-1:0] held_count;
   logic [FE_LLRS-1:0][LLR_W-1:0]   held_llr;
@@ -165,6 +171,7 @@ module alm_uci_out_formal
   always_ff @(posedge clk) begin
     held       <= rst_n && in_valid && !uci_in.ready;
     held_cls   <= in_cls;
+    held_punct <= in_punct;
     held_count <= in_count;
     held_llr   <= in_llr;
   end
@@ -177,11 +184,14 @@ module alm_uci_out_formal
   m_in_count    : assume property (@(posedge clk) !in_valid || (in_count != '0
                                    && in_count <= FE_CNT_W'(FE_LLRS)
                                    && 8'(in_count) <= stream_left[in_class]));
+  // A punctured beat is CSI part 2 and takes as many HARQ-ACK LLRs
+  m_in_punct    : assume property (@(posedge clk) !in_valid || !in_punct || (in_cls == 2'd3
+                                   && 8'(in_count) <= stream_left[0]));
   // The LLR values take no part in progress, so they are held at zero
   m_in_zero     : assume property (@(posedge clk) in_llr == '0);
   m_in_hold     : assume property (@(posedge clk) !held
-                                   || (in_valid && in_cls == held_cls && in_count == held_count
-                                       && in_llr == held_llr));
+                                   || (in_valid && in_cls == held_cls && in_punct == held_punct
+                                       && in_count == held_count && in_llr == held_llr));
   logic [JOB_SLOTS-1:0] abort_before;
 
   always_ff @(posedge clk) abort_before <= first ? '0 : abort;
@@ -277,14 +287,19 @@ module alm_uci_out_formal
   // ---------------------------------------------------------------------------
 
   // A used segment is filled by exactly one class, or waits in the queue
-  // (between the read and push pointers), or has its last line on W
+  // (between the read and push pointers) for its first read. The segment
+  // whose burst is being read is free and may be filled again, but only up to
+  // the line the read has reached.
   logic [3:0] filling;
   logic [3:0] queued;
-  logic [3:0] on_w;
+  logic [3:0] read_now;
+  logic [3:0] waiting;
   logic [2:0] queue_length;
   logic [2:0] issue_length;
   logic [2:0][1:0] class_seg;
   logic [1:0]      offset;
+  logic [7:0]      read_seg_lines;
+  logic [7:0]      write_seg_lines;
 
   assign queue_length = dut.push_ptr - dut.read_ptr;
   assign issue_length = dut.aw_ptr - dut.read_ptr;
@@ -305,16 +320,25 @@ module alm_uci_out_formal
           queued[s] = 1'b1;
         end
       end
-      on_w[s] = uci_wr.w_valid && dut.out_last && (dut.out_seg == 2'(s));
+      read_now[s] = dut.reading && (dut.read_seg == 2'(s));
     end
+    read_seg_lines  = '0;
+    write_seg_lines = '0;
+    for (int s = 0; s < 4; s++) begin
+      if (dut.read_seg == 2'(s)) begin
+        read_seg_lines = 8'(dut.seg_beats[s]);
+      end
+      if (dut.write_seg == 2'(s)) begin
+        write_seg_lines = 8'(dut.seg_beats[s]);
+      end
+    end
+    waiting = queued & ~read_now;
   end
 
   a_queue_length : assert property (@(posedge clk) !rst_n
                                     || (queue_length <= 3'd4 && issue_length <= queue_length));
-  a_used         : assert property (@(posedge clk) !rst_n || dut.seg_used == (filling | queued | on_w));
-  a_alone        : assert property (@(posedge clk) !rst_n
-                                    || (((filling & queued) == '0) && ((filling & on_w) == '0)
-                                        && ((queued & on_w) == '0)));
+  a_used         : assert property (@(posedge clk) !rst_n || dut.seg_used == (filling | waiting));
+  a_alone        : assert property (@(posedge clk) !rst_n || ((filling & waiting) == '0));
   a_classes      : assert property (@(posedge clk) !rst_n
                                     || (!(dut.has_segment[0] && dut.has_segment[1]
                                           && class_seg[0] == class_seg[1])
@@ -322,15 +346,56 @@ module alm_uci_out_formal
                                              && class_seg[0] == class_seg[2])
                                         && !(dut.has_segment[1] && dut.has_segment[2]
                                              && class_seg[1] == class_seg[2])));
-  a_flush_class  : assert property (@(posedge clk) !rst_n || dut.flush_class != 2'd3);
   a_entries      : assert property (@(posedge clk) !rst_n
                                     || ($countones(queued) == 32'(queue_length)));
+
+  // A burst being read was issued, and the class filling its segment again
+  // stays behind the read
+  a_reading      : assert property (@(posedge clk) !rst_n || !dut.reading
+                                    || ((issue_length != '0)
+                                        && (8'(dut.read_beat) < 8'(dut.read_length))
+                                        && (8'(dut.read_length) <= 8'(SegmentBeats))));
+  a_behind       : assert property (@(posedge clk) !rst_n || !dut.reading
+                                    || !(filling[dut.read_seg])
+                                    || (read_seg_lines <= 8'(dut.read_beat)));
+  a_write_behind : assert property (@(posedge clk) !rst_n || !dut.write || !dut.reading
+                                    || (dut.write_seg != dut.read_seg)
+                                    || ((write_seg_lines < 8'(dut.read_beat))
+                                        && !dut.write_queue));
+
+  // A segment being filled has room for a line, and a queued one holds one
+  // line or more
+  logic [3:0] lines_ok;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      lines_ok[s] = (!filling[s] || (32'(dut.seg_beats[s]) < SegmentBeats))
+                    && (!waiting[s] || ((32'(dut.seg_beats[s]) <= SegmentBeats)
+                                        && (dut.seg_beats[s] != '0)));
+    end
+  end
+
+  a_seg_lines    : assert property (@(posedge clk) !rst_n || (&lines_ok));
+
+  // Pending last lines and the held line belong to classes still active
+  a_flush_active : assert property (@(posedge clk) !rst_n
+                                    || (((dut.flush_mask & (~dut.active | dut.class_open)) == '0)
+                                        && ((dut.class_open & ~dut.active) == '0)));
+  a_held_active  : assert property (@(posedge clk) !rst_n || !dut.held_valid
+                                    || (dut.active[2] && (!dut.held_final
+                                                           || (!dut.class_open[2] && !dut.flush_mask[2]))));
+  a_pending_run  : assert property (@(posedge clk) !rst_n
+                                    || (((dut.flush_mask == '0) && !dut.held_valid)
+                                        || (dut.job_state == 3'd4)));
 
   // The class decoded ahead of the input skid matches the class it carries
   localparam int BeatW = $bits(uci_beat_t);
 
-  function automatic logic [2:0] decoded(logic [1:0] cls);
-    return (cls == 2'd0) ? 3'b000 : 3'(1) << (cls - 2'd1);
+  function automatic logic [3:0] decoded(uci_beat_t data);
+    if (data.punct) begin
+      return 4'b1001;
+    end
+    return {1'b0, (data.cls == UCI_CLASS_SCH) ? 3'b000 : 3'(1) << (2'(data.cls) - 2'd1)};
   endfunction
 
   uci_beat_t skid_beat;
@@ -338,10 +403,10 @@ module alm_uci_out_formal
 
   a_decoded     : assert property (@(posedge clk) !rst_n
                                    || ((!dut.beat_valid
-                                        || (dut.beat_onehot == decoded(dut.beat.cls)))
+                                        || ({dut.beat_zero, dut.beat_onehot} == decoded(dut.beat)))
                                        && (!dut.u_in_skid.skid_valid
-                                           || (dut.u_in_skid.skid_data[BeatW+:3]
-                                               == decoded(skid_beat.cls)))));
+                                           || (dut.u_in_skid.skid_data[BeatW+:4]
+                                               == decoded(skid_beat)))));
 
   // At most three segments fill at once, so a full buffer always holds a
   // segment on its way to W

@@ -636,10 +636,12 @@ package alm_pkg;
     llr_beat_t beat;
   } llr_tag_beat_t;
 
-  // UCI demultiplexer to UCI writer
+  // UCI demultiplexer to UCI writer. A punctured CSI part 2 beat has punct
+  // set: its LLRs go to HARQ-ACK and as many zero LLRs to cls.
   typedef struct packed {
     job_tag_t                      job;
     uci_class_t                    cls;
+    logic                          punct;
     logic [FE_CNT_W-1:0]           count;
     logic [FE_LLRS-1:0][LLR_W-1:0] llr;
   } uci_beat_t;

@@ -98,8 +98,7 @@ bind alm_uci_demux alm_uci_demux_sva u_alm_uci_demux_sva (
     .sch_push (sch_push),
     .uci_push (uci_push),
     .sch_beat (sch_beat),
-    .uci_beat (uci_beat),
-    .second   (second)
+    .uci_beat (uci_beat)
 );
 
 bind alm_uci_map alm_uci_map_sva #(

@@ -20,8 +20,6 @@ module alm_uci_demux
   llr_beat_t beat;
   logic      need_sch;
   logic      need_uci;
-  logic      two_step;
-  logic      second;
   logic      sch_room;
   logic      uci_room;
   logic      open;
@@ -36,23 +34,11 @@ module alm_uci_demux
   // A punctured beat always feeds HARQ-ACK, and its zeros go to its own class
   assign need_sch     = (tag.cls == UCI_CLASS_SCH);
   assign need_uci     = (tag.cls != UCI_CLASS_SCH) || tag.punct;
-  assign two_step     = tag.punct && (tag.cls != UCI_CLASS_SCH);
 
   assign open         = rst_n && llr_in.valid && (!need_sch || sch_room) && (!need_uci || uci_room);
   assign sch_push     = open && need_sch;
   assign uci_push     = open && need_uci;
-
-  // The first cycle of a punctured CSI part 2 beat sends HARQ-ACK and keeps
-  // the beat for its zeros
-  assign llr_in.ready = open && (!two_step || second);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      second <= 1'b0;
-    end else if (open && two_step) begin
-      second <= !second;
-    end
-  end
+  assign llr_in.ready = open;
 
   // ---------------------------------------------------------------------------
   // Output beats
@@ -66,11 +52,14 @@ module alm_uci_demux
     end
   end
 
+  // A punctured UL-SCH beat is a plain HARQ-ACK beat here. A punctured CSI
+  // part 2 beat keeps its class, and the writer adds its zeros there.
   always_comb begin
     uci_beat.job   = tag.job;
-    uci_beat.cls   = (tag.punct && !second) ? UCI_CLASS_ACK : tag.cls;
+    uci_beat.cls   = (tag.punct && need_sch) ? UCI_CLASS_ACK : tag.cls;
+    uci_beat.punct = tag.punct && !need_sch;
     uci_beat.count = beat.count;
-    uci_beat.llr   = second ? '0 : beat.llr;
+    uci_beat.llr   = beat.llr;
   end
 
   alm_skid #(

@@ -21,8 +21,7 @@ module alm_uci_demux_sva
     input logic          sch_push,
     input logic          uci_push,
     input llr_beat_t     sch_beat,
-    input uci_beat_t     uci_beat,
-    input logic          second
+    input uci_beat_t     uci_beat
 );
 
   default clocking cb @(posedge clk);
@@ -95,34 +94,30 @@ module alm_uci_demux_sva
                                                   && (sch_beat.count == beat.count)
                                                   && (sch_beat.last == tag.sch_last)
                                                   && (sch_beat.llr == (tag.punct ? '0 : beat.llr)));
-  a_uci_beat      : assert property (uci_push && !second
+  a_uci_beat      : assert property (uci_push
                                      |-> (uci_beat.job == beat.job) && (uci_beat.count == beat.count)
                                          && (uci_beat.llr == beat.llr)
-                                         && (uci_beat.cls == (tag.punct ? UCI_CLASS_ACK : tag.cls)));
+                                         && (uci_beat.punct == punct_csi2)
+                                         && (uci_beat.cls == (punct_sch ? UCI_CLASS_ACK : tag.cls)));
   a_uci_count     : assert property (uci_valid |-> (uci_data.count != '0)
                                                    && (uci_data.count <= FE_CNT_W'(FE_LLRS))
                                                    && (uci_data.cls != UCI_CLASS_SCH));
+  a_uci_punct     : assert property (uci_valid && uci_data.punct |-> uci_data.cls == UCI_CLASS_CSI2);
 
   // ---------------------------------------------------------------------------
   // Puncturing
   // ---------------------------------------------------------------------------
 
-  a_punct_sch     : assert property (take && punct_sch |-> sch_push && uci_push && !second);
-  a_csi2_first    : assert property (uci_push && punct_csi2 && !second |-> !in_ready ##1 second);
-  a_csi2_zeros    : assert property (uci_push && second
-                                     |-> punct_csi2 && in_ready && (uci_beat.cls == UCI_CLASS_CSI2)
-                                         && (uci_beat.llr == '0) && (uci_beat.job == beat.job)
-                                         && (uci_beat.count == beat.count));
-  a_second_held   : assert property (second |-> in_valid && punct_csi2);
+  a_punct_sch     : assert property (take && punct_sch |-> sch_push && uci_push);
+  a_punct_csi2    : assert property (take && punct_csi2 |-> uci_push && !sch_push);
 
   // ---------------------------------------------------------------------------
   // Rate
   // ---------------------------------------------------------------------------
 
-  // With room on both sides a beat moves every cycle, except the first cycle
-  // of a punctured CSI part 2 beat
-  a_no_stall      : assert property (in_valid && sch_room && uci_room && (!punct_csi2 || second)
-                                     |-> in_ready);
+  // With room on both sides every beat moves in one cycle, a punctured CSI
+  // part 2 beat included
+  a_no_stall      : assert property (in_valid && sch_room && uci_room |-> in_ready);
 
   c_punct_sch     : cover property (take && punct_sch);
   c_punct_csi2    : cover property (take && punct_csi2);

@@ -105,6 +105,7 @@ module alm_uci_out
   logic       [      FillW-1:0]               class_tail  [  Classes];
   logic       [ AXI_DATA_W-1:0]               class_word  [  Classes];
   logic       [    Classes-1:0]               has_segment;
+  logic       [    Classes-1:0]               class_open;
   logic       [    Classes-1:0][SegmentW-1:0] class_seg;
 
   function automatic logic [LinesW-1:0] lines_of(logic [UCI_BYTES_W-1:0] bytes);
@@ -179,34 +180,62 @@ module alm_uci_out
   end
 
   // ===========================================================================
+  // Buffer state
+  // ===========================================================================
+
+  logic [  Segments-1:0] seg_used;
+  logic [ SegCountW-1:0] seg_beats   [Segments];
+  logic [ LineAddrW-1:0] seg_line    [Segments];
+  logic [    SLOT_W-1:0] seg_slot    [Segments];
+  logic [  Segments-1:0] seg_final;
+  logic [     FillW-1:0] seg_tail    [Segments];
+  logic [  Segments-1:0] seg_drop;
+  logic [  Segments-1:0] seg_free;
+
+  // Burst on its way to W
+  logic [  SegmentW-1:0] read_seg;
+  logic [  SegBeatW-1:0] read_beat;
+  logic                  reading;
+
+  // A segment is freed once the first line of its burst is read, and the
+  // burst's later lines are read while the next class fills it. That class
+  // writes only lines that the read has passed.
+  assign reading = (read_beat != '0);
+
+  // ===========================================================================
   // Input beats
   // ===========================================================================
+
+  localparam int Csi2 = 2;
 
   uci_beat_t                 beat;
   logic                      beat_valid;
   logic                      beat_take;
   logic      [Classes-1:0]   in_onehot;
   logic      [Classes-1:0]   beat_onehot;
+  logic                      beat_zero;
 
   // The class is decoded before the skid register, so the selects below start
   // from a register rather than from the encoded field. SCH decodes to no class.
+  // A punctured beat decodes to HARQ-ACK, which takes its LLRs, and carries a
+  // flag for the zeros of CSI part 2.
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      in_onehot[c] = (uci_in.data.cls == uci_class_t'(c + 1));
+      in_onehot[c] = uci_in.data.punct ? (c == 0) : (uci_in.data.cls == uci_class_t'(c + 1));
     end
   end
 
   alm_skid #(
-      .WIDTH(Classes + $bits(uci_beat_t))
+      .WIDTH(1 + Classes + $bits(uci_beat_t))
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (uci_in.valid),
       .in_ready (uci_in.ready),
-      .in_data  ({in_onehot, uci_in.data}),
+      .in_data  ({uci_in.data.punct, in_onehot, uci_in.data}),
       .out_valid(beat_valid),
       .out_ready(beat_take),
-      .out_data ({beat_onehot, beat})
+      .out_data ({beat_zero, beat_onehot, beat})
   );
 
   logic [          1:0]      beat_class;
@@ -215,10 +244,13 @@ module alm_uci_out
   logic [    FillW-1:0]      fill_sum;
   logic                      beat_spill;
   logic                      beat_ending;
+  logic                      beat_final;
   logic                      beat_word;
+  logic [  Classes-1:0]      flush_mask;
+  logic [  Classes-1:0]      flush_onehot;
   logic                      flush_pending;
-  logic [          1:0]      flush_class;
   logic [          1:0]      write_class;
+  logic                      direct_write;
   logic                      flush_write;
   logic [SpanBytes-1:0][7:0] placed;
   logic [SpanBytes-1:0][7:0] merged;
@@ -226,35 +258,47 @@ module alm_uci_out
   // The beat's job tag is checked by the bound checker only, and its class
   // arrives decoded
   logic                      unused_beat_fields;
-  assign unused_beat_fields = ^{beat.job, beat.cls};
+  assign unused_beat_fields = ^{beat.job, beat.cls, beat.punct};
 
-  // A beat of the SCH class or of a class already ended is taken and dropped
-  // (the checker flags it).
+  // A beat of the SCH class or of a class whose bytes have all arrived is
+  // taken and dropped (the checker flags it). Such a class stays active until
+  // its last line is written.
   assign beat_class = {beat_onehot[2], beat_onehot[1]};
 
   // Per-class decisions
   logic [Classes-1:0] class_spill;
   logic [Classes-1:0] class_ending;
   logic [Classes-1:0] class_final;
+  logic [Classes-1:0] class_closing;
+  logic [Classes-1:0] class_behind;
+  logic [Classes-1:0] line_ready;
+  logic [Classes-1:0] last_ready;
   logic [Classes-1:0] class_stall;
   logic [  FillW:0]   class_sum    [Classes];
 
   // Every class works out its line decisions from its own registers, and the
   // decoded class only picks the result, to keep the class bits at the end of
-  // the fill arithmetic.
+  // the fill arithmetic. A class behind the read may write a line the read has
+  // passed, but not one that queues the segment.
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
       class_sum[c]     = (FillW + 1)'(class_fill[c]) + (FillW + 1)'(beat.count);
       class_spill[c]   = class_sum[c][FillW];
       class_ending[c]  = (UCI_BYTES_W'(beat.count) >= class_left[c]);
       class_final[c]   = class_ending[c] && (class_sum[c] <= (FillW + 1)'(LineBytes));
-      class_stall[c]   = active[c] && (class_spill[c] || class_ending[c]) && !has_segment[c];
+      class_closing[c] = (seg_beats[class_seg[c]] == SegCountW'(SEGMENT_BEATS - 1))
+                         || (class_line[c][PageLineW-1:0] == '1);
+      class_behind[c]  = reading && (class_seg[c] == read_seg);
+      line_ready[c]    = has_segment[c] && (!class_behind[c]
+                         || ((seg_beats[class_seg[c]] < SegCountW'(read_beat)) && !class_closing[c]));
+      last_ready[c]    = has_segment[c] && !class_behind[c];
+      class_stall[c]   = class_open[c] && ((class_spill[c] && !line_ready[c])
+                                           || (class_ending[c] && !last_ready[c]));
     end
   end
 
   // The class registers are read through one-hot selects, because a two-bit
   // index into three entries could read past the end
-  logic [    Classes-1:0] flush_onehot;
   logic [    Classes-1:0] write_onehot;
   logic [      FillW-1:0] beat_fill;
   logic [UCI_BYTES_W-1:0] beat_left;
@@ -273,8 +317,6 @@ module alm_uci_out
     write_class_line = '0;
     write_class_tail = '0;
     for (int c = 0; c < Classes; c++) begin
-      flush_onehot[c] = (flush_class == 2'(c));
-      write_onehot[c] = flush_pending ? flush_onehot[c] : beat_onehot[c];
       if (beat_onehot[c]) begin
         beat_fill   = class_fill[c];
         beat_left   = class_left[c];
@@ -291,16 +333,13 @@ module alm_uci_out
     end
   end
 
-  assign beat_known = |(active & beat_onehot);
+  assign beat_known = |(class_open & beat_onehot);
   assign fill = beat_fill;
   assign fill_sum = fill + FillW'(beat.count);
   assign beat_spill = |(beat_onehot & class_spill);
   assign beat_ending = |(beat_onehot & class_ending);
+  assign beat_final = |(beat_onehot & class_final);
   assign beat_word = beat_known && (beat_spill || beat_ending);
-
-  assign beat_take   = beat_valid && (job_state == JOB_RUN) && (active != '0) && !flush_pending
-                       && !(|(class_stall & beat_onehot));
-  assign flush_write = flush_pending && |(has_segment & flush_onehot);
 
   // Bytes of the beat placed after the class's partial line
   always_comb begin
@@ -314,6 +353,44 @@ module alm_uci_out
   end
 
   // ===========================================================================
+  // Zeros of a punctured beat
+  // ===========================================================================
+
+  // A line that the zeros complete waits in the held-line register and is
+  // written in a later cycle without another line write. CSI part 2 lines
+  // are written in order, so while a line is held, the next CSI part 2 line
+  // is held in its place as the first is written.
+  logic                  zero_known;
+  logic                  zero_line;
+  logic [AXI_DATA_W-1:0] zero_word;
+  logic                  held_valid;
+  logic [AXI_DATA_W-1:0] held_data;
+  logic                  held_final;
+  logic                  held_ready;
+  logic                  held_write;
+  logic                  held_load;
+  logic                  defer;
+  logic                  held_stall;
+
+  assign zero_known = beat_zero && class_open[Csi2];
+  assign zero_line  = zero_known && (class_spill[Csi2] || class_ending[Csi2]);
+
+  always_comb begin
+    for (int index = 0; index < LineBytes; index++) begin
+      zero_word[8*index+:8] = (FillW'(index) < class_fill[Csi2]) ? class_word[Csi2][8*index+:8] : 8'd0;
+    end
+  end
+
+  assign held_ready = held_final ? last_ready[Csi2] : line_ready[Csi2];
+  assign defer      = held_valid && beat_onehot[Csi2];
+  assign held_stall = held_valid && (zero_line || (defer && beat_word))
+                      && (!held_ready || (beat_zero && beat_word));
+
+  assign beat_take  = beat_valid && (job_state == JOB_RUN) && (active != '0) && !flush_pending
+                      && !(|(class_stall & beat_onehot)) && !held_stall;
+  assign held_load  = beat_take && (zero_line || (defer && beat_word));
+
+  // ===========================================================================
   // Line writes into the buffer
   // ===========================================================================
 
@@ -323,29 +400,25 @@ module alm_uci_out
   logic [  SegmentW-1:0] write_seg;
   logic                  write_queue;
 
-  logic [  Segments-1:0] seg_used;
-  logic [ SegCountW-1:0] seg_beats   [Segments];
-  logic [ LineAddrW-1:0] seg_line    [Segments];
-  logic [    SLOT_W-1:0] seg_slot    [Segments];
-  logic [  Segments-1:0] seg_final;
-  logic [     FillW-1:0] seg_tail    [Segments];
-  logic [  Segments-1:0] seg_drop;
-  logic [  Segments-1:0] seg_free;
-
-  // Segment or page about to close, per class
-  logic [   Classes-1:0] class_closing;
+  // One line write per cycle: the beat's own line first, then the held line,
+  // then the last line of a class whose final beat spilled over
+  assign flush_pending = (flush_mask != '0);
+  assign flush_onehot  = flush_mask & ~(flush_mask - 1'b1);
+  assign direct_write  = beat_take && beat_word && !defer;
+  assign held_write    = held_valid && held_ready && !direct_write;
+  assign flush_write   = flush_pending && !held_valid && |(last_ready & flush_onehot);
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      class_closing[c] = (seg_beats[class_seg[c]] == SegCountW'(SEGMENT_BEATS - 1))
-                         || (class_line[c][PageLineW-1:0] == '1);
+      write_onehot[c] = (direct_write && beat_onehot[c]) || (held_write && (c == Csi2))
+                        || (flush_write && flush_onehot[c]);
     end
   end
 
-  assign write = (beat_take && beat_word) || flush_write;
-  assign write_class = flush_pending ? flush_class : beat_class;
-  assign write_data = flush_pending ? flush_word : AXI_DATA_W'(merged);
-  assign write_final = flush_pending || |(beat_onehot & class_final);
+  assign write = direct_write || held_write || flush_write;
+  assign write_class = {write_onehot[2], write_onehot[1]};
+  assign write_data = direct_write ? AXI_DATA_W'(merged) : (held_write ? held_data : flush_word);
+  assign write_final = direct_write ? beat_final : (held_write ? held_final : 1'b1);
   assign write_seg = write_class_seg;
 
   // A segment leaves for writing when full, at its class's end, or at a page end
@@ -354,27 +427,53 @@ module alm_uci_out
   // Class registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active        <= '0;
-      flush_pending <= 1'b0;
-      flush_class   <= '0;
+      active     <= '0;
+      class_open <= '0;
+      flush_mask <= '0;
+      held_valid <= 1'b0;
     end else begin
       if (job_state == JOB_PLACE) begin
         for (int c = 0; c < Classes; c++) begin
-          active[c] <= (job_bytes[c] != '0);
+          active[c]     <= (job_bytes[c] != '0);
+          class_open[c] <= (job_bytes[c] != '0);
         end
       end
       if (beat_take && beat_known && beat_ending) begin
-        if (write_final) begin
+        class_open[beat_class] <= 1'b0;
+        if (!beat_final) begin
+          flush_mask[beat_class] <= 1'b1;
+        end else if (!defer) begin
           active[beat_class] <= 1'b0;
-        end else begin
-          flush_pending <= 1'b1;
-          flush_class   <= beat_class;
         end
       end
-      if (flush_write) begin
-        active[flush_class] <= 1'b0;
-        flush_pending       <= 1'b0;
+      if (held_write) begin
+        held_valid <= 1'b0;
+        if (held_final) begin
+          active[Csi2] <= 1'b0;
+        end
       end
+      if (held_load) begin
+        held_valid <= 1'b1;
+      end
+      if (beat_take && zero_known && class_ending[Csi2]) begin
+        class_open[Csi2] <= 1'b0;
+        if (!class_final[Csi2]) begin
+          flush_mask[Csi2] <= 1'b1;
+        end
+      end
+      for (int c = 0; c < Classes; c++) begin
+        if (flush_write && flush_onehot[c]) begin
+          active[c]     <= 1'b0;
+          flush_mask[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      held_data  <= beat_zero ? zero_word : AXI_DATA_W'(merged);
+      held_final <= class_final[Csi2];
     end
   end
 
@@ -398,6 +497,11 @@ module alm_uci_out
           class_word[beat_class] <= AXI_DATA_W'(merged[LineBytes-1:0]);
         end
       end
+      if (beat_take && zero_known) begin
+        class_left[Csi2] <= class_ending[Csi2] ? '0 : class_left[Csi2] - UCI_BYTES_W'(beat.count);
+        class_fill[Csi2] <= class_fill[Csi2] + FillW'(beat.count);
+        class_word[Csi2] <= class_spill[Csi2] ? '0 : zero_word;
+      end
       if (write) begin
         class_line[write_class] <= write_class_line + 1'b1;
       end
@@ -415,12 +519,19 @@ module alm_uci_out
   logic                allocate;
   logic [         1:0] alloc_class;
 
+  // A segment whose burst is still being read is taken only when no other
+  // segment is free, because its class cannot end there until the read does
   always_comb begin
     free_any = 1'b0;
     free_seg = '0;
     for (int s = Segments - 1; s >= 0; s--) begin
       if (!seg_used[s]) begin
         free_any = 1'b1;
+        free_seg = SegmentW'(s);
+      end
+    end
+    for (int s = Segments - 1; s >= 0; s--) begin
+      if (!seg_used[s] && !(reading && (read_seg == SegmentW'(s)))) begin
         free_seg = SegmentW'(s);
       end
     end
@@ -607,23 +718,31 @@ module alm_uci_out
   // ===========================================================================
 
   // The RAM holds its read word until the next read, so the word on W is
-  // read again only when it is taken, and no data register is needed.
+  // read again only when it is taken, and no data register is needed. The
+  // burst's length and strobes are kept from its first read, because its
+  // segment may be taken by a class before the burst's last line is read.
   logic                  read_waiting;
-  logic [  SegmentW-1:0] read_seg;
-  logic [  SegBeatW-1:0] read_beat;
   logic                  read_last;
   logic                  read_drop;
   logic                  w_fire;
-  logic [  SegmentW-1:0] out_seg;
   logic                  out_last;
   logic [AXI_STRB_W-1:0] out_strb;
+  logic [ SegCountW-1:0] read_length;
+  logic                  read_final;
+  logic [     FillW-1:0] read_tail;
+  logic [ SegCountW-1:0] burst_beats;
+  logic                  burst_final;
+  logic [     FillW-1:0] burst_tail;
 
   assign read_waiting = (read_ptr != aw_ptr);
   assign read_seg     = order[read_ptr[SegmentW-1:0]];
   assign read_drop    = read_waiting && seg_drop[read_seg];
   assign read_go      = read_waiting && !seg_drop[read_seg] && (!w_valid || w_fire);
   assign read_addr    = {read_seg, read_beat};
-  assign read_last    = ((SegCountW'(read_beat) + 1'b1) == seg_beats[read_seg]);
+  assign burst_beats  = reading ? read_length : seg_beats[read_seg];
+  assign burst_final  = reading ? read_final : seg_final[read_seg];
+  assign burst_tail   = reading ? read_tail : seg_tail[read_seg];
+  assign read_last    = ((SegCountW'(read_beat) + 1'b1) == burst_beats);
   assign w_fire       = w_valid && w_ready;
 
   always_ff @(posedge clk) begin
@@ -645,11 +764,15 @@ module alm_uci_out
   end
 
   always_ff @(posedge clk) begin
+    if (read_go && !reading) begin
+      read_length <= seg_beats[read_seg];
+      read_final  <= seg_final[read_seg];
+      read_tail   <= seg_tail[read_seg];
+    end
     if (read_go) begin
-      out_seg  <= read_seg;
       out_last <= read_last;
-      if (read_last && seg_final[read_seg] && (seg_tail[read_seg] != '0)) begin
-        out_strb <= (AXI_STRB_W'(1) << seg_tail[read_seg]) - 1'b1;
+      if (read_last && burst_final && (burst_tail != '0)) begin
+        out_strb <= (AXI_STRB_W'(1) << burst_tail) - 1'b1;
       end else begin
         out_strb <= '1;
       end
@@ -662,8 +785,8 @@ module alm_uci_out
 
   always_comb begin
     seg_free = '0;
-    if (w_fire && out_last) begin
-      seg_free[out_seg] = 1'b1;
+    if (read_go && !reading) begin
+      seg_free[read_seg] = 1'b1;
     end
     if (read_drop) begin
       seg_free[read_seg] = 1'b1;

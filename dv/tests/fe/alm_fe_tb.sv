@@ -42,6 +42,7 @@
 //   uci_ready        in   1                 UCI beat ready
 //   uci_job          out  4                 job tag
 //   uci_cls          out  2                 class: 1 HARQ-ACK, 2 CSI1, 3 CSI2
+//   uci_punct        out  1                 LLRs to HARQ-ACK, as many zeros to uci_cls
 //   uci_count        out  5                 LLRs in the beat, from lane 0
 //   uci_llr          out  128               LLR n in bits 8n+7 : 8n
 //   flag_valid       out  1                 one-cycle pulse: flags raised for a job
@@ -91,6 +92,7 @@ module alm_fe_tb
     input  logic                     uci_ready,
     output logic [        SEQ_W-1:0] uci_job,
     output logic [              1:0] uci_cls,
+    output logic                     uci_punct,
     output logic [     FE_CNT_W-1:0] uci_count,
     output logic [FE_LLRS*LLR_W-1:0] uci_llr,
     output logic                     flag_valid,
@@ -277,6 +279,7 @@ module alm_fe_tb
   assign uci_stream.ready = uci_ready;
   assign uci_job          = uci_stream.data.job;
   assign uci_cls          = uci_stream.data.cls;
+  assign uci_punct        = uci_stream.data.punct;
   assign uci_count        = uci_stream.data.count;
   assign uci_llr          = uci_stream.data.llr;
 

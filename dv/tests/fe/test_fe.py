@@ -29,7 +29,8 @@ MODULATIONS = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
 OUT_FIELDS = {"job": "cb_job", "cb": "cb_cb", "symbols": "cb_symbols",
               "symbol_index": "cb_symbol_index", "llr": "cb_llr", "first": "cb_first",
               "last": "cb_last", "skip": "cb_skip"}
-UCI_FIELDS = {"job": "uci_job", "cls": "uci_cls", "count": "uci_count", "llr": "uci_llr"}
+UCI_FIELDS = {"job": "uci_job", "cls": "uci_cls", "punct": "uci_punct", "count": "uci_count",
+              "llr": "uci_llr"}
 UCI_CLASSES = (U.ACK, U.CSI1, U.CSI2)
 
 
@@ -267,8 +268,17 @@ class Bench:
                     errors.append(f"job {job.number}: UCI beat of class {beat['cls']}")
                     continue
                 lanes = unpack_llrs(beat["llr"])[:beat["count"]]
-                seen[beat["cls"]].extend(lanes)
-                taken += beat["count"]
+                # a punctured CSI part 2 beat carries HARQ-ACK LLRs and stands
+                # for as many zeros of CSI part 2
+                if beat["punct"]:
+                    if beat["cls"] != U.CSI2:
+                        errors.append(f"job {job.number}: punctured UCI beat of class {beat['cls']}")
+                    seen[U.ACK].extend(lanes)
+                    seen[U.CSI2].extend([0] * beat["count"])
+                    taken += 2 * beat["count"]
+                else:
+                    seen[beat["cls"]].extend(lanes)
+                    taken += beat["count"]
             if taken >= total:
                 break
             await FallingEdge(self.dut.clk)

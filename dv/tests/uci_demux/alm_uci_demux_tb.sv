@@ -22,7 +22,7 @@
 //   sch_*         out         llr_beat_t fields (job, symbols, count, llr, last)
 //   uci_valid     out  1      UCI beat valid
 //   uci_ready     in   1      UCI beat ready
-//   uci_*         out         uci_beat_t fields (job, cls, count, llr)
+//   uci_*         out         uci_beat_t fields (job, cls, punct, count, llr)
 module alm_uci_demux_tb
   import alm_pkg::*;
 (
@@ -53,6 +53,7 @@ module alm_uci_demux_tb
     input  logic                     uci_ready,
     output logic [        SEQ_W-1:0] uci_job,
     output logic [              1:0] uci_cls,
+    output logic                     uci_punct,
     output logic [     FE_CNT_W-1:0] uci_count,
     output logic [FE_LLRS*LLR_W-1:0] uci_llr
 );
@@ -111,6 +112,7 @@ module alm_uci_demux_tb
   assign uci_out.ready = uci_ready;
   assign uci_job       = uci_out.data.job;
   assign uci_cls       = uci_out.data.cls;
+  assign uci_punct     = uci_out.data.punct;
   assign uci_count     = uci_out.data.count;
   assign uci_llr       = uci_out.data.llr;
 

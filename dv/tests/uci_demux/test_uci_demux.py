@@ -32,7 +32,9 @@ class Job:
     """Tagged beats of one job and the two streams the specification gives.
 
     REs are drawn in class runs. A punctured RE is UL-SCH or CSI part 2 and
-    sends its LLRs to HARQ-ACK and as many zeros to its own class.
+    sends its LLRs to HARQ-ACK and as many zeros to its own class. Towards the
+    UCI writer a punctured UL-SCH RE is a HARQ-ACK beat and a punctured CSI
+    part 2 RE one CSI part 2 beat with the puncture flag.
     """
 
     def __init__(self, number, draw, n_re=None, layers=None, qm=None, punct_share=0.2,
@@ -81,13 +83,18 @@ class Job:
             if cls == SCH:
                 self.sch.append({"job": self.tag, "symbols": beat["symbols"], "count": count,
                                  "llr": 0 if punct else beat["llr"], "last": tag["sch_last"]})
-            if punct:
-                self.uci.append({"job": self.tag, "cls": ACK, "count": count, "llr": beat["llr"]})
-                if cls == CSI2:
-                    self.uci.append({"job": self.tag, "cls": CSI2, "count": count, "llr": 0})
-                    self.punct_csi2 += 1
+            # a punctured CSI part 2 beat leaves once, flagged, and the writer
+            # adds its zeros to CSI part 2
+            if punct and cls == SCH:
+                self.uci.append({"job": self.tag, "cls": ACK, "punct": 0, "count": count,
+                                 "llr": beat["llr"]})
+            elif punct:
+                self.uci.append({"job": self.tag, "cls": CSI2, "punct": 1, "count": count,
+                                 "llr": beat["llr"]})
+                self.punct_csi2 += 1
             elif cls != SCH:
-                self.uci.append({"job": self.tag, "cls": cls, "count": count, "llr": beat["llr"]})
+                self.uci.append({"job": self.tag, "cls": cls, "punct": 0, "count": count,
+                                 "llr": beat["llr"]})
 
     def beats(self):
         out = []
@@ -108,7 +115,7 @@ class Bench:
         self.sch = FlatSink(dut, "sch_valid", "sch_ready",
                             {name: f"sch_{name}" for name in BEAT_FIELDS}, self.draw, sch_stall)
         self.uci = FlatSink(dut, "uci_valid", "uci_ready",
-                            {name: f"uci_{name}" for name in ("job", "cls", "count", "llr")},
+                            {name: f"uci_{name}" for name in ("job", "cls", "punct", "count", "llr")},
                             self.draw, uci_stall)
         self.number = 0
 
@@ -204,24 +211,27 @@ async def only_sch_and_only_uci(dut):
 
 @cocotb.test()
 async def one_beat_per_cycle(dut):
-    """Without gaps or backpressure a beat leaves every cycle, and a punctured
-    CSI part 2 beat takes exactly one cycle more."""
+    """Without gaps or backpressure a beat is taken every cycle, a punctured
+    CSI part 2 beat included, and each punctured one in the cycle it is offered."""
     bench = Bench(dut, 3, gap=0.0, sch_stall=0.0, uci_stall=0.0)
     await bench.start()
     jobs = bench.jobs(12, punct_share=0.3)
     beats = sum(len(job.items) for job in jobs)
-    extra = sum(job.punct_csi2 for job in jobs)
-    assert extra > 0
+    punctured = sum(job.punct_csi2 for job in jobs)
+    assert punctured > 0
     stalls = 0
     taken = 0
+    punct_taken = 0
 
     async def count():
-        nonlocal stalls, taken
+        nonlocal stalls, taken, punct_taken
         while True:
             await ReadOnly()
             if int(dut.in_valid.value):
                 if int(dut.in_ready.value):
                     taken += 1
+                    if int(dut.in_tag_punct.value) and int(dut.in_tag_cls.value) == CSI2:
+                        punct_taken += 1
                 else:
                     stalls += 1
             await FallingEdge(dut.clk)
@@ -230,7 +240,8 @@ async def one_beat_per_cycle(dut):
     await bench.run(jobs)
     counter.cancel()
     assert taken == beats
-    assert stalls == extra, f"{stalls} stall cycles, {extra} punctured CSI part 2 beats"
+    assert punct_taken == punctured
+    assert stalls == 0, f"{stalls} stall cycles with {punctured} punctured CSI part 2 beats"
 
 
 @cocotb.test()

@@ -23,6 +23,7 @@
 //   in_ready          out  1      UCI beat taken
 //   in_job            in   4      job tag
 //   in_cls            in   2      1 = HARQ-ACK, 2 = CSI part 1, 3 = CSI part 2
+//   in_punct          in   1      LLRs to HARQ-ACK, as many zeros to in_cls
 //   in_count          in   5      LLRs in lanes 0 to in_count - 1
 //   in_llr            in   128    LLR k in bits 8k+7:8k
 //   done_valid        out  1      job report valid
@@ -54,6 +55,7 @@ module alm_uci_out_tb
     output logic                              in_ready,
     input  logic [      SEQ_W-1:0]            in_job,
     input  logic [            1:0]            in_cls,
+    input  logic                              in_punct,
     input  logic [   FE_CNT_W-1:0]            in_count,
     input  logic [    FE_LLRS-1:0][LLR_W-1:0] in_llr,
     // job reports
@@ -137,6 +139,7 @@ module alm_uci_out_tb
   assign in_ready          = uci_in.ready;
   assign uci_in.data.job   = in_job;
   assign uci_in.data.cls   = uci_class_t'(in_cls);
+  assign uci_in.data.punct = in_punct;
   assign uci_in.data.count = in_count;
   assign uci_in.data.llr   = in_llr;
 

@@ -43,7 +43,8 @@ LOCKSTEP_STALL_SHARE = 0.15
 
 INPUTS = ("entry_we", "entry_slot", "entry_reject", "entry_uci_en", "entry_uci_addr",
           "entry_ack_bytes", "entry_csi1_bytes", "entry_csi2_bytes", "slot_ready", "slot_lap",
-          "slot_abort", "in_valid", "in_job", "in_cls", "in_count", "in_llr", "done_ready")
+          "slot_abort", "in_valid", "in_job", "in_cls", "in_punct", "in_count", "in_llr",
+          "done_ready")
 
 
 # =============================================================================
@@ -90,6 +91,7 @@ class Job:
     reject: bool = False
     uci_en: bool = True
     order: str = "random"
+    punct: float = 0.0              # share of CSI part 2 REs punctured by HARQ-ACK
     error_class: int = 0
     abort_after: int = -1
     llrs: dict = field(default_factory=dict)
@@ -137,9 +139,14 @@ def re_beats(job):
 
 
 def build_stream(job, draw):
-    """Random LLRs per class and the beat sequence in RE order."""
+    """Random LLRs per class and the beat sequence in RE order.
+
+    A punctured RE counts as one HARQ-ACK RE and one CSI part 2 RE. Its beats
+    carry the HARQ-ACK LLRs with the puncture flag, and the CSI part 2
+    sequence holds zeros in its place (Interface specification, 6.8).
+    """
     left = {cls: q for cls, q in zip(CLASSES, job.res)}
-    job.llrs = {cls: bytes(draw.getrandbits(8) for _ in range(size))
+    job.llrs = {cls: bytearray(draw.getrandbits(8) for _ in range(size))
                 for cls, size in zip(CLASSES, job.sizes)}
     if not job.has_uci:
         job.llrs = {cls: b"" for cls in CLASSES}
@@ -155,19 +162,30 @@ def build_stream(job, draw):
                 turn += 1
             cls = CLASSES[turn % 3]
             turn += 1
-        elif job.order == "runs" and order and left[order[-1]] and draw.random() < 0.9:
-            cls = order[-1]
+        elif job.order == "runs" and order and left[order[-1][0]] and draw.random() < 0.9:
+            cls = order[-1][0]
         else:
             weights = [left[c] for c in CLASSES]
             cls = draw.choices(CLASSES, weights)[0]
+        punct = cls == CSI2 and left[ACK] > 0 and draw.random() < job.punct
+        if cls == ACK and left[CSI2] and left[ACK] <= left[CSI2] * job.punct:
+            # keep HARQ-ACK REs for the punctures still to come
+            cls, punct = CSI2, True
         left[cls] -= 1
-        order.append(cls)
+        if punct:
+            left[ACK] -= 1
+        order.append((cls, punct))
     job.beats = []
-    for cls in order:
+    for cls, punct in order:
         for count in re_beats(job):
-            data = job.llrs[cls][taken[cls]:taken[cls] + count]
+            if punct:
+                data = bytes(job.llrs[ACK][taken[ACK]:taken[ACK] + count])
+                taken[ACK] += count
+                job.llrs[CSI2][taken[CSI2]:taken[CSI2] + count] = bytes(count)
+            else:
+                data = bytes(job.llrs[cls][taken[cls]:taken[cls] + count])
             taken[cls] += count
-            job.beats.append((cls, count, data))
+            job.beats.append((cls, punct, count, data))
     assert all(taken[cls] == len(job.llrs[cls]) for cls in CLASSES)
 
 
@@ -179,6 +197,7 @@ def random_job(number, draw, base, page_offset=None):
     job.res = tuple(0 if draw.random() < 0.15 else draw.randint(1, 400 if big else 60)
                     for _ in CLASSES)
     job.order = draw.choice(("random", "interleave", "runs"))
+    job.punct = draw.choice((0.0, 0.0, 0.3, 0.8))
     if page_offset is None:
         page_offset = draw.choice((0, PAGE - BEAT, PAGE - 8 * BEAT, draw.randrange(PAGE // BEAT) * BEAT))
     job.addr = base + page_offset
@@ -207,6 +226,7 @@ class Bench:
         self.w_bursts = []          # strobes of each W burst, WLAST to WLAST
         self.stalls = 0
         self.stall_by_job = {}
+        self.punct_stalls = 0
 
     def fail(self, text):
         if len(self.errors) < 30:
@@ -285,6 +305,10 @@ class Bench:
                 self.done.append((edge, int(dut.done_job.value), int(dut.done_wr_err.value)))
             if int(dut.in_valid.value) and not int(dut.in_ready.value):
                 self.stalls += 1
+                # the input register takes a job's first two beats, and the
+                # third waits for the job's start
+                if int(dut.in_punct.value) and not self.job_start:
+                    self.punct_stalls += 1
                 job = self.streaming
                 if job is not None:
                     self.stall_by_job[job.number] = self.stall_by_job.get(job.number, 0) + 1
@@ -308,6 +332,7 @@ class Bench:
         sent = 0                    # beats of that job taken
         reported = 0
         self.streaming = None
+        self.job_start = False
         pending_ready = None
         offered = None
         while reported < len(jobs):
@@ -350,13 +375,15 @@ class Bench:
                 streaming += 1
                 sent = 0
             self.streaming = jobs[streaming] if streaming < loaded else None
+            self.job_start = sent < 3
             if offered is None:
                 if self.streaming is not None and self.draw.random() >= self.gap:
-                    cls, count, data = self.streaming.beats[sent]
-                    offered = (cls, count, data)
+                    cls, punct, count, data = self.streaming.beats[sent]
+                    offered = (cls, punct, count, data)
                     dut.in_valid.value = 1
                     dut.in_job.value = self.streaming.tag
                     dut.in_cls.value = cls
+                    dut.in_punct.value = int(punct)
                     dut.in_count.value = count
                     padded = data + bytes(self.draw.getrandbits(8) for _ in range(16 - count))
                     dut.in_llr.value = int.from_bytes(padded, "little")
@@ -535,6 +562,7 @@ async def interleave_one_one_one(dut):
     jobs = [Job(n, layers=2, qm=8, res=(40, 40, 120), order="interleave") for n in range(3)]
     jobs += [Job(n, layers=2, qm=8, res=(300, 300, 500), order="interleave") for n in range(3, 5)]
     jobs.append(Job(5, layers=4, qm=8, res=(97, 131, 65), order="interleave"))
+    jobs.append(Job(6, layers=2, qm=8, res=(150, 200, 400), order="interleave", punct=0.5))
     placed(jobs, 0x10_0000_0000 + 0x40)
     await bench.run(jobs)
     await bench.settle()
@@ -657,3 +685,30 @@ async def reports_in_order(dut):
     await bench.run(jobs, ahead=8)
     await bench.settle()
     bench.verdict(jobs)
+
+
+@cocotb.test()
+async def punctured_full_rate(dut):
+    """Punctured CSI part 2 beats at one beat per cycle into a ready memory: each
+    is taken in the cycle it is offered, apart from the wait at a job's start,
+    and HARQ-ACK gets its LLRs and CSI part 2 as many zeros."""
+    bench = Bench(dut, 8, aw_busy=0.0, w_busy=0.0, b_busy=0.0, latency=200, gap=0.0,
+                  done_busy=0.0)
+    await bench.start()
+    jobs = [Job(0, layers=2, qm=8, res=(200, 0, 400), order="interleave", punct=1.0),
+            Job(1, layers=2, qm=8, res=(300, 0, 500), order="random", punct=0.5),
+            Job(2, layers=1, qm=6, res=(90, 0, 120), order="runs", punct=0.7),
+            Job(3, layers=4, qm=4, res=(60, 0, 200), order="random", punct=0.4),
+            Job(4, layers=2, qm=8, res=(33, 0, 33), order="interleave", punct=1.0)]
+    jobs = placed(jobs, 0x17_0000_0000)
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)
+    punctured = sum(1 for job in jobs for beat in job.beats if beat[1])
+    assert punctured > 0
+    dut._log.info(f"{punctured} punctured beats, {bench.punct_stalls} of their cycles stalled")
+    assert bench.punct_stalls == 0, f"punctured beats waited {bench.punct_stalls} cycles"
+    for job in jobs:
+        stalls = bench.stall_by_job.get(job.number, 0)
+        assert stalls <= JOB_START_CYCLES + 3, \
+            f"job {job.number}: input waited {stalls} cycles with two classes and a ready memory"

@@ -22,6 +22,7 @@ module alm_uci_out
 
   // verilog_format: off
   localparam int Classes    = 3;
+  localparam int Csi2       = 2;
   localparam int Segments   = 4;
   localparam int SegmentW   = 2;
   localparam int LineBytes  = AXI_DATA_W / 8;
@@ -205,8 +206,6 @@ module alm_uci_out
   // ===========================================================================
   // Input beats
   // ===========================================================================
-
-  localparam int Csi2 = 2;
 
   uci_beat_t                 beat;
   logic                      beat_valid;

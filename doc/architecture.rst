@@ -132,6 +132,18 @@ decisions (spill, end, last line, segment or page end) from its own
 registers, so the class bits only select finished results. This keeps the
 line-write decision within one clock period at full size.
 
+A punctured CSI part 2 beat is taken in one cycle. Its LLRs are packed into
+the HARQ-ACK register and as many zero bytes into the CSI part 2 register.
+The buffer has one write port, so a CSI part 2 line that the zeros complete
+is kept in a held-line register and written in the next cycle without
+another line write. While a line is held, a CSI part 2 beat that completes
+the next line puts it in the held-line register as the first is written,
+so CSI part 2 lines reach the buffer in order. A beat carries at most 16
+bytes, so a class completes at most one line in two of its own beats, and
+the held line is normally written before it is needed again. The input
+waits only when a punctured beat completes a line of both classes while a
+line is still held, or when the held line cannot be written yet.
+
 The line buffer is a 1R1W RAM of 64 lines of 256 bits, used as four
 segments of 16 lines. Each class fills a segment of its own, and a segment
 holds exactly one burst, so it is queued for writing when it is full, when
@@ -140,11 +152,18 @@ therefore start on line boundaries, and only a class's last line has
 partial strobes. A class whose segment leaves takes a free segment in the
 same cycle. At most three segments fill at once, so a full buffer always
 holds a queued segment, whose data is complete, and the class that waits
-for a segment waits only for a burst on W. The queue passes an address
-stage, which raises AW or drops the burst, and a read stage, which streams
-the lines to W in AW order. The RAM keeps its read word until the next
-read, so W is driven from the RAM output and the next line is read only
-when the one on W is taken. A segment is free after its last W beat.
+for a segment waits only for the read of a burst to start. The queue passes
+an address stage, which raises AW or drops the burst, and a read stage,
+which streams the lines to W in AW order. The RAM keeps its read word until
+the next read, so W is driven from the RAM output and the next line is read
+only when the one on W is taken.
+
+A segment is free once the first line of its burst is read. The read stage
+keeps the burst's length and last strobes from that read, and a class that
+takes the segment writes only the lines the read has passed. It cannot queue
+the segment, and so cannot end its class there, until the burst's last line
+is read. A segment whose burst is still being read is therefore taken only
+when no other segment is free.
 
 A burst is dropped at the address stage when its job is marked aborted or
 has an error response (BRESP bit 1), including a response offered in that
@@ -162,17 +181,20 @@ Quantity                                    Value
 ==========================================  =====================
 Line buffer                                 64 lines of 32 bytes
 Segments, lines each                        4, 16
+Held CSI part 2 lines                       1
 Bursts awaiting a response                  16
 Cycles from a job's slot to its first beat  4
-Input rate                                  one beat per cycle
+Input rate, punctured CSI part 2 included   one beat per cycle
 ==========================================  =====================
 
 With HARQ-ACK, CSI part 1 and CSI part 2 in turn at one beat per cycle, the
-three segments fill together, and a class whose segment is full waits for
-the oldest queued burst to leave on W. The unit test measures about 316
-input wait cycles in 3,000 such beats with a ready memory (``make test
-T=uci_out``). With one or two classes and a ready memory the input waits
-only at the start of each job.
+three segments fill together, and a class whose segment is full waits until
+the read of the next queued burst starts. The unit test measures 130 input
+wait cycles in 3,000 such beats with a ready memory (``make test
+T=uci_out``), against 316 when a segment was freed after its last W beat.
+With one or two classes and a ready memory the input waits only at the
+start of each job, and punctured CSI part 2 beats at one beat per cycle
+never wait after it.
 
 3. Jobs and tokens
 ==================
@@ -587,20 +609,21 @@ Beat                  To the CB splitter                To the UCI writer
 UL-SCH                the beat                          nothing
 HARQ-ACK, CSI1, CSI2  nothing                           the beat in its class
 UL-SCH, punctured     zeros of the same count           the beat as HARQ-ACK
-CSI2, punctured       nothing                           the beat as HARQ-ACK, then
-                                                        zeros of the same count as
-                                                        CSI2 in the next cycle
+CSI2, punctured       nothing                           the beat as CSI2 with
+                                                        ``punct`` set
 ====================  ================================  =============================
+
+The UCI writer adds the LLRs of a beat with ``punct`` set to HARQ-ACK and
+as many zeros to CSI part 2 (section 2.2).
 
 Both outputs leave through ``alm_skid`` buffers, whose ready is a register,
 so the input ready is formed from two registers and the tag of the beat at
 the input, and no ready path runs through the unit. A punctured UL-SCH beat
-needs room on both sides in the same cycle. A punctured CSI2 beat holds the
-input for one cycle while HARQ-ACK leaves. The unit otherwise takes one beat
-per cycle and adds one cycle of latency. ``make test T=uci_demux`` checks
-both streams against the routing rules, counts exactly one stall cycle per
-punctured CSI2 beat at full rate, and shows UCI beats passing while the CB
-splitter side is held.
+needs room on both sides in the same cycle. The unit takes one beat per
+cycle, a punctured one included, and adds one cycle of latency.
+``make test T=uci_demux`` checks both streams against the routing rules,
+counts no stall cycle at full rate with punctured CSI2 beats, and shows UCI
+beats passing while the CB splitter side is held.
 
 5. Rate recovery, CB buffers and HARQ
 =====================================

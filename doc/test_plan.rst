@@ -50,8 +50,8 @@ descrambler                 descrambler alone, jump-ahead across the offset rang
                             testbench computation
 uci_demux                   UCI demultiplexer alone: class routing, punctured UL-SCH
                             and CSI part 2 beats, independent backpressure on both
-                            outputs, one beat per cycle with one extra cycle per
-                            punctured CSI part 2 beat
+                            outputs, one beat per cycle, punctured CSI part 2
+                            beats included
 fe                          layer demapper to CB splitter with the UCI RE map and
                             demultiplexer: every modulation on one to four layers,
                             zero scale, clip levels, short and long packets
@@ -75,7 +75,9 @@ out_dma                     payload bursts, strobes, 4 KB splits, records of up 
                             UCI reports, UCI_WR_ERR from the report
 uci_out                     UCI buffer layout of every class against the
                             specification's rule, HARQ-ACK, CSI part 1 and CSI
-                            part 2 in turn at one beat per cycle, class ends on
+                            part 2 in turn at one beat per cycle, punctured CSI
+                            part 2 beats taken in one cycle at full rate with
+                            their HARQ-ACK LLRs and CSI part 2 zeros, class ends on
                             partial beats, 4 KB crossings, a write error in each
                             class, abort in mid-job, jobs without UCI and rejected
                             jobs reported in order, AW, W and B backpressure
@@ -886,8 +888,10 @@ alm_axi_wr_mux_beats       Every burst on the master side has exactly its   boun
 alm_axi_wr_mux_progress    A write request is granted within 15 cycles      unbounded
 alm_uci_out                A full UCI buffer always holds a segment on its  unbounded
                            way to W and commits it when AW is free; every
-                           used segment is filled by one class, queued, or
-                           on W
+                           used segment is filled by one class or queued
+                           for its first read, and a class that fills a
+                           segment still being read writes only lines the
+                           read has passed
 alm_uci_out_progress       The UCI writer's input is never blocked for 16   bounded, depth 28
                            cycles, and blocked cycles not spent waiting
                            for the memory stay within the checker's bound
@@ -936,23 +940,29 @@ The sizes and environment of the new jobs are as follows.
   segments of two lines (a buffer of eight lines) and two bursts awaiting
   responses. The harness offers beats for the first two jobs only, in job
   order, of any class, with 1 to 16 LLRs each and no more than the class
-  has left. Every job's class sizes (up to 255 bytes each), region start in
+  has left. A punctured beat is CSI part 2 and takes as many bytes from
+  HARQ-ACK. Every job's class sizes (up to 255 bytes each), region start in
   a 4 KB page, reject flag and UCI flag are free and fixed for the run, so
   jobs without UCI, empty classes and page crossings are included. Abort
   marks rise at any time, and any response may be an error. The LLR values
   are held at zero, because no control decision depends on them.
 * ``alm_uci_out`` is proven by k-induction of depth 6 with bitwuzla, in a
-  few seconds, for any memory timing. Six helper properties make it
-  inductive: the queue holds at most four segments, each used segment is
-  filled by one class, queued, or has its last line on W and is in exactly
-  one of these, no two classes fill one segment, the queue holds distinct
-  segments, and the class decoded ahead of the input skid buffer matches the
-  class its beat carries.
+  few seconds, for any memory timing. Helper properties make it inductive:
+  the queue holds at most four segments, each used segment is filled by one
+  class or waits in the queue for its first read and is in exactly one of
+  these, no two classes fill one segment, the queue holds distinct segments,
+  a burst being read was issued and keeps its length within a segment, the
+  class that fills a segment being read has written no line the read has not
+  passed, a filling segment has room for a line and a queued one holds at
+  least one, pending last lines and the held CSI part 2 line belong to an
+  active class in a running job, and the class decoded ahead of the input
+  skid buffer matches the class its beat carries.
 * ``alm_uci_out_progress`` assumes that AWREADY and WREADY follow a valid
   within two stalled cycles and that, while a burst has its WLAST taken and
   no response, a response arrives within four cycles. At depth 28 the bound
-  of 16 cycles is proven in about 100 s, and the bound of 15 was proven in
-  about 140 s. A bound of 14 fails: a block of 14 cycles ends at cycle 25
+  of 16 cycles is proven in about 150 s on the writer that takes punctured
+  beats in one cycle, against about 100 s before, and the bound of 15 was
+  proven in about 140 s on the earlier writer. A bound of 14 fails: a block of 14 cycles ends at cycle 25
   (found at depth 30 with eight jobs and four responses outstanding). The
   proof covers only blocks that end within 28 cycles of reset, and the
   first block can start at cycle 11, so a longer block that starts later is

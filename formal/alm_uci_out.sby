@@ -1,4 +1,4 @@
-# asserts: 15
+# asserts: 16
 [options]
 mode prove
 depth 6

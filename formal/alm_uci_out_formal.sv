@@ -358,6 +358,19 @@ module alm_uci_out_formal
   a_behind       : assert property (@(posedge clk) !rst_n || !dut.reading
                                     || !(filling[dut.read_seg])
                                     || (read_seg_lines <= 8'(dut.read_beat)));
+  // The registered behind and room flags of a class with a segment match the read
+  logic [2:0] behind_ok;
+
+  always_comb begin
+    for (int c = 0; c < 3; c++) begin
+      behind_ok[c] = !dut.has_segment[c]
+                     || ((dut.class_behind[c] == read_now[class_seg[c]])
+                         && (!dut.class_behind[c] || !dut.class_room[c]
+                             || (read_seg_lines < 8'(dut.read_beat))));
+    end
+  end
+
+  a_behind_flags : assert property (@(posedge clk) !rst_n || (&behind_ok));
   a_write_behind : assert property (@(posedge clk) !rst_n || !dut.write || !dut.reading
                                     || (dut.write_seg != dut.read_seg)
                                     || ((write_seg_lines < 8'(dut.read_beat))

@@ -196,6 +196,8 @@ module alm_uci_out
   // Burst on its way to W
   logic [  SegmentW-1:0] read_seg;
   logic [  SegBeatW-1:0] read_beat;
+  logic                  read_go;
+  logic                  read_last;
   logic                  reading;
 
   // A segment is freed once the first line of its burst is read, and the
@@ -270,6 +272,7 @@ module alm_uci_out
   logic [Classes-1:0] class_final;
   logic [Classes-1:0] class_closing;
   logic [Classes-1:0] class_behind;
+  logic [Classes-1:0] class_room;
   logic [Classes-1:0] line_ready;
   logic [Classes-1:0] last_ready;
   logic [Classes-1:0] class_stall;
@@ -287,9 +290,7 @@ module alm_uci_out
       class_final[c]   = class_ending[c] && (class_sum[c] <= (FillW + 1)'(LineBytes));
       class_closing[c] = (seg_beats[class_seg[c]] == SegCountW'(SEGMENT_BEATS - 1))
                          || (class_line[c][PageLineW-1:0] == '1);
-      class_behind[c]  = reading && (class_seg[c] == read_seg);
-      line_ready[c]    = has_segment[c] && (!class_behind[c]
-                         || ((seg_beats[class_seg[c]] < SegCountW'(read_beat)) && !class_closing[c]));
+      line_ready[c]    = has_segment[c] && (!class_behind[c] || (class_room[c] && !class_closing[c]));
       last_ready[c]    = has_segment[c] && !class_behind[c];
       class_stall[c]   = class_open[c] && ((class_spill[c] && !line_ready[c])
                                            || (class_ending[c] && !last_ready[c]));
@@ -385,7 +386,7 @@ module alm_uci_out
   assign held_stall = held_valid && (zero_line || (defer && beat_word))
                       && (!held_ready || (beat_zero && beat_word));
 
-  assign beat_take  = beat_valid && (job_state == JOB_RUN) && (active != '0) && !flush_pending
+  assign beat_take  = beat_valid && (job_state == JOB_RUN) && (class_open != '0) && !flush_pending
                       && !(|(class_stall & beat_onehot)) && !held_stall;
   assign held_load  = beat_take && (zero_line || (defer && beat_word));
 
@@ -400,24 +401,35 @@ module alm_uci_out
   logic                  write_queue;
 
   // One line write per cycle: the beat's own line first, then the held line,
-  // then the last line of a class whose final beat spilled over
+  // then the last line of a class whose final beat spilled over. The writing
+  // class is chosen without the beat's take, which is late in the cycle, so
+  // the held line also gives way to a beat that would write but waits.
+  logic beat_wants;
+
   assign flush_pending = (flush_mask != '0);
   assign flush_onehot  = flush_mask & ~(flush_mask - 1'b1);
+  assign beat_wants    = beat_valid && (job_state == JOB_RUN) && beat_word && !defer && !held_stall
+                         && !flush_pending;
   assign direct_write  = beat_take && beat_word && !defer;
-  assign held_write    = held_valid && held_ready && !direct_write;
+  assign held_write    = held_valid && held_ready && !beat_wants;
   assign flush_write   = flush_pending && !held_valid && |(last_ready & flush_onehot);
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      write_onehot[c] = (direct_write && beat_onehot[c]) || (held_write && (c == Csi2))
-                        || (flush_write && flush_onehot[c]);
+      if (beat_wants) begin
+        write_onehot[c] = beat_onehot[c];
+      end else if (held_valid) begin
+        write_onehot[c] = (c == Csi2);
+      end else begin
+        write_onehot[c] = flush_onehot[c];
+      end
     end
   end
 
   assign write = direct_write || held_write || flush_write;
   assign write_class = {write_onehot[2], write_onehot[1]};
-  assign write_data = direct_write ? AXI_DATA_W'(merged) : (held_write ? held_data : flush_word);
-  assign write_final = direct_write ? beat_final : (held_write ? held_final : 1'b1);
+  assign write_data = beat_wants ? AXI_DATA_W'(merged) : (held_valid ? held_data : flush_word);
+  assign write_final = beat_wants ? beat_final : (held_valid ? held_final : 1'b1);
   assign write_seg = write_class_seg;
 
   // A segment leaves for writing when full, at its class's end, or at a page end
@@ -501,8 +513,10 @@ module alm_uci_out
         class_fill[Csi2] <= class_fill[Csi2] + FillW'(beat.count);
         class_word[Csi2] <= class_spill[Csi2] ? '0 : zero_word;
       end
-      if (write) begin
-        class_line[write_class] <= write_class_line + 1'b1;
+      for (int c = 0; c < Classes; c++) begin
+        if (write && write_onehot[c]) begin
+          class_line[c] <= class_line[c] + 1'b1;
+        end
       end
     end
   end
@@ -574,6 +588,32 @@ module alm_uci_out
     end
   end
 
+  // A class that takes the segment being read stays behind the read until its
+  // last line is read. The room flag allows for one more line written and no
+  // line read in this cycle, so it holds in the next.
+  logic [SegCountW:0] next_lines [Classes];
+
+  always_comb begin
+    for (int c = 0; c < Classes; c++) begin
+      if (allocate && (alloc_class == 2'(c))) begin
+        next_lines[c] = '0;
+      end else begin
+        next_lines[c] = (SegCountW + 1)'(seg_beats[class_seg[c]]) + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Classes; c++) begin
+      if (allocate && (alloc_class == 2'(c))) begin
+        class_behind[c] <= reading && (free_seg == read_seg) && !(read_go && read_last);
+      end else if (read_go && read_last) begin
+        class_behind[c] <= 1'b0;
+      end
+      class_room[c] <= (next_lines[c] < (SegCountW + 1)'(read_beat));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seg_used <= '0;
@@ -611,7 +651,6 @@ module alm_uci_out
   // Buffer RAM
   // ===========================================================================
 
-  logic                  read_go;
   logic [  RamAddrW-1:0] read_addr;
   logic [AXI_DATA_W-1:0] read_data;
 
@@ -721,7 +760,6 @@ module alm_uci_out
   // burst's length and strobes are kept from its first read, because its
   // segment may be taken by a class before the burst's last line is read.
   logic                  read_waiting;
-  logic                  read_last;
   logic                  read_drop;
   logic                  w_fire;
   logic                  out_last;

@@ -589,17 +589,20 @@ module alm_uci_out
   end
 
   // A class that takes the segment being read stays behind the read until its
-  // last line is read. The room flag allows for one more line written and no
-  // line read in this cycle, so it holds in the next.
-  logic [SegCountW:0] next_lines [Classes];
+  // last line is read. Both outcomes of this cycle's line write are compared
+  // ahead, so the late write only selects the room flag of the next cycle.
+  logic [ SegCountW:0] lines_now  [Classes];
+  logic [ SegCountW:0] read_next;
+  logic [Classes-1:0]  room_keep;
+  logic [Classes-1:0]  room_step;
+
+  assign read_next = (SegCountW + 1)'(read_beat) + (SegCountW + 1)'(read_go);
 
   always_comb begin
     for (int c = 0; c < Classes; c++) begin
-      if (allocate && (alloc_class == 2'(c))) begin
-        next_lines[c] = '0;
-      end else begin
-        next_lines[c] = (SegCountW + 1)'(seg_beats[class_seg[c]]) + 1'b1;
-      end
+      lines_now[c] = (SegCountW + 1)'(seg_beats[class_seg[c]]);
+      room_keep[c] = (lines_now[c] < read_next);
+      room_step[c] = ((lines_now[c] + 1'b1) < read_next);
     end
   end
 
@@ -607,10 +610,13 @@ module alm_uci_out
     for (int c = 0; c < Classes; c++) begin
       if (allocate && (alloc_class == 2'(c))) begin
         class_behind[c] <= reading && (free_seg == read_seg) && !(read_go && read_last);
-      end else if (read_go && read_last) begin
-        class_behind[c] <= 1'b0;
+        class_room[c]   <= 1'b1;
+      end else begin
+        if (read_go && read_last) begin
+          class_behind[c] <= 1'b0;
+        end
+        class_room[c] <= (write && write_onehot[c]) ? room_step[c] : room_keep[c];
       end
-      class_room[c] <= (next_lines[c] < (SegCountW + 1)'(read_beat));
     end
   end
 

@@ -960,9 +960,9 @@ The sizes and environment of the new jobs are as follows.
 * ``alm_uci_out_progress`` assumes that AWREADY and WREADY follow a valid
   within two stalled cycles and that, while a burst has its WLAST taken and
   no response, a response arrives within four cycles. At depth 28 the bound
-  of 16 cycles is proven in about 150 s on the writer that takes punctured
-  beats in one cycle, against about 100 s before, and the bound of 15 was
-  proven in about 140 s on the earlier writer. A bound of 14 fails: a block of 14 cycles ends at cycle 25
+  of 16 cycles is proven in about 90 s on the writer that takes punctured
+  beats in one cycle (150 to 170 s beside other jobs), and the bound of 15
+  was proven in about 140 s on the earlier writer. A bound of 14 fails: a block of 14 cycles ends at cycle 25
   (found at depth 30 with eight jobs and four responses outstanding). The
   proof covers only blocks that end within 28 cycles of reset, and the
   first block can start at cycle 11, so a longer block that starts later is

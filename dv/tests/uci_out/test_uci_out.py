@@ -38,7 +38,7 @@ ABORT_BOUND = 4
 JOB_START_CYCLES = 4
 
 # With three classes filling in lock-step, a class whose segment is full waits
-# for the oldest queued segment to leave on W (about 16 cycles per 96 beats)
+# until the read of the next queued segment starts
 LOCKSTEP_STALL_SHARE = 0.15
 
 INPUTS = ("entry_we", "entry_slot", "entry_reject", "entry_uci_en", "entry_uci_addr",

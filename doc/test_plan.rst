@@ -865,7 +865,10 @@ Thirty one-line faults were drawn once across the units. The line of one
 script in the same unit and class. Eight more (m32 to m39) were drawn later
 from the UCI units, two each from the UCI mapper and demultiplexer, three from
 the UCI writer and one from the UCI store, which holds no datapath line. Four
-of the eight are control logic. The 38 faults are kept in
+of the eight are control logic. The lines of two of them (m34 and m35) went
+with the demultiplexer's two-cycle path for punctured CSI part 2 beats, and
+two more (m40 and m41) were drawn from the demultiplexer in their place, one
+control and one datapath. The 38 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
@@ -893,8 +896,8 @@ assumptions and asserts that the mutated registers equal the original's
 wherever they are read. At most two faults may be waived, each with a
 reason, and the reasons are kept in ``dv/mutants/dispositions.tsv``.
 
-The faults that survived the first run are listed in the next table with
-their outcome now.
+The faults that survived the first run or left the table are listed in the
+next table with their outcome now.
 
 =====  ===========================  ==========================================
 Fault  Change                       Outcome
@@ -915,6 +918,11 @@ m24    wider cast of the packer's   proved equivalent by eqy on the packer
 m30    divider compare shifted the  killed by rr: a row starts at a lane at
        wrong way                    or above Zc, which the row-start checker
                                     refuses
+m34    punctured CSI2 beat's        removed from the table: the second-cycle
+       second-cycle flag toggled    flag is gone, because a punctured CSI2
+       on any open cycle            beat now passes in one cycle
+m35    first cycle of a punctured   removed from the table, for the same
+       CSI2 beat sent as CSI2       reason
 m36    UCI writer loads the job     proved equivalent in its own harness:
        entry in every state but     the entry is read only in JOB_SPLIT and
        JOB_READ                     JOB_PLACE and cannot change while the

@@ -1,4 +1,4 @@
-# asserts: 9
+# asserts: 12
 [options]
 mode prove
 

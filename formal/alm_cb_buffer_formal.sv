@@ -39,6 +39,8 @@ module alm_cb_buffer_formal
     input cb_token_t                                              fill_token,
     input logic      [LANE_GROUPS-1:0]                            rmw_rd,
     input logic      [LANE_GROUPS-1:0]                            rmw_wr,
+    input logic      [LANE_GROUPS-1:0][      BUF_W-1:0]            rmw_rd_buffer,
+    input logic      [LANE_GROUPS-1:0][      BUF_W-1:0]            rmw_wr_buffer,
     input logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            rmw_rd_addr,
     input logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            rmw_wr_addr,
     input logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] rmw_wdata,
@@ -71,6 +73,8 @@ module alm_cb_buffer_formal
   assign fill.token             = fill_token;
   assign rmw.rd                 = rmw_rd;
   assign rmw.wr                 = rmw_wr;
+  assign rmw.rd_buffer          = rmw_rd_buffer;
+  assign rmw.wr_buffer          = rmw_wr_buffer;
   assign rmw.rd_addr            = rmw_rd_addr;
   assign rmw.wr_addr            = rmw_wr_addr;
   assign rmw.wdata              = rmw_wdata;
@@ -183,8 +187,17 @@ module alm_cb_buffer_formal
 
   m_fill_owner    : assume property (@(posedge clk) !(fill.clear || fill.wr_valid || fill.done)
                                      || fill.free);
-  m_rmw_owner     : assume property (@(posedge clk) !((|rmw.rd) || (|rmw.wr) || rmw.done)
-                                     || rmw.ready);
+  // The combiner may access every filled buffer, and hands on the oldest
+  m_rmw_done      : assume property (@(posedge clk) !rmw.done || rmw.ready);
+
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_rmw_owner
+    m_rmw_read  : assume property (@(posedge clk) !rmw.rd[g]
+                                   || (rmw.rd_buffer[g] < BUF_W'(CB_BUFS)
+                                       && owner[rmw.rd_buffer[g]] == Filled));
+    m_rmw_write : assume property (@(posedge clk) !rmw.wr[g]
+                                   || (rmw.wr_buffer[g] < BUF_W'(CB_BUFS)
+                                       && owner[rmw.wr_buffer[g]] == Filled));
+  end
   m_dec_read      : assume property (@(posedge clk) !dec_col.req
                                      || (dec_col.req_buffer < BUF_W'(CB_BUFS)
                                          && dec_held[dec_col.req_buffer]));
@@ -219,6 +232,18 @@ module alm_cb_buffer_formal
                                                       stored[model_combine].last_cb});
   a_combine_ready : assert property (@(posedge clk) !rst_n || rmw.ready
                                      || owner[model_combine] != Filled);
+
+  // Next: the filled buffer after the oldest, with its token
+  a_next_owner    : assert property (@(posedge clk) !rst_n || !rmw.next_ready
+                                     || owner[rotate(model_combine)] == Filled);
+  a_next_token    : assert property (@(posedge clk) !rst_n || !rmw.next_ready
+                                     || rmw.next_token == {stored[rotate(model_combine)].job,
+                                                           stored[rotate(model_combine)].cb,
+                                                           rotate(model_combine),
+                                                           stored[rotate(model_combine)].skip,
+                                                           stored[rotate(model_combine)].last_cb});
+  a_next_ready    : assert property (@(posedge clk) !rst_n || rmw.next_ready
+                                     || owner[rotate(model_combine)] != Filled);
 
   // Drain: the combined buffer enters once, in order, with its token
   a_enter_owner   : assert property (@(posedge clk) !rst_n || !drain.enter

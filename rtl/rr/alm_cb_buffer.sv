@@ -44,7 +44,11 @@ module alm_cb_buffer
   bank_word_t fill_word;
   phase_t fill_phase;
   phase_t combine_phase;
+  phase_t next_phase;
   cb_token_t combine_token;
+  cb_token_t next_token;
+  logic [BUF_W-1:0] combine_next;
+  logic [LANE_GROUPS-1:0][BUF_W-1:0] combine_buffer_q;
   bank_word_t combine_data[LANE_GROUPS];
   bank_word_t dec_data[LANE_GROUPS];
   bank_word_t wb_data;
@@ -77,14 +81,20 @@ module alm_cb_buffer
   // Phase of each buffer
   // ---------------------------------------------------------------------------
 
+  assign combine_next = next_buffer(combine_ptr);
+
   // Buffer selections; the pointers never reach CB_BUFS
   always_comb begin
     fill_phase    = ST_DRAIN;
     combine_phase = ST_DRAIN;
+    next_phase    = ST_DRAIN;
     combine_token = token[0];
-    combine_data  = masked[0];
+    next_token    = token[0];
     dec_data      = masked[0];
     wb_data       = masked[0][0];
+    for (int g = 0; g < LANE_GROUPS; g++) begin
+      combine_data[g] = masked[0][g];
+    end
     for (int b = 0; b < CB_BUFS; b++) begin
       if (fill_ptr == BUF_W'(b)) begin
         fill_phase = phase[b];
@@ -92,7 +102,15 @@ module alm_cb_buffer
       if (combine_ptr == BUF_W'(b)) begin
         combine_phase = phase[b];
         combine_token = token[b];
-        combine_data  = masked[b];
+      end
+      if (combine_next == BUF_W'(b)) begin
+        next_phase = phase[b];
+        next_token = token[b];
+      end
+      for (int g = 0; g < LANE_GROUPS; g++) begin
+        if (combine_buffer_q[g] == BUF_W'(b)) begin
+          combine_data[g] = masked[b][g];
+        end
       end
       if (dec_buffer_q == BUF_W'(b)) begin
         dec_data = masked[b];
@@ -109,6 +127,11 @@ module alm_cb_buffer
   assign fill.buffer = fill_ptr;
   assign rmw.ready   = (combine_phase == ST_COMBINE);
   assign rmw.token   = combine_token;
+
+  // The combiner may start the next filled CB while the writes of the one at
+  // the combine pointer still land.
+  assign rmw.next_ready = (next_phase == ST_COMBINE);
+  assign rmw.next_token = next_token;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,10 +234,13 @@ module alm_cb_buffer
             end
           end
           ST_COMBINE: begin
-            if (combine_ptr == BUF_W'(b)) begin
-              ram_ce[b][g]   = rmw.rd[g] || rmw.wr[g];
-              ram_we[b][g]   = rmw.wr[g];
-              ram_addr[b][g] = rmw.wr[g] ? rmw.wr_addr[g] : rmw.rd_addr[g];
+            if (rmw.wr[g] && rmw.wr_buffer[g] == BUF_W'(b)) begin
+              ram_ce[b][g]   = 1'b1;
+              ram_we[b][g]   = 1'b1;
+              ram_addr[b][g] = rmw.wr_addr[g];
+            end else if (rmw.rd[g] && rmw.rd_buffer[g] == BUF_W'(b)) begin
+              ram_ce[b][g]   = 1'b1;
+              ram_addr[b][g] = rmw.rd_addr[g];
             end
           end
           default: begin
@@ -275,7 +301,7 @@ module alm_cb_buffer
           for (int w = 0; w < CB_WORDS; w++) begin
             if ((phase[b] == ST_FILL && fill_ptr == BUF_W'(b) && fill.wr_valid
                  && fill.wr_group == GROUP_W'(g) && fill.wr_word == WORD_W'(w))
-                || (phase[b] == ST_COMBINE && combine_ptr == BUF_W'(b) && rmw.wr[g]
+                || (phase[b] == ST_COMBINE && rmw.wr[g] && rmw.wr_buffer[g] == BUF_W'(b)
                     && rmw.wr_addr[g] == WORD_W'(w))) begin
               word_valid[b][w][g] <= 1'b1;
             end
@@ -289,10 +315,11 @@ module alm_cb_buffer
   // Read data
   // ---------------------------------------------------------------------------
 
-  // Combiner: the combine pointer cannot move while its reads are in flight
+  // Combiner: each bank's data comes from the buffer its read named
   always_ff @(posedge clk) begin
     for (int g = 0; g < LANE_GROUPS; g++) begin
-      rmw.rdata[g] <= combine_data[g];
+      combine_buffer_q[g] <= rmw.rd_buffer[g];
+      rmw.rdata[g]        <= combine_data[g];
     end
   end
 

@@ -6,31 +6,43 @@ interface alm_cbb_rmw_if
   import alm_pkg::*;
 ();
 
-  // buffer at the combine pointer holds a filled CB; the combiner uses the
-  // token's skip bit and its checker the job and CB
+  // buffer at the combine pointer holds a filled CB, and so does the one
+  // after it when next_ready is high
   logic                                                    ready;
   // verilator lint_off UNUSEDSIGNAL
   cb_token_t                                               token;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                                    next_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  cb_token_t                                               next_token;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // one access per bank and cycle; rdata follows a read by two cycles and
-  // reads as zero where the word's valid bit is clear
+  // one access per bank and cycle to a buffer holding a filled CB; rdata
+  // follows a read by two cycles and reads as zero where the word's valid
+  // bit is clear
   logic      [LANE_GROUPS-1:0]                             rd;
   logic      [LANE_GROUPS-1:0]                             wr;
+  logic      [LANE_GROUPS-1:0][      BUF_W-1:0]            rd_buffer;
+  logic      [LANE_GROUPS-1:0][      BUF_W-1:0]            wr_buffer;
   logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            rd_addr;
   logic      [LANE_GROUPS-1:0][     WORD_W-1:0]            wr_addr;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] wdata;
   logic      [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] rdata;
 
-  // every write of the CB has landed, the buffer moves to DRAIN
+  // every write to the buffer at the combine pointer has landed, the buffer
+  // moves to DRAIN
   logic                                                    done;
   logic                                                    skip;
 
   modport combiner(
       input ready,
       input token,
+      input next_ready,
+      input next_token,
       output rd,
       output wr,
+      output rd_buffer,
+      output wr_buffer,
       output rd_addr,
       output wr_addr,
       output wdata,
@@ -41,8 +53,12 @@ interface alm_cbb_rmw_if
   modport pool(
       output ready,
       output token,
+      output next_ready,
+      output next_token,
       input rd,
       input wr,
+      input rd_buffer,
+      input wr_buffer,
       input rd_addr,
       input wr_addr,
       input wdata,

@@ -15,18 +15,25 @@ module alm_rate_recover
 );
 
   // input and sequencing
-  logic                                   idle;
-  logic                                   setup;
-  logic                                   final_flush;
+  logic                                   open;
+  logic                                   close;
+  // The skip bit is read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                   skip;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [      BUF_W-1:0]               buffer;
+  walk_t                                  stream_walk;
   logic                                   advance;
-  logic                                   final_fire;
   logic                                   two_symbols;
   logic   [   MAX_ROWS-1:0][   LLR_W-1:0] llr_first;
   logic   [   MAX_ROWS-1:0][   LLR_W-1:0] llr_second;
+  logic   [      BUF_W-1:0]               drain_buffer;
 
-  // per-CB configuration
+  // configuration of the next CB
+  logic                                   start;
+  logic                                   setup;
+  logic                                   look_skip;
   walk_t                                  walk;
-  logic                                   skip;
   logic   [            3:0]               qm;
   logic   [      NCB_W-1:0]               ncb_free;
   logic   [      NCB_W-1:0]               fill_start;
@@ -44,8 +51,7 @@ module alm_rate_recover
   logic   [   MAX_ROWS-1:0]               row_active;
   logic   [   MAX_ROWS-1:0]               row_load;
   logic   [   MAX_ROWS-1:0]               row_ok;
-  logic   [   MAX_ROWS-1:0]               final_ok;
-  logic   [   MAX_ROWS-1:0]               row_empty;
+  logic   [   MAX_ROWS-1:0]               row_busy;
   logic   [   MAX_ROWS-1:0]               head_valid;
   flush_t [   MAX_ROWS-1:0]               head;
   logic   [   MAX_ROWS-1:0]               pop;
@@ -57,52 +63,57 @@ module alm_rate_recover
 
   // banks
   logic   [LANE_GROUPS-1:0][MAX_ROWS-1:0] grant;
-  logic   [LANE_GROUPS-1:0]               bank_idle;
+  logic   [LANE_GROUPS-1:0]               bank_busy;
 
   // ---------------------------------------------------------------------------
-  // Input queue and CB sequencing
+  // Input queue, CB sequencing and lookahead
   // ---------------------------------------------------------------------------
 
   alm_rr_input u_input (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (cb_in.valid),
-      .in_ready   (cb_in.ready),
-      .in_data    (cb_in.data),
-      .slot_abort (slots.abort),
-      .head_slot  (slot_rd.slot),
-      .head_param (slot_rd.fields),
-      .rmw_token  (rmw.token),
-      .rmw_ready  (rmw.ready),
-      .rmw_done   (rmw.done),
-      .rmw_skip   (rmw.skip),
-      .idle       (idle),
-      .setup      (setup),
-      .final_flush(final_flush),
-      .skip       (skip),
-      .qm         (qm),
-      .ncb_free   (ncb_free),
-      .fill_start (fill_start),
-      .filler     (filler),
-      .zc         (zc),
-      .row_offset (row_offset),
-      .walk       (walk),
-      .setup_done (setup_done),
-      .load_valid (load_valid),
-      .load_row   (load_row),
-      .row_active (row_active),
-      .row_load   (row_load),
-      .advance    (advance),
-      .final_fire (final_fire),
-      .two_symbols(two_symbols),
-      .llr_first  (llr_first),
-      .llr_second (llr_second),
-      .row_ok     (row_ok),
-      .final_ok   (final_ok),
-      .row_empty  (row_empty),
-      .pop        (pop),
-      .grant      (grant),
-      .bank_idle  (bank_idle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (cb_in.valid),
+      .in_ready      (cb_in.ready),
+      .in_data       (cb_in.data),
+      .slot_abort    (slots.abort),
+      .head_slot     (slot_rd.slot),
+      .head_param    (slot_rd.fields),
+      .rmw_token     (rmw.token),
+      .rmw_next_token(rmw.next_token),
+      .rmw_ready     (rmw.ready),
+      .rmw_next_ready(rmw.next_ready),
+      .rmw_done      (rmw.done),
+      .rmw_skip      (rmw.skip),
+      .start         (start),
+      .setup         (setup),
+      .look_skip     (look_skip),
+      .qm            (qm),
+      .ncb_free      (ncb_free),
+      .fill_start    (fill_start),
+      .filler        (filler),
+      .zc            (zc),
+      .row_offset    (row_offset),
+      .walk          (walk),
+      .setup_done    (setup_done),
+      .load_valid    (load_valid),
+      .load_row      (load_row),
+      .row_load      (row_load),
+      .open          (open),
+      .close         (close),
+      .skip          (skip),
+      .buffer        (buffer),
+      .stream_walk   (stream_walk),
+      .row_active    (row_active),
+      .advance       (advance),
+      .two_symbols   (two_symbols),
+      .llr_first     (llr_first),
+      .llr_second    (llr_second),
+      .row_ok        (row_ok),
+      .pop           (pop),
+      .grant         (grant),
+      .drain_buffer  (drain_buffer),
+      .row_busy      (row_busy),
+      .bank_busy     (bank_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -112,9 +123,9 @@ module alm_rate_recover
   alm_rr_row_start u_row_start (
       .clk       (clk),
       .rst_n     (rst_n),
-      .idle      (idle),
+      .start     (start),
       .setup     (setup),
-      .skip      (skip),
+      .skip      (look_skip),
       .qm        (qm),
       .start_q   (slot_rd.fields.q0),
       .row_offset(row_offset),
@@ -134,26 +145,27 @@ module alm_rate_recover
 
   for (genvar k = 0; k < MAX_ROWS; k++) begin : g_row
     alm_rr_row u_row (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .setup      (setup),
-        .final_flush(final_flush),
-        .active     (row_active[k]),
-        .advance    (advance),
-        .final_fire (final_fire),
-        .two_symbols(two_symbols),
-        .walk       (walk),
-        .load       (row_load[k]),
-        .load_pos   (load_pos),
-        .llr_first  (llr_first[k]),
-        .llr_second (llr_second[k]),
-        .pop        (pop[k]),
-        .ok         (row_ok[k]),
-        .final_ok   (final_ok[k]),
-        .empty      (row_empty[k]),
-        .head_valid (head_valid[k]),
-        .head       (head[k]),
-        .pushed     (row_pushes[k])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .open        (open),
+        .close       (close),
+        .active      (row_active[k]),
+        .advance     (advance),
+        .two_symbols (two_symbols),
+        .walk        (stream_walk),
+        .buffer      (buffer),
+        .next_walk   (walk),
+        .load        (row_load[k]),
+        .load_pos    (load_pos),
+        .llr_first   (llr_first[k]),
+        .llr_second  (llr_second[k]),
+        .pop         (pop[k]),
+        .drain_buffer(drain_buffer),
+        .ok          (row_ok[k]),
+        .drain_busy  (row_busy[k]),
+        .head_valid  (head_valid[k]),
+        .head        (head[k]),
+        .pushed      (row_pushes[k])
     );
   end
 
@@ -165,18 +177,21 @@ module alm_rate_recover
     alm_rr_bank #(
         .BANK(g)
     ) u_bank (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .head_valid(head_valid),
-        .head      (head),
-        .grant     (grant[g]),
-        .rd        (rmw.rd[g]),
-        .wr        (rmw.wr[g]),
-        .rd_addr   (rmw.rd_addr[g]),
-        .wr_addr   (rmw.wr_addr[g]),
-        .wdata     (rmw.wdata[g]),
-        .rdata     (rmw.rdata[g]),
-        .idle      (bank_idle[g])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .head_valid  (head_valid),
+        .head        (head),
+        .grant       (grant[g]),
+        .rd          (rmw.rd[g]),
+        .wr          (rmw.wr[g]),
+        .rd_buffer   (rmw.rd_buffer[g]),
+        .wr_buffer   (rmw.wr_buffer[g]),
+        .rd_addr     (rmw.rd_addr[g]),
+        .wr_addr     (rmw.wr_addr[g]),
+        .wdata       (rmw.wdata[g]),
+        .rdata       (rmw.rdata[g]),
+        .drain_buffer(drain_buffer),
+        .drain_busy  (bank_busy[g])
     );
   end
 

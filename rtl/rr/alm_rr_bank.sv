@@ -15,11 +15,14 @@ module alm_rr_bank
     output logic       [MAX_ROWS-1:0] grant,
     output logic                      rd,
     output logic                      wr,
+    output logic       [   BUF_W-1:0] rd_buffer,
+    output logic       [   BUF_W-1:0] wr_buffer,
     output logic       [  WORD_W-1:0] rd_addr,
     output logic       [  WORD_W-1:0] wr_addr,
     output bank_word_t                wdata,
     input  bank_word_t                rdata,
-    output logic                      idle
+    input  logic       [   BUF_W-1:0] drain_buffer,
+    output logic                      drain_busy
 );
 
   logic       [MAX_ROWS-1:0] request;
@@ -34,6 +37,7 @@ module alm_rr_bank
   logic                      second_valid;
   bank_op_t                  second_op;
   logic                      forward_valid;
+  logic       [   BUF_W-1:0] forward_buffer;
   logic       [  WORD_W-1:0] forward_word;
   bank_word_t                forward_data;
   bank_word_t                base;
@@ -48,12 +52,13 @@ module alm_rr_bank
   // Lowest row first, into a pick register that drives the bank address
   always_comb begin
     grant    = '0;
-    selected = '{word: head[0].word, mask: head[0].mask, llr: head[0].llr};
+    selected = '{buffer: head[0].buffer, word: head[0].word, mask: head[0].mask, llr: head[0].llr};
     for (int k = MAX_ROWS - 1; k >= 0; k--) begin
       if (request[k]) begin
         grant    = '0;
         grant[k] = 1'b1;
-        selected = '{word: head[k].word, mask: head[k].mask, llr: head[k].llr};
+        selected = '{buffer: head[k].buffer, word: head[k].word, mask: head[k].mask,
+                     llr: head[k].llr};
       end
     end
     if (!take) begin
@@ -67,7 +72,8 @@ module alm_rr_bank
 
   // A bank reads only in a cycle that no write needs, so the reads run up to
   // two ahead of the writes. A read of a word whose previous update is written in
-  // the next cycle takes that update's sum instead of the stale RAM data.
+  // the next cycle takes that update's sum instead of the stale RAM data. Two
+  // CBs may share the pipeline at a CB boundary, so the buffer is compared too.
   assign read_slot = !second_valid;
   assign issue     = pick_valid && read_slot;
   assign take      = !pick_valid || issue;
@@ -92,24 +98,32 @@ module alm_rr_bank
     if (take) begin
       pick <= selected;
     end
-    first_op     <= pick;
-    second_op    <= first_op;
-    forward_word <= second_op.word;
-    forward_data <= sum;
+    first_op       <= pick;
+    second_op      <= first_op;
+    forward_buffer <= second_op.buffer;
+    forward_word   <= second_op.word;
+    forward_data   <= sum;
   end
 
   always_comb begin
-    base = (forward_valid && forward_word == second_op.word) ? forward_data : rdata;
+    base = (forward_valid && forward_word == second_op.word
+            && forward_buffer == second_op.buffer) ? forward_data : rdata;
     for (int i = 0; i < GROUP_LANES; i++) begin
       sum[i] = base[i] + (second_op.mask[i] ? ACC_W'($signed(second_op.llr[i])) : '0);
     end
   end
 
-  assign rd      = issue;
-  assign wr      = second_valid;
-  assign rd_addr = pick.word;
-  assign wr_addr = second_op.word;
-  assign wdata   = sum;
-  assign idle    = !pick_valid && !first_valid && !second_valid;
+  assign rd        = issue;
+  assign wr        = second_valid;
+  assign rd_buffer = pick.buffer;
+  assign wr_buffer = second_op.buffer;
+  assign rd_addr   = pick.word;
+  assign wr_addr   = second_op.word;
+  assign wdata     = sum;
+
+  // Flushes of the CB whose buffer is being closed
+  assign drain_busy = (pick_valid && pick.buffer == drain_buffer)
+                    || (first_valid && first_op.buffer == drain_buffer)
+                    || (second_valid && second_op.buffer == drain_buffer);
 
 endmodule

@@ -34,17 +34,23 @@ bind alm_cb_buffer alm_cb_buffer_sva u_alm_cb_buffer_sva (
 );
 
 bind alm_rr_input alm_rr_input_sva u_alm_rr_input_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_beat  (in_data),
-    .beat_fire(beat_fire),
-    .beat     (beat),
-    .streaming(streaming),
-    .skip     (skip),
-    .rmw_ready(rmw_ready),
-    .rmw_token(rmw_token)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_beat       (in_data),
+    .beat_fire     (beat_fire),
+    .beat          (beat),
+    .streaming     (streaming),
+    .skip          (skip),
+    .stream_token  (stream_token),
+    .back_empty    (back == BACK_EMPTY),
+    .drain_buffer  (drain_buffer),
+    .rmw_ready     (rmw_ready),
+    .rmw_token     (rmw_token),
+    .rmw_next_ready(rmw_next_ready),
+    .rmw_next_token(rmw_next_token),
+    .rmw_done      (rmw_done)
 );
 
 bind alm_rate_recover alm_rate_recover_sva #(
@@ -52,12 +58,11 @@ bind alm_rate_recover alm_rate_recover_sva #(
 ) u_alm_rate_recover_sva (
     .clk(clk),
     .rst_n(rst_n),
-    .setup(setup),
-    .setup_done(setup_done),
-    .final_flush(final_flush),
     .skip(skip),
-    .rmw_rd(rmw.rd),
+    .buffer(buffer),
+    .drain_buffer(drain_buffer),
     .rmw_wr(rmw.wr),
+    .rmw_wr_buffer(rmw.wr_buffer),
     .rmw_done(rmw.done),
     .row_pushes({
       row_pushes[7],
@@ -87,12 +92,14 @@ bind alm_rr_row_start alm_rr_row_start_sva u_alm_rr_row_start_sva (
 );
 
 bind alm_rr_row alm_rr_row_sva u_alm_rr_row_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .fifo_count(fifo_count),
-    .fifo_write(fifo_write),
-    .fifo_read (fifo_read),
-    .pushes    (pushes)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fifo_count (fifo_count),
+    .fifo_write (fifo_write),
+    .fifo_read  (fifo_read),
+    .pushes     (pushes),
+    .close      (close),
+    .final_valid(final_valid)
 );
 
 bind alm_rr_bank alm_rr_bank_sva #(

@@ -27,8 +27,9 @@ package alm_rr_pkg;
     logic [WORD_W-1:0] wrap_word;
   } walk_t;
 
-  // one word of new LLRs on its way to a bank
+  // one word of new LLRs on its way to the bank of its CB buffer
   typedef struct packed {
+    logic [BUF_W-1:0]                  buffer;
     logic [WORD_W-1:0]                 word;
     logic [GROUP_W-1:0]                group;
     logic [GROUP_LANES-1:0]            mask;
@@ -37,6 +38,7 @@ package alm_rr_pkg;
 
   // a flush inside its bank pipeline
   typedef struct packed {
+    logic [BUF_W-1:0]                  buffer;
     logic [WORD_W-1:0]                 word;
     logic [GROUP_LANES-1:0]            mask;
     logic [GROUP_LANES-1:0][LLR_W-1:0] llr;
@@ -88,6 +90,7 @@ package alm_rr_pkg;
   function automatic flush_t single(logic [WORD_W-1:0] word, logic [ZC_W-1:0] lane,
                                     logic [LLR_W-1:0] llr);
     flush_t entry;
+    entry.buffer = '0;
     entry.word  = word;
     entry.group = group_of(lane);
     entry.mask  = '0;

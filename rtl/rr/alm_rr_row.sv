@@ -8,38 +8,46 @@ module alm_rr_row
 (
     input  logic               clk,
     input  logic               rst_n,
-    input  logic               setup,
-    input  logic               final_flush,
+    input  logic               open,
+    input  logic               close,
     input  logic               active,
     input  logic               advance,
-    input  logic               final_fire,
     input  logic               two_symbols,
     input  walk_t              walk,
+    input  logic   [BUF_W-1:0] buffer,
+    input  walk_t              next_walk,
     input  logic               load,
     input  pos_t               load_pos,
     input  logic   [LLR_W-1:0] llr_first,
     input  logic   [LLR_W-1:0] llr_second,
     input  logic               pop,
+    input  logic   [BUF_W-1:0] drain_buffer,
     output logic               ok,
-    output logic               final_ok,
-    output logic               empty,
+    output logic               drain_busy,
     output logic               head_valid,
     output flush_t             head,
     output logic   [      1:0] pushed
 );
 
+  // Only the word and lane of the first symbol's position are read
+  // verilator lint_off UNUSEDSIGNAL
   pos_t         current;
+  // verilator lint_on UNUSEDSIGNAL
   pos_t         second;
   pos_t         following;
   pos_t         second_next;
-  pos_t         second_setup;
+  pos_t         start;
+  pos_t         start_second;
+  pos_t         load_second;
+  logic         start_same;
   logic         match_q;
   logic         same_q;
   logic         wc_valid;
   flush_t       wc;
   flush_t       wc_next;
-  logic         wc_next_valid;
   logic         in_wc;
+  logic         final_valid;
+  flush_t       final_word;
   logic         same_word;
   logic         flush_wc;
   logic         flush_solo;
@@ -60,7 +68,7 @@ module alm_rr_row
   // and the beat's symbol count.
   assign following = two_symbols ? step(second, walk) : second;
   assign second_next = step(following, walk);
-  assign second_setup = step(current, walk);
+  assign load_second = step(load_pos, next_walk);
 
   assign in_wc = wc_valid && match_q;
   assign same_word = same_q;
@@ -89,25 +97,17 @@ module alm_rr_row
     end else begin
       wc_next = single(second.word, second.lane, llr_second);
     end
-    wc_next_valid = 1'b1;
 
-    if (final_flush) begin
-      push_a        = wc;
-      push_a_valid  = wc_valid;
-      push_b_valid  = 1'b0;
-      wc_next_valid = 1'b0;
-    end
-
-    pushes = 2'(push_a_valid) + 2'(push_b_valid);
+    push_a.buffer  = buffer;
+    push_b.buffer  = buffer;
+    wc_next.buffer = buffer;
+    pushes         = 2'(push_a_valid) + 2'(push_b_valid);
   end
 
   assign ok         = !active || ({1'b0, pushes} + {1'b0, fifo_count} <= 3'd2);
-  assign final_ok   = !wc_valid || (fifo_count != 2'd2);
-  assign empty      = (fifo_count == 2'd0);
-  assign head_valid = (fifo_count != 2'd0);
-  assign fifo_write = (advance && active) || final_fire;
-  assign fifo_read  = pop;
-  assign pushed     = fifo_write ? pushes : 2'd0;
+  assign fifo_write = advance && active;
+  assign fifo_read  = pop && !final_valid;
+  assign pushed     = fifo_write ? pushes + 2'(close) : 2'd0;
 
   // ---------------------------------------------------------------------------
   // Position and combining register
@@ -116,22 +116,32 @@ module alm_rr_row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wc_valid <= 1'b0;
-    end else if (setup) begin
+    end else if (close) begin
       wc_valid <= 1'b0;
     end else if (fifo_write) begin
-      wc_valid <= wc_next_valid;
+      wc_valid <= 1'b1;
+    end
+  end
+
+  // The next CB's start is held from the row-start pipeline until the current
+  // CB's last beat, so the row takes the next CB's first beat in the cycle after.
+  always_ff @(posedge clk) begin
+    if (load) begin
+      start        <= load_pos;
+      start_second <= load_second;
+      start_same   <= same_place(load_pos.word, load_pos.lane, load_second.word, load_second.lane);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      current <= load_pos;
+    if (open) begin
+      current <= start;
     end else if (advance) begin
       current <= following;
     end
-    if (setup) begin
-      second <= second_setup;
-      same_q <= same_place(current.word, current.lane, second_setup.word, second_setup.lane);
+    if (open) begin
+      second <= start_second;
+      same_q <= start_same;
     end else if (advance) begin
       second <= second_next;
       same_q <= same_place(following.word, following.lane, second_next.word, second_next.lane);
@@ -143,10 +153,37 @@ module alm_rr_row
   end
 
   // ---------------------------------------------------------------------------
+  // Final word of the closed CB
+  // ---------------------------------------------------------------------------
+
+  // The combining word left by the last beat waits here for its bank, ahead of
+  // the queue, so the queue keeps its room for the next CB's flushes.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_valid <= 1'b0;
+    end else if (close && fifo_write) begin
+      final_valid <= 1'b1;
+    end else if (pop) begin
+      final_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close && fifo_write) begin
+      final_word <= wc_next;
+    end
+  end
+
+  assign drain_busy = (final_valid && final_word.buffer == drain_buffer)
+                    || (fifo_count != 2'd0 && fifo_mem[fifo_read_ptr].buffer == drain_buffer)
+                    || (fifo_count == 2'd2 && fifo_mem[!fifo_read_ptr].buffer == drain_buffer);
+
+  // ---------------------------------------------------------------------------
   // Flush queue, up to two pushes per cycle
   // ---------------------------------------------------------------------------
 
-  assign head = fifo_mem[fifo_read_ptr];
+  assign head_valid = final_valid || (fifo_count != 2'd0);
+  assign head       = final_valid ? final_word : fifo_mem[fifo_read_ptr];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,7 +8,7 @@ module alm_rr_row_start
 (
     input  logic                   clk,
     input  logic                   rst_n,
-    input  logic                   idle,
+    input  logic                   start,
     input  logic                   setup,
     input  logic                   skip,
     input  logic [            3:0] qm,
@@ -62,7 +62,7 @@ module alm_rr_row_start
   assign gen_sum = {1'b0, gen_q} + {1'b0, row_offset};
 
   always_ff @(posedge clk) begin
-    if (idle) begin
+    if (start) begin
       gen_q <= start_q;
     end else if (setup) begin
       gen_q <= (gen_sum >= {1'b0, ncb_free}) ? NCB_W'(gen_sum - {1'b0, ncb_free})

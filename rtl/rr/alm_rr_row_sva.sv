@@ -8,7 +8,9 @@ module alm_rr_row_sva (
     input logic [1:0] fifo_count,
     input logic       fifo_write,
     input logic       fifo_read,
-    input logic [1:0] pushes
+    input logic [1:0] pushes,
+    input logic       close,
+    input logic       final_valid
 );
 
   default clocking cb @(posedge clk);
@@ -22,6 +24,9 @@ module alm_rr_row_sva (
   a_queue_count : assert property (fifo_count <= 2'd2);
   a_queue_read  : assert property (fifo_read |-> fifo_count != 2'd0);
   a_queue_room  : assert property (fifo_write |-> 3'(fifo_count) + 3'(pushes) <= 3'd2);
+
+  // The previous CB's final word has left before the next one is taken
+  a_final_free  : assert property (close && fifo_write |-> !final_valid);
 
   // verilog_format: on
 

@@ -453,8 +453,12 @@
 `define ALM_PNR_CBB_RMW_COMBINER_PORTS(n) \
     input  logic                                               n``_ready, \
     input  cb_token_t                                          n``_token, \
+    input  logic                                               n``_next_ready, \
+    input  cb_token_t                                          n``_next_token, \
     output logic [LANE_GROUPS-1:0]                             n``_rd, \
     output logic [LANE_GROUPS-1:0]                             n``_wr, \
+    output logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
+    output logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_wr_buffer, \
     output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
     output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
     output logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
@@ -466,8 +470,12 @@
   alm_cbb_rmw_if n (); \
   `ALM_PNR_IN(n, ready) \
   `ALM_PNR_IN(n, token) \
+  `ALM_PNR_IN(n, next_ready) \
+  `ALM_PNR_IN(n, next_token) \
   `ALM_PNR_OUT(n, rd) \
   `ALM_PNR_OUT(n, wr) \
+  `ALM_PNR_OUT(n, rd_buffer) \
+  `ALM_PNR_OUT(n, wr_buffer) \
   `ALM_PNR_OUT(n, rd_addr) \
   `ALM_PNR_OUT(n, wr_addr) \
   `ALM_PNR_OUT(n, wdata) \
@@ -478,8 +486,12 @@
 `define ALM_PNR_CBB_RMW_POOL_PORTS(n) \
     output logic                                               n``_ready, \
     output cb_token_t                                          n``_token, \
+    output logic                                               n``_next_ready, \
+    output cb_token_t                                          n``_next_token, \
     input  logic [LANE_GROUPS-1:0]                             n``_rd, \
     input  logic [LANE_GROUPS-1:0]                             n``_wr, \
+    input  logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
+    input  logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_wr_buffer, \
     input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
     input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
     input  logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
@@ -491,8 +503,12 @@
   alm_cbb_rmw_if n (); \
   `ALM_PNR_OUT(n, ready) \
   `ALM_PNR_OUT(n, token) \
+  `ALM_PNR_OUT(n, next_ready) \
+  `ALM_PNR_OUT(n, next_token) \
   `ALM_PNR_IN(n, rd) \
   `ALM_PNR_IN(n, wr) \
+  `ALM_PNR_IN(n, rd_buffer) \
+  `ALM_PNR_IN(n, wr_buffer) \
   `ALM_PNR_IN(n, rd_addr) \
   `ALM_PNR_IN(n, wr_addr) \
   `ALM_PNR_IN(n, wdata) \

@@ -14,11 +14,14 @@ module alm_pnr_rr_bank
     output logic       [MAX_ROWS-1:0] grant,
     output logic                      rd,
     output logic                      wr,
+    output logic       [   BUF_W-1:0] rd_buffer,
+    output logic       [   BUF_W-1:0] wr_buffer,
     output logic       [  WORD_W-1:0] rd_addr,
     output logic       [  WORD_W-1:0] wr_addr,
     output bank_word_t                wdata,
     input  bank_word_t                rdata,
-    output logic                      idle
+    input  logic       [   BUF_W-1:0] drain_buffer,
+    output logic                      drain_busy
 );
 
   alm_rr_bank #(.BANK(0)) u_bank (.*);

@@ -8,7 +8,7 @@ module alm_pnr_rr_row_start
 (
     input  logic                   clk,
     input  logic                   rst_n,
-    input  logic                   idle,
+    input  logic                   start,
     input  logic                   setup,
     input  logic                   skip,
     input  logic [            3:0] qm,

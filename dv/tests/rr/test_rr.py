@@ -137,6 +137,7 @@ class Bench:
         self.wb_reports = []
         self.flag_reports = []
         self.stalls = []
+        self.first_waits = []
         self.errors = []
         self.longest_idle = 0
         self.slots = SlotTable(dut, write="param_we", index="param_slot", param="param_data")
@@ -396,8 +397,24 @@ class Bench:
                     job.flags |= int(dut.flag_flags.value)
 
     # Input
-    async def feed(self, jobs):
+    async def feed(self, jobs, packet=False):
+        """Send the jobs' beats CB by CB, or as one packet with no gap between CBs and jobs.
+
+        A packet loads every job's slot before its first beat, so nothing outside the unit
+        holds a beat back.
+        """
         dut = self.dut
+        if packet:
+            beats = []
+            for job in jobs:
+                while self.slots.busy(job.number):
+                    await FallingEdge(dut.clk)
+                self.jobs[job.tag] = job
+                await self.slots.load(job.number, job.word())
+                for cb in range(job.params.c):
+                    beats.extend(job.beats(cb))
+            await self.send(beats)
+            return
         for job in jobs:
             while self.slots.busy(job.number):
                 await FallingEdge(dut.clk)
@@ -425,11 +442,15 @@ class Bench:
                 getattr(dut, name).value = value
             dut.cb_valid.value = 1
             await ReadOnly()
+            waited = 0
             while not int(dut.cb_ready.value):
                 if index > 0:
                     stalled.append(index)
+                waited += 1
                 await FallingEdge(dut.clk)
                 await ReadOnly()
+            if index == 0:
+                self.first_waits.append(waited)
         await FallingEdge(dut.clk)
         dut.cb_valid.value = 0
         self.stalls.append((len(beats), stalled))
@@ -447,8 +468,8 @@ class Bench:
             self.longest_idle = max(self.longest_idle, idle)
             assert idle < IDLE_LIMIT, f"no handshake on any port for {IDLE_LIMIT} cycles"
 
-    async def run(self, jobs, limit=2_000_000):
-        feeder = cocotb.start_soon(self.feed(jobs))
+    async def run(self, jobs, limit=2_000_000, packet=False):
+        feeder = cocotb.start_soon(self.feed(jobs, packet))
         progress = cocotb.start_soon(self._progress())
         for _ in range(limit):
             await FallingEdge(self.dut.clk)
@@ -673,33 +694,66 @@ async def prefetch_and_write_back_errors(dut):
     assert after.as_new and after.lost
 
 
+def full_rate_descriptor(draw, e, tbs, number):
+    c = P.derive(descriptor(draw, tbs=tbs, zc=384, n_re=1, mod=4)).c
+    return descriptor(draw, tbs=tbs, bg2=0, zc=384, mod=4, two_layers=1, n_re=c * e // 16,
+                      ctx=20 + number, softbuf_addr=0x1000_0000 * (number + 1))
+
+
+def packet_stalls(jobs, beats, stalled):
+    """Stall cycles of a packet as (job, CB, beat in the CB) for the log."""
+    places = [(job.number, cb, index) for job in jobs for cb in range(job.params.c)
+              for index in range(len(job.beats(cb)))]
+    assert len(places) == beats
+    return [places[index] for index in stalled]
+
+
+async def full_rate_packets(bench, cases, pattern=None):
+    """Run each case as one packet and return (E and C per job, beats, start, stalls).
+
+    The start counts the cycles the first STARTUP_BEATS beats of the packet wait, for
+    the first buffer's fill and the row starts. Every other stall is listed.
+    """
+    results = []
+    number = 0
+    for case in cases:
+        jobs = []
+        for e, tbs in case:
+            job = bench.add(full_rate_descriptor(bench.draw, e, tbs, number))
+            job.pattern = pattern
+            assert job.params.e0 == job.params.e1 == e
+            jobs.append(job)
+            number += 1
+        bench.stalls.clear()
+        bench.first_waits.clear()
+        await bench.run(jobs, packet=True)
+        (beats, stalled), = bench.stalls
+        start = bench.first_waits[0] + sum(1 for index in stalled if index < STARTUP_BEATS)
+        late = [index for index in stalled if index >= STARTUP_BEATS]
+        results.append(([(j.params.e0, j.params.c) for j in jobs], beats, start,
+                         packet_stalls(jobs, beats, late)))
+    return results
+
+
 @cocotb.test()
 async def input_stalls_at_largest_lifting_size(dut):
-    """At Zc = 384 one beat per cycle is taken inside a CB for E = 9216 and 24576."""
+    """At Zc = 384 one beat per cycle is taken over a packet of CBs and of two jobs.
+
+    Only the first STARTUP_BEATS beats of a packet may wait. Every later cycle of the
+    packet, the CB boundaries and the boundary between the jobs included, must take a
+    beat.
+    """
     if P_BUILD < 384:
         raise AssertionError("this case needs a build with P = 384")
     bench = Bench(dut, 7, memory_stall=0.0, input_gap=0.0, decoder_stall=0.0, latency=20)
     await bench.start()
-    draw = bench.draw
-    results = []
-    # E, TBS (one CB, or two CBs for 16000)
-    for e, tbs in ((9216, 8240), (24576, 8240), (9216, 16000)):
-        desc = descriptor(draw, tbs=tbs, bg2=0, zc=384, mod=4, two_layers=1,
-                          n_re=P.derive(descriptor(draw, tbs=tbs, zc=384, n_re=1, mod=4)).c * e // 16,
-                          ctx=20 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
-        job = bench.add(desc)
-        assert job.params.e0 == job.params.e1 == e
-        bench.stalls.clear()
-        await bench.run([job])
-        for cb, (beats, stalled) in enumerate(bench.stalls):
-            startup = sum(1 for beat in stalled if beat < STARTUP_BEATS)
-            results.append((e, job.params.c, cb, beats, startup, len(stalled) - startup))
-
-    # A fixed bubble while the CB starts is reported; stalls past it would come from
-    # bank contention, which the flush paths must avoid.
-    dut._log.info("E, C, CB, beats, stall cycles in the first %d beats, stall cycles after: %s",
-                  STARTUP_BEATS, results)
-    assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
+    # (E, TBS) per job: one CB, two CBs at 16000, and two jobs back to back
+    cases = (((9216, 8240),), ((24576, 8240),), ((9216, 16000),),
+             ((9216, 16000), (9216, 16000)), ((24576, 8240), (9216, 16000)))
+    results = await full_rate_packets(bench, cases)
+    dut._log.info("(E, C) per job, beats, start cycles, later stalls as (job, CB, beat): %s",
+                  results)
+    assert all(not stalls for *_, stalls in results), f"input stalls in a packet: {results}"
 
 
 @cocotb.test()
@@ -747,31 +801,18 @@ async def one_symbol_per_beat(dut):
 
 @cocotb.test()
 async def alternating_symbols_at_full_rate(dut):
-    """At Zc = 384 beats of two and one symbols in turn are taken one per cycle inside a CB."""
+    """At Zc = 384 beats of two and one symbols in turn are taken one per cycle over a packet."""
     if P_BUILD < 384:
         raise AssertionError("this case needs a build with P = 384")
     bench = Bench(dut, 13, memory_stall=0.0, input_gap=0.0, decoder_stall=0.0, latency=20)
     await bench.start()
-    draw = bench.draw
-    results = []
-    # E = 9216 with Qm = 8 is 1152 symbols, 384 REs of three layers
-    for tbs in (8240, 16000):
-        c = P.derive(descriptor(draw, tbs=tbs, zc=384, n_re=1, mod=4)).c
-        desc = descriptor(draw, tbs=tbs, bg2=0, zc=384, mod=4, two_layers=1, n_re=c * 9216 // 16,
-                          ctx=30 + len(results), softbuf_addr=0x2000_0000 * (len(results) + 1))
-        job = bench.add(desc)
-        job.pattern = (2, 1)
-        assert job.params.e0 == job.params.e1 == 9216
-        bench.stalls.clear()
-        await bench.run([job])
-        for cb, (beats, stalled) in enumerate(bench.stalls):
-            startup = sum(1 for beat in stalled if beat < STARTUP_BEATS)
-            results.append((job.params.c, cb, beats, startup, len(stalled) - startup))
-
-    dut._log.info("C, CB, beats, stall cycles in the first %d beats, stall cycles after: %s",
-                  STARTUP_BEATS, results)
-    assert all(beats == 768 for _, _, beats, *_ in results), results
-    assert all(late == 0 for *_, late in results), f"input stalls inside a CB: {results}"
+    # E = 9216 with Qm = 8 is 1152 symbols, 384 REs of three layers in 768 beats
+    cases = (((9216, 8240),), ((9216, 16000),), ((9216, 16000), (9216, 8240)))
+    results = await full_rate_packets(bench, cases, pattern=(2, 1))
+    dut._log.info("(E, C) per job, beats, start cycles, later stalls as (job, CB, beat): %s",
+                  results)
+    assert all(beats == 768 * sum(c for _, c in jobs) for jobs, beats, *_ in results), results
+    assert all(not stalls for *_, stalls in results), f"input stalls in a packet: {results}"
 
 
 def four_block_descriptor(draw, ctx, **change):

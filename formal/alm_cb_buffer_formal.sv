@@ -35,6 +35,7 @@ module alm_cb_buffer_formal
     input logic      [     WORD_W-1:0]                            fill_wr_word,
     input logic      [    GROUP_W-1:0]                            fill_wr_group,
     input logic      [GROUP_LANES-1:0][LLR_W-1:0]                 fill_wr_llr,
+    input logic                                                   fill_pending,
     input logic                                                   fill_done,
     input cb_token_t                                              fill_token,
     input logic      [LANE_GROUPS-1:0]                            rmw_rd,
@@ -69,6 +70,7 @@ module alm_cb_buffer_formal
   assign fill.wr_word           = fill_wr_word;
   assign fill.wr_group          = fill_wr_group;
   assign fill.wr_llr            = fill_wr_llr;
+  assign fill.pending           = fill_pending;
   assign fill.done              = fill_done;
   assign fill.token             = fill_token;
   assign rmw.rd                 = rmw_rd;

@@ -130,8 +130,10 @@ module alm_cb_buffer
 
   // The combiner may start the next filled CB while the writes of the one at
   // the combine pointer still land.
-  assign rmw.next_ready = (next_phase == ST_COMBINE);
-  assign rmw.next_token = next_token;
+  assign rmw.next_ready   = (next_phase == ST_COMBINE);
+  assign rmw.next_token   = next_token;
+  assign rmw.fill_pending = fill.pending;
+  assign rmw.fill_token   = fill.token;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

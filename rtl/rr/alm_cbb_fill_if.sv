@@ -19,7 +19,9 @@ interface alm_cbb_fill_if
   logic      [    GROUP_W-1:0]            wr_group;
   logic      [GROUP_LANES-1:0][LLR_W-1:0] wr_llr;
 
-  // fill finished, the buffer moves to COMBINE with this token
+  // fill finished, the buffer moves to COMBINE with this token; while a
+  // fill is pending the token already holds its job and CB
+  logic                                   pending;
   logic                                   done;
   cb_token_t                              token;
 
@@ -31,6 +33,7 @@ interface alm_cbb_fill_if
       output wr_word,
       output wr_group,
       output wr_llr,
+      output pending,
       output done,
       output token
   );
@@ -42,6 +45,7 @@ interface alm_cbb_fill_if
       input wr_word,
       input wr_group,
       input wr_llr,
+      input pending,
       input done,
       input token
   );

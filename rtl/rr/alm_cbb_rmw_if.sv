@@ -17,6 +17,13 @@ interface alm_cbb_rmw_if
   cb_token_t                                               next_token;
   // verilator lint_on UNUSEDSIGNAL
 
+  // the fill after the last filled buffer has begun, for the combiner's
+  // set-up; its skip bit is not final before the buffer is filled
+  logic                                                    fill_pending;
+  // verilator lint_off UNUSEDSIGNAL
+  cb_token_t                                               fill_token;
+  // verilator lint_on UNUSEDSIGNAL
+
   // one access per bank and cycle to a buffer holding a filled CB; rdata
   // follows a read by two cycles and reads as zero where the word's valid
   // bit is clear
@@ -39,6 +46,8 @@ interface alm_cbb_rmw_if
       input token,
       input next_ready,
       input next_token,
+      input fill_pending,
+      input fill_token,
       output rd,
       output wr,
       output rd_buffer,
@@ -55,6 +64,8 @@ interface alm_cbb_rmw_if
       output token,
       output next_ready,
       output next_token,
+      output fill_pending,
+      output fill_token,
       input rd,
       input wr,
       input rd_buffer,

@@ -182,6 +182,7 @@ module alm_harq_prefetch
   assign fill.clear    = (fill_state == FILL_CLEAR)
                       || ((fill_state == FILL_RECLEAR) && fill_flag_ready);
   assign fill.done     = (fill_state == FILL_DONE);
+  assign fill.pending  = (fill_state != FILL_IDLE);
 
   always_comb begin
     fill.token         = '0;

@@ -32,7 +32,6 @@ module alm_rate_recover
   // configuration of the next CB
   logic                                   start;
   logic                                   setup;
-  logic                                   look_skip;
   walk_t                                  walk;
   logic   [            3:0]               qm;
   logic   [      NCB_W-1:0]               ncb_free;
@@ -80,13 +79,14 @@ module alm_rate_recover
       .head_param    (slot_rd.fields),
       .rmw_token     (rmw.token),
       .rmw_next_token(rmw.next_token),
+      .rmw_fill_token(rmw.fill_token),
       .rmw_ready     (rmw.ready),
       .rmw_next_ready(rmw.next_ready),
+      .rmw_fill_pending(rmw.fill_pending),
       .rmw_done      (rmw.done),
       .rmw_skip      (rmw.skip),
       .start         (start),
       .setup         (setup),
-      .look_skip     (look_skip),
       .qm            (qm),
       .ncb_free      (ncb_free),
       .fill_start    (fill_start),
@@ -125,7 +125,6 @@ module alm_rate_recover
       .rst_n     (rst_n),
       .start     (start),
       .setup     (setup),
-      .skip      (look_skip),
       .qm        (qm),
       .start_q   (slot_rd.fields.q0),
       .row_offset(row_offset),

@@ -19,14 +19,15 @@ module alm_rr_input
     input  rr_slot_t                                  head_param,
     input  cb_token_t                                 rmw_token,
     input  cb_token_t                                 rmw_next_token,
+    input  cb_token_t                                 rmw_fill_token,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                      rmw_ready,
     input  logic                                      rmw_next_ready,
+    input  logic                                      rmw_fill_pending,
     output logic                                      rmw_done,
     output logic                                      rmw_skip,
     output logic                                      start,
     output logic                                      setup,
-    output logic                                      look_skip,
     output logic      [            3:0]               qm,
     output logic      [      NCB_W-1:0]               ncb_free,
     output logic      [      NCB_W-1:0]               fill_start,
@@ -74,9 +75,16 @@ module alm_rr_input
   back_t                 back;
   logic      [      1:0] ahead;
   cb_token_t             target;
-  logic                  target_ready;
-  cb_token_t             look_token;
+  logic                  target_known;
+  cb_token_t             filled;
+  logic                  filled_ready;
+  logic                  look_done;
   logic                  streaming;
+
+  // Only the buffer index of the set-up CB is read, by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  cb_token_t             look_token;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The streaming CB's job and CB are read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -146,21 +154,26 @@ module alm_rr_input
   assign ahead = 2'(back != BACK_EMPTY) + 2'(streaming);
 
   always_comb begin
-    target       = rmw_token;
-    target_ready = 1'b0;
+    filled       = rmw_token;
+    filled_ready = 1'b0;
     if (ahead == 2'd0) begin
-      target_ready = rmw_ready;
+      filled_ready = rmw_ready;
     end else if (ahead == 2'd1) begin
-      target       = rmw_next_token;
-      target_ready = rmw_next_ready;
+      filled       = rmw_next_token;
+      filled_ready = rmw_next_ready;
     end
   end
 
+  // The set-up only reads the slot, so it starts as soon as the fill of the
+  // next CB has begun. This hides it behind the fill of a job's first CB.
+  assign target       = filled_ready ? filled : rmw_fill_token;
+  assign target_known = (ahead != 2'd2) && (filled_ready || rmw_fill_pending);
+
   assign head_slot = tag_slot(target.job);
-  assign start     = (look == LOOK_IDLE) && target_ready;
+  assign start     = (look == LOOK_IDLE) && target_known;
   assign setup     = (look == LOOK_SETUP);
-  assign look_skip = look_token.skip;
-  assign open      = (look == LOOK_READY) && (!streaming || close);
+  assign look_done = (look == LOOK_READY) || ((look == LOOK_SETUP) && setup_done);
+  assign open      = look_done && filled_ready && (!streaming || close);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -168,12 +181,14 @@ module alm_rr_input
     end else begin
       unique case (look)
         LOOK_IDLE: begin
-          if (target_ready) begin
+          if (target_known) begin
             look <= LOOK_SETUP;
           end
         end
         LOOK_SETUP: begin
-          if (look_token.skip || setup_done) begin
+          if (open) begin
+            look <= LOOK_IDLE;
+          end else if (setup_done) begin
             look <= LOOK_READY;
           end
         end
@@ -216,7 +231,8 @@ module alm_rr_input
   // Streaming CB
   // ---------------------------------------------------------------------------
 
-  // The rows open the next CB in the cycle of the current CB's last beat
+  // The rows open the next CB in the cycle of the current CB's last beat, or
+  // once its set-up and fill are done
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       streaming <= 1'b0;
@@ -227,10 +243,11 @@ module alm_rr_input
     end
   end
 
+  // The token is taken from the filled buffer, whose skip bit is final
   always_ff @(posedge clk) begin
     if (open) begin
-      stream_token <= look_token;
-      stream_skip  <= look_token.skip || slot_abort[tag_slot(look_token.job)];
+      stream_token <= filled;
+      stream_skip  <= filled.skip || slot_abort[tag_slot(filled.job)];
       stream_qm    <= qm;
       stream_walk  <= walk;
     end

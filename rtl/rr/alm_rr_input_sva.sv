@@ -15,6 +15,9 @@ module alm_rr_input_sva
     input logic             streaming,
     input logic             skip,
     input cb_token_t        stream_token,
+    input logic             open,
+    input cb_token_t        look_token,
+    input cb_token_t        filled,
     input logic             back_empty,
     input logic [BUF_W-1:0] drain_buffer,
     input logic             rmw_ready,
@@ -61,6 +64,11 @@ module alm_rr_input_sva
                                       rmw_ready && rmw_token == stream_token);
   a_stream_next    : assert property (streaming && !back_empty |->
                                       rmw_next_ready && rmw_next_token == stream_token);
+
+  // The set-up was made for the CB that is opened
+  a_open_token     : assert property (open |-> look_token.job == filled.job
+                                               && look_token.cb == filled.cb
+                                               && look_token.buffer == filled.buffer);
 
   // The closing CB is the oldest
   a_done_oldest    : assert property (rmw_done |-> rmw_ready

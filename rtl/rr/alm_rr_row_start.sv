@@ -10,7 +10,6 @@ module alm_rr_row_start
     input  logic                   rst_n,
     input  logic                   start,
     input  logic                   setup,
-    input  logic                   skip,
     input  logic [            3:0] qm,
     input  logic [      NCB_W-1:0] start_q,
     input  logic [      NCB_W-1:0] row_offset,
@@ -24,9 +23,11 @@ module alm_rr_row_start
     output pos_t                   load_pos
 );
 
-  localparam int QUOTIENT_W = 7;
-  localparam int SETUP_DEPTH = QUOTIENT_W + 1;
+  localparam int QUOTIENT_W = 8;
+  localparam int DIVIDE_STAGES = QUOTIENT_W / 2;
+  localparam int SETUP_DEPTH = DIVIDE_STAGES + 1;
   localparam int DIVIDEND_W = NCB_W + 1;
+  localparam int TRIAL_W = DIVIDEND_W + 2;
 
   logic [  ROW_INDEX_W:0] gen_count;
   logic [      NCB_W-1:0] gen_q;
@@ -37,12 +38,14 @@ module alm_rr_row_start
   logic [      NCB_W-1:0] stage_q       [SETUP_DEPTH];
   logic [ DIVIDEND_W-1:0] stage_rem     [SETUP_DEPTH];
   logic [ QUOTIENT_W-1:0] stage_quotient[SETUP_DEPTH];
+  logic [     ZC_W+1:0] zc_triple;
 
   assign done = (setup_count == 5'(SETUP_DEPTH) + 5'(qm));
 
   // Row i starts at (q0 + i * E/Qm) mod ncb_free. The rows are generated one
   // per cycle by repeated addition, mapped past the fillers, and split into
-  // word and lane by a restoring division with one quotient bit per stage.
+  // word and lane by a restoring division with two quotient bits per stage.
+  // Words stay below 66, so the top quotient bit is always clear.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gen_count   <= '0;
@@ -76,11 +79,16 @@ module alm_rr_row_start
         stage_valid[s] <= 1'b0;
       end
     end else begin
-      stage_valid[0] <= setup && !skip && (gen_count != (ROW_INDEX_W + 1)'(qm));
+      stage_valid[0] <= setup && (gen_count != (ROW_INDEX_W + 1)'(qm));
       for (int s = 1; s < SETUP_DEPTH; s++) begin
         stage_valid[s] <= stage_valid[s-1];
       end
     end
+  end
+
+  // Zc changes at the start of a set-up, a cycle before the first division
+  always_ff @(posedge clk) begin
+    zc_triple <= (ZC_W + 2)'(zc) + ((ZC_W + 2)'(zc) << 1);
   end
 
   always_ff @(posedge clk) begin
@@ -91,17 +99,24 @@ module alm_rr_row_start
                                               : DIVIDEND_W'(gen_q) + DIVIDEND_W'(filler);
     stage_quotient[0] <= '0;
 
-    // quotient bits, most significant first
+    // quotient bit pairs, most significant first
     for (int s = 1; s < SETUP_DEPTH; s++) begin
       stage_row[s]      <= stage_row[s-1];
       stage_q[s]        <= stage_q[s-1];
       stage_rem[s]      <= stage_rem[s-1];
       stage_quotient[s] <= stage_quotient[s-1];
-      if (s <= QUOTIENT_W) begin
-        if (stage_rem[s-1] >= (DIVIDEND_W'(zc) << (QUOTIENT_W - s))) begin
-          stage_rem[s]                    <= stage_rem[s-1] - (DIVIDEND_W'(zc) << (QUOTIENT_W - s));
-          stage_quotient[s][QUOTIENT_W-s] <= 1'b1;
-        end
+      if (TRIAL_W'(stage_rem[s-1]) >= (TRIAL_W'(zc_triple) << (2 * (DIVIDE_STAGES - s)))) begin
+        stage_rem[s] <= DIVIDEND_W'(TRIAL_W'(stage_rem[s-1])
+                                    - (TRIAL_W'(zc_triple) << (2 * (DIVIDE_STAGES - s))));
+        stage_quotient[s][2*(DIVIDE_STAGES-s)+:2] <= 2'd3;
+      end else if (TRIAL_W'(stage_rem[s-1]) >= (TRIAL_W'(zc) << (2 * (DIVIDE_STAGES - s) + 1))) begin
+        stage_rem[s] <= DIVIDEND_W'(TRIAL_W'(stage_rem[s-1])
+                                    - (TRIAL_W'(zc) << (2 * (DIVIDE_STAGES - s) + 1)));
+        stage_quotient[s][2*(DIVIDE_STAGES-s)+:2] <= 2'd2;
+      end else if (TRIAL_W'(stage_rem[s-1]) >= (TRIAL_W'(zc) << (2 * (DIVIDE_STAGES - s)))) begin
+        stage_rem[s] <= DIVIDEND_W'(TRIAL_W'(stage_rem[s-1])
+                                    - (TRIAL_W'(zc) << (2 * (DIVIDE_STAGES - s))));
+        stage_quotient[s][2*(DIVIDE_STAGES-s)+:2] <= 2'd1;
       end
     end
   end

@@ -9,7 +9,6 @@ module alm_rr_row_start_sva
     input logic              rst_n,
     input logic              setup,
     input logic              setup_first,
-    input logic              skip,
     input logic [ NCB_W-1:0] gen_q,
     input logic [ NCB_W-1:0] row_offset,
     input logic [ NCB_W-1:0] ncb_free,
@@ -31,10 +30,10 @@ module alm_rr_row_start_sva
   // verilog_format: off
 
   // Job setup has already wrapped q0, so the first row starts inside the buffer
-  a_q0_range   : assert property (setup_first && !skip |-> gen_q < ncb_free);
+  a_q0_range   : assert property (setup_first |-> gen_q < ncb_free);
 
   // Each later row starts E/Qm positions on, modulo the filler-free buffer
-  a_row_step   : assert property (setup && !setup_first && !skip |->
+  a_row_step   : assert property (setup && !setup_first |->
       32'(gen_q) == next_start($past(gen_q), $past(row_offset), ncb_free));
 
   // The division leaves a lane below Zc and a word inside the buffer

@@ -412,6 +412,7 @@
     output logic [WORD_W-1:0]                 n``_wr_word, \
     output logic [GROUP_W-1:0]                n``_wr_group, \
     output logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    output logic                              n``_pending, \
     output logic                              n``_done, \
     output cb_token_t                         n``_token
 
@@ -424,6 +425,7 @@
   `ALM_PNR_OUT(n, wr_word) \
   `ALM_PNR_OUT(n, wr_group) \
   `ALM_PNR_OUT(n, wr_llr) \
+  `ALM_PNR_OUT(n, pending) \
   `ALM_PNR_OUT(n, done) \
   `ALM_PNR_OUT(n, token)
 
@@ -435,6 +437,7 @@
     input  logic [WORD_W-1:0]                 n``_wr_word, \
     input  logic [GROUP_W-1:0]                n``_wr_group, \
     input  logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    input  logic                              n``_pending, \
     input  logic                              n``_done, \
     input  cb_token_t                         n``_token
 
@@ -447,6 +450,7 @@
   `ALM_PNR_IN(n, wr_word) \
   `ALM_PNR_IN(n, wr_group) \
   `ALM_PNR_IN(n, wr_llr) \
+  `ALM_PNR_IN(n, pending) \
   `ALM_PNR_IN(n, done) \
   `ALM_PNR_IN(n, token)
 
@@ -455,6 +459,8 @@
     input  cb_token_t                                          n``_token, \
     input  logic                                               n``_next_ready, \
     input  cb_token_t                                          n``_next_token, \
+    input  logic                                               n``_fill_pending, \
+    input  cb_token_t                                          n``_fill_token, \
     output logic [LANE_GROUPS-1:0]                             n``_rd, \
     output logic [LANE_GROUPS-1:0]                             n``_wr, \
     output logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
@@ -472,6 +478,8 @@
   `ALM_PNR_IN(n, token) \
   `ALM_PNR_IN(n, next_ready) \
   `ALM_PNR_IN(n, next_token) \
+  `ALM_PNR_IN(n, fill_pending) \
+  `ALM_PNR_IN(n, fill_token) \
   `ALM_PNR_OUT(n, rd) \
   `ALM_PNR_OUT(n, wr) \
   `ALM_PNR_OUT(n, rd_buffer) \
@@ -488,6 +496,8 @@
     output cb_token_t                                          n``_token, \
     output logic                                               n``_next_ready, \
     output cb_token_t                                          n``_next_token, \
+    output logic                                               n``_fill_pending, \
+    output cb_token_t                                          n``_fill_token, \
     input  logic [LANE_GROUPS-1:0]                             n``_rd, \
     input  logic [LANE_GROUPS-1:0]                             n``_wr, \
     input  logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
@@ -505,6 +515,8 @@
   `ALM_PNR_OUT(n, token) \
   `ALM_PNR_OUT(n, next_ready) \
   `ALM_PNR_OUT(n, next_token) \
+  `ALM_PNR_OUT(n, fill_pending) \
+  `ALM_PNR_OUT(n, fill_token) \
   `ALM_PNR_IN(n, rd) \
   `ALM_PNR_IN(n, wr) \
   `ALM_PNR_IN(n, rd_buffer) \

@@ -10,7 +10,6 @@ module alm_pnr_rr_row_start
     input  logic                   rst_n,
     input  logic                   start,
     input  logic                   setup,
-    input  logic                   skip,
     input  logic [            3:0] qm,
     input  logic [      NCB_W-1:0] start_q,
     input  logic [      NCB_W-1:0] row_offset,

@@ -244,7 +244,7 @@ layer_demap_rd   ``layer_demap_slot_t``    layer demapper               job awai
 soft_demap_rd    ``soft_demap_slot_t``     soft demapper                input beat                 combinational
 descrambler_rd   ``descrambler_slot_t``    descrambler                  job being issued           combinational
 cb_split_rd      ``cb_split_slot_t``       CB splitter                  input beat                 combinational
-rr_rd            ``rr_slot_t``             rate recovery                CB at the head             combinational
+rr_rd            ``rr_slot_t``             rate recovery                next CB to set up          combinational
 prefetch_rd      ``prefetch_slot_t``       HARQ prefetch                next job to be filled      registered
 writeback_rd     ``writeback_slot_t``      HARQ write-back              CB being written back      combinational
 ldpc_rd          ``ldpc_slot_t``           LDPC sequencer               decoder token              combinational
@@ -627,19 +627,46 @@ flush order. Each beat holds one or two symbols, and its own count sets how
 far the rows step. The beats of one CB may therefore mix the two counts, as
 they do with three layers, and the rate recovery never reads the layer count.
 
+The next CB is set up while the current one streams. It is the CB of the
+filled buffer after the current one, whose token the buffer pool shows
+beside the token at the combine pointer, or else the CB whose fill has
+begun, whose token the HARQ prefetch shows from its first step on. Its job
+selects the slot, and its CB index the E0 or E1 row offset. The set-up only
+reads the slot, so it runs while the buffer is still being filled. The row
+starts take 5 + Qm cycles and are written into a second start register of
+each row. In the cycle of the current CB's last beat the rows take these
+starts, and the word each row was combining moves to the row's final-word
+register, which its bank serves ahead of the row's queue. Every flush
+carries the index of its CB buffer, so the closed CB's final words and
+queued flushes land in its own buffer while the next CB's flushes go to the
+next buffer, and a bank forwards a sum only between flushes of the same
+buffer. Once no flush of the closed CB is left in a row or a bank, its
+buffer is handed on to DRAIN. The next CB is opened only once its buffer is
+filled, and its skip bit is taken from the filled buffer's token.
+
+The first beat of a CB is therefore taken in the cycle after the last beat
+of the previous CB, within a job and from one job to the next, whenever the
+next buffer is filled by then. The set-up of the CB after the next one
+starts only once the closed CB has been handed on, and a last beat waits
+until the CB before it has been handed on, so a CB shorter than that drain
+and a set-up together stalls the input at its end. The input also waits
+for a buffer whose fill is not done, as for a retransmission whose prefetch
+is still reading.
+
 ``alm_rate_recover`` holds no logic of its own. It instantiates and wires
 its parts, which are listed in the next table.
 
 ====================  ==========  ==================================================
 Module                Instances   Contents
 ====================  ==========  ==================================================
-alm_rr_input          1           two-beat input queue, CB sequencing, per-CB
-                                  configuration read from the job slot, LLR
-                                  selection of the rows and pop of the row queues
+alm_rr_input          1           two-beat input queue, set-up of the next CB from
+                                  the job slot, the streaming and the closing CB,
+                                  LLR selection of the rows and pop of the row queues
 alm_rr_row_start      1           row start positions, filler mapping and the
-                                  one-bit-per-stage division into word and lane
-alm_rr_row            8           address walk, write-combining register and a
-                                  two-entry flush queue of one interleaver row
+                                  two-bit-per-stage division into word and lane
+alm_rr_row            8           address walk, next CB's start, write-combining
+                                  register, final-word register and a two-entry
+                                  flush queue of one interleaver row
 alm_rr_bank           P/32        lowest-row-first arbitration of the row queues and
                                   the read-modify-write pipeline with forwarding
 ====================  ==========  ==================================================

@@ -352,6 +352,9 @@ Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
+Rate-recovery input at Zc = 384 with no stall      rr
+over packets of several CBs and of two jobs
+back to back, after the packet's first four beats
 One of four layers at zero SINR (scale 0)          fe, top_four_layer
 Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
@@ -652,8 +655,8 @@ in the next table.
 =========  ========  ========  =========  =========
 Code rate  E per CB  Cycles    Rate       Target
 =========  ========  ========  =========  =========
-0.90       9,392     34,200    2.52 Gb/s  2.0 Gb/s
-1/3        25,344    120,253   0.72 Gb/s  0.4 Gb/s
+0.90       9,392     34,182    2.52 Gb/s  2.0 Gb/s
+1/3        25,344    120,235   0.72 Gb/s  0.4 Gb/s
 =========  ========  ========  =========  =========
 
 The run takes about 20 minutes of simulation, which is why it is kept out of

@@ -676,8 +676,8 @@ given in the next table.
 ==============  ============  ===============  ============
 Input pace      Input cycles  Latency          Target
 ==============  ============  ===============  ============
-carrier pace    44,347        4,290 cycles     8,000 cycles
-full rate       12,751        5,787 cycles     reported only
+carrier pace    44,349        4,290 cycles     8,000 cycles
+full rate       12,671        5,853 cycles     reported only
 ==============  ============  ===============  ============
 
 At full rate a CB's input takes about 3,170 cycles in 16-QAM, less than the

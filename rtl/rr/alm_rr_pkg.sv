@@ -91,10 +91,10 @@ package alm_rr_pkg;
                                     logic [LLR_W-1:0] llr);
     flush_t entry;
     entry.buffer = '0;
-    entry.word  = word;
-    entry.group = group_of(lane);
-    entry.mask  = '0;
-    entry.llr   = '0;
+    entry.word   = word;
+    entry.group  = group_of(lane);
+    entry.mask   = '0;
+    entry.llr    = '0;
     return merge(entry, LANE_BITS'(lane), llr);
   endfunction
 

@@ -18,6 +18,8 @@ module alm_cb_buffer_sva
     input logic                             rmw_ready,
     input logic      [LANE_GROUPS-1:0]      rmw_rd,
     input logic      [LANE_GROUPS-1:0]      rmw_wr,
+    input logic      [LANE_GROUPS-1:0][BUF_W-1:0] rmw_rd_buffer,
+    input logic      [LANE_GROUPS-1:0][BUF_W-1:0] rmw_wr_buffer,
     input logic                             rmw_done,
     input logic                             enter,
     input cb_token_t                        enter_token,
@@ -105,6 +107,12 @@ module alm_cb_buffer_sva
   a_wb_done_owner  : assert property (wb_done |-> phase_bits[wb_buffer] == PhaseDrain);
   a_fill_phase     : assert property (fill_free |-> phase_bits[fill_ptr] == PhaseFill);
   a_combine_phase  : assert property (rmw_ready |-> phase_bits[combine_ptr] == PhaseCombine);
+
+  // The combiner reaches only buffers holding a filled CB
+  for (genvar g = 0; g < LANE_GROUPS; g++) begin : g_rmw_bank
+    a_rmw_rd_phase : assert property (rmw_rd[g] |-> phase_bits[rmw_rd_buffer[g]] == PhaseCombine);
+    a_rmw_wr_phase : assert property (rmw_wr[g] |-> phase_bits[rmw_wr_buffer[g]] == PhaseCombine);
+  end
 
   // Decoder priority and fixed read latency
   a_dec_priority   : assert property ($past(dec_req) && wb_rd_valid

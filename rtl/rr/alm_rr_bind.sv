@@ -16,6 +16,8 @@ bind alm_cb_buffer alm_cb_buffer_sva u_alm_cb_buffer_sva (
     .rmw_ready     (rmw.ready),
     .rmw_rd        (rmw.rd),
     .rmw_wr        (rmw.wr),
+    .rmw_rd_buffer (rmw.rd_buffer),
+    .rmw_wr_buffer (rmw.wr_buffer),
     .rmw_done      (rmw.done),
     .enter         (drain.enter),
     .enter_token   (drain.token),

@@ -706,11 +706,11 @@ Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
 Latency, four layers, 64-QAM       4,298 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,201 cycles, with 30 of its 32 CBs passing
-their CRC in the model, and the three-layer run took 34,395 cycles, with 28
-of 32 passing. Both are within 1 % of the two-layer run's 34,200 cycles, so
+The four-layer rate run took 34,183 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,377 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,182 cycles, so
 the decoder, not the input, sets the rate on every layer count. In the
-latency run the input took 14,856 cycles and all four CBs pass. The latency
+latency run the input took 14,782 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,290 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
 input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per

@@ -407,6 +407,9 @@ Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
+Rate-recovery input at Zc = 384 with no stall      rr
+over packets of several CBs and of two jobs
+back to back, after the packet's first four beats
 One of four layers at zero SINR (scale 0)          fe, top_four_layer
 Packets of 2 N_RE - 1 and 2 N_RE + 1 beats         fe, top_four_layer
 Retransmission changing the layer count            job_ctrl, top_four_layer,
@@ -742,8 +745,8 @@ in the next table.
 =========  ========  ========  =========  =========
 Code rate  E per CB  Cycles    Rate       Target
 =========  ========  ========  =========  =========
-0.90       9,392     34,200    2.52 Gb/s  2.0 Gb/s
-1/3        25,344    120,253   0.72 Gb/s  0.4 Gb/s
+0.90       9,392     34,182    2.52 Gb/s  2.0 Gb/s
+1/3        25,344    120,235   0.72 Gb/s  0.4 Gb/s
 =========  ========  ========  =========  =========
 
 The run takes about 20 minutes of simulation, which is why it is kept out of
@@ -763,8 +766,8 @@ given in the next table.
 ==============  ============  ===============  ============
 Input pace      Input cycles  Latency          Target
 ==============  ============  ===============  ============
-carrier pace    44,347        4,290 cycles     8,000 cycles
-full rate       12,751        5,787 cycles     reported only
+carrier pace    44,349        4,290 cycles     8,000 cycles
+full rate       12,671        5,853 cycles     reported only
 ==============  ============  ===============  ============
 
 At full rate a CB's input takes about 3,170 cycles in 16-QAM, less than the
@@ -793,11 +796,11 @@ Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
 Latency, four layers, 64-QAM       4,298 cycles  reported only
 =================================  ============  =============
 
-The four-layer rate run took 34,201 cycles, with 30 of its 32 CBs passing
-their CRC in the model, and the three-layer run took 34,395 cycles, with 28
-of 32 passing. Both are within 1 % of the two-layer run's 34,200 cycles, so
+The four-layer rate run took 34,183 cycles, with 30 of its 32 CBs passing
+their CRC in the model, and the three-layer run took 34,377 cycles, with 28
+of 32 passing. Both are within 1 % of the two-layer run's 34,182 cycles, so
 the decoder, not the input, sets the rate on every layer count. In the
-latency run the input took 14,856 cycles and all four CBs pass. The latency
+latency run the input took 14,782 cycles and all four CBs pass. The latency
 is close to the two-layer case's 4,290 cycles and well below the 8,700
 cycles estimated in Architecture, section 14, so the decoder kept pace with
 input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per

@@ -412,6 +412,7 @@
     output logic [WORD_W-1:0]                 n``_wr_word, \
     output logic [GROUP_W-1:0]                n``_wr_group, \
     output logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    output logic                              n``_pending, \
     output logic                              n``_done, \
     output cb_token_t                         n``_token
 
@@ -424,6 +425,7 @@
   `ALM_PNR_OUT(n, wr_word) \
   `ALM_PNR_OUT(n, wr_group) \
   `ALM_PNR_OUT(n, wr_llr) \
+  `ALM_PNR_OUT(n, pending) \
   `ALM_PNR_OUT(n, done) \
   `ALM_PNR_OUT(n, token)
 
@@ -435,6 +437,7 @@
     input  logic [WORD_W-1:0]                 n``_wr_word, \
     input  logic [GROUP_W-1:0]                n``_wr_group, \
     input  logic [GROUP_LANES-1:0][LLR_W-1:0] n``_wr_llr, \
+    input  logic                              n``_pending, \
     input  logic                              n``_done, \
     input  cb_token_t                         n``_token
 
@@ -447,14 +450,21 @@
   `ALM_PNR_IN(n, wr_word) \
   `ALM_PNR_IN(n, wr_group) \
   `ALM_PNR_IN(n, wr_llr) \
+  `ALM_PNR_IN(n, pending) \
   `ALM_PNR_IN(n, done) \
   `ALM_PNR_IN(n, token)
 
 `define ALM_PNR_CBB_RMW_COMBINER_PORTS(n) \
     input  logic                                               n``_ready, \
     input  cb_token_t                                          n``_token, \
+    input  logic                                               n``_next_ready, \
+    input  cb_token_t                                          n``_next_token, \
+    input  logic                                               n``_fill_pending, \
+    input  cb_token_t                                          n``_fill_token, \
     output logic [LANE_GROUPS-1:0]                             n``_rd, \
     output logic [LANE_GROUPS-1:0]                             n``_wr, \
+    output logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
+    output logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_wr_buffer, \
     output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
     output logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
     output logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
@@ -466,8 +476,14 @@
   alm_cbb_rmw_if n (); \
   `ALM_PNR_IN(n, ready) \
   `ALM_PNR_IN(n, token) \
+  `ALM_PNR_IN(n, next_ready) \
+  `ALM_PNR_IN(n, next_token) \
+  `ALM_PNR_IN(n, fill_pending) \
+  `ALM_PNR_IN(n, fill_token) \
   `ALM_PNR_OUT(n, rd) \
   `ALM_PNR_OUT(n, wr) \
+  `ALM_PNR_OUT(n, rd_buffer) \
+  `ALM_PNR_OUT(n, wr_buffer) \
   `ALM_PNR_OUT(n, rd_addr) \
   `ALM_PNR_OUT(n, wr_addr) \
   `ALM_PNR_OUT(n, wdata) \
@@ -478,8 +494,14 @@
 `define ALM_PNR_CBB_RMW_POOL_PORTS(n) \
     output logic                                               n``_ready, \
     output cb_token_t                                          n``_token, \
+    output logic                                               n``_next_ready, \
+    output cb_token_t                                          n``_next_token, \
+    output logic                                               n``_fill_pending, \
+    output cb_token_t                                          n``_fill_token, \
     input  logic [LANE_GROUPS-1:0]                             n``_rd, \
     input  logic [LANE_GROUPS-1:0]                             n``_wr, \
+    input  logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_rd_buffer, \
+    input  logic [LANE_GROUPS-1:0][BUF_W-1:0]                  n``_wr_buffer, \
     input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_rd_addr, \
     input  logic [LANE_GROUPS-1:0][WORD_W-1:0]                 n``_wr_addr, \
     input  logic [LANE_GROUPS-1:0][GROUP_LANES-1:0][ACC_W-1:0] n``_wdata, \
@@ -491,8 +513,14 @@
   alm_cbb_rmw_if n (); \
   `ALM_PNR_OUT(n, ready) \
   `ALM_PNR_OUT(n, token) \
+  `ALM_PNR_OUT(n, next_ready) \
+  `ALM_PNR_OUT(n, next_token) \
+  `ALM_PNR_OUT(n, fill_pending) \
+  `ALM_PNR_OUT(n, fill_token) \
   `ALM_PNR_IN(n, rd) \
   `ALM_PNR_IN(n, wr) \
+  `ALM_PNR_IN(n, rd_buffer) \
+  `ALM_PNR_IN(n, wr_buffer) \
   `ALM_PNR_IN(n, rd_addr) \
   `ALM_PNR_IN(n, wr_addr) \
   `ALM_PNR_IN(n, wdata) \

@@ -871,7 +871,9 @@ the UCI writer and one from the UCI store, which holds no datapath line. Four
 of the eight are control logic. The lines of two of them (m34 and m35) went
 with the demultiplexer's two-cycle path for punctured CSI part 2 beats, and
 two more (m40 and m41) were drawn from the demultiplexer in their place, one
-control and one datapath. The 38 faults are kept in
+control and one datapath. The line of m30 went with the rate recovery's
+one-bit-per-stage row-start divider, and m42 was drawn from the same file in
+its place. The 38 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
@@ -918,9 +920,14 @@ m23    crc_ok_q set by reset        waived: never read before a CRC result
                                     under the readout protocol
 m24    wider cast of the packer's   proved equivalent by eqy on the packer
        fill count                   with flat ports (sat, depth 5)
-m30    divider compare shifted the  killed by rr: a row starts at a lane at
-       wrong way                    or above Zc, which the row-start checker
-                                    refuses
+m30    divider compare shifted the  removed from the table: the row starts
+       wrong way                    now divide two quotient bits per stage,
+                                    and m42 was drawn from the same file in
+                                    its place
+m42    row set-up counter counting  killed by rr
+       down                         (input_stalls_at_largest_lifting_size,
+                                    once the bench bounded the wait of a
+                                    packet's first beats)
 m34    punctured CSI2 beat's        removed from the table: the second-cycle
        second-cycle flag toggled    flag is gone, because a punctured CSI2
        on any open cycle            beat now passes in one cycle
@@ -952,9 +959,9 @@ properties, and the first of them is checked by simulation, not proved.
 The rate-recovery testbench fails a case when no handshake is seen on any of
 the unit's ports for 20,000 cycles while a batch of jobs runs. The longest
 quiet stretch in the passing cases is about 200 cycles, one memory round
-trip. Before this check, m30 left the unit idle and the test ran into the
-wall-clock limit before its 3,000,000-cycle watchdog. The row-start checker
-now stops m30 earlier, by its lane-range assertion.
+trip. Before this check, m30 (since removed with its line) left the unit
+idle and the test ran into the wall-clock limit before its 3,000,000-cycle
+watchdog.
 
 7. Formal proofs
 ================

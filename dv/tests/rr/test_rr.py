@@ -32,6 +32,13 @@ PROGRESS_HANDSHAKES = (("cb_valid", "cb_ready"), ("dec_token_valid", "dec_token_
                        ("m_axi_wvalid", "m_axi_wready"), ("m_axi_bvalid", "m_axi_bready"))
 
 
+def startup_limit(qm):
+    """Cycles a packet's first beats may wait: the first CB's row set-up of 5 + Qm
+    cycles (architecture, rate recovery), one cycle to see its fill begin, one to
+    open the CB and one through the input queue."""
+    return 5 + qm + 3
+
+
 def build_p():
     for define in os.environ.get("ALM_DEFINES", "").split():
         name, _, value = define.partition("=")
@@ -754,6 +761,9 @@ async def input_stalls_at_largest_lifting_size(dut):
     dut._log.info("(E, C) per job, beats, start cycles, later stalls as (job, CB, beat): %s",
                   results)
     assert all(not stalls for *_, stalls in results), f"input stalls in a packet: {results}"
+    limit = startup_limit(8)
+    assert all(start <= limit for _, _, start, _ in results), \
+        f"a packet's first beats waited more than {limit} cycles: {results}"
 
 
 @cocotb.test()

@@ -77,6 +77,10 @@ CASES = [
     ("back to back: two UCI jobs",
      [Spec(section(0, {3}, 168, RESERVED, (1, 0, 0), rvd=60, ack=20, csi2=300), TBS[1], 3, 1),
       Spec(section(1, {0, 7}, 96, FULL, (0, 0, 1), ack=80, csi1=60, csi2=120), TBS[2], 4, 3)]),
+    ("review finding 28's job set up ahead: FH, 30 PRBs, every step dividing on symbols 1 "
+     "and 8 after empty DMRS, three CBs",
+     [Spec(section(1, {0, 7}, 360, RESERVED, (2, 0, 0), rvd=240, ack=80, csi1=160, csi2=200),
+           TBS[3], 4, 2)]),
 ]
 
 

@@ -297,7 +297,8 @@ top_uci_stall_sweep         top level at P = 384 (perf suite): input stall cycle
                             to 256-QAM, HARQ-ACK of at most two bits puncturing
                             UL-SCH and CSI2 and of more than two bits, CB starts
                             inside UCI symbols, one to four CBs, jobs back to back
-                            with and without UCI, and each TB again without UCI
+                            with and without UCI, each TB again without UCI, and
+                            the job of top_uci_input_stall set up ahead
 top_uci_stall_small         top level at P = 288: input stall cycles of one UCI job
                             of two CBs at Zc = 208 with punctured CSI2 REs, whose
                             CB 1 starts in the symbol after an empty DMRS symbol,

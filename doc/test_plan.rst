@@ -1122,45 +1122,40 @@ runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. Lint, elaboration, the model's checks and the proofs run one after
 another beside the test step, and the other steps run in turn. The figures
 below come from one whole run of ``.ci/run`` from a clean clone with an
-empty home folder on the eight-core machine. Other work (a gate-level run
-and single proofs, layouts and tests of the same RTL) shared the machine
-for part of the run, so the CPU times are somewhat inflated. A step's time
-on two cores is estimated as its CPU time over two, and the total adds the
-steps' CPU times.
+empty home folder on the eight-core machine. A perf run of two jobs
+(``top_uci_throughput``) shared the machine for the first part of the run.
+A step's time on two cores is estimated as its CPU time over two, and the
+total adds the steps' CPU times.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       39        81       0.3 min
-test       5,921     1,012    49 min
-elab       3         5        0.0 min
-model      69        117      0.6 min
-coverage   4,927     650      41 min
-formal     505       836      4 min
-mutants    1,840     299      15 min
-total      13,314    1,971    111 min
+lint       21        26       0.2 min
+test       3,428     534      29 min
+elab       2         3        0.0 min
+model      35        57       0.3 min
+coverage   1,861     301      16 min
+formal     332       446      3 min
+mutants    594       131      5 min
+total      6,278     971      52 min
 =========  ========  =======  ========
 
-The whole run took 33 minutes on eight cores, inside the 45-minute aim of
-this release. The estimate for two cores, about 111 minutes, is inside the
-120-minute limit with little margin and above the 70-minute aim. The formal
-step of this run failed on ``alm_uci_out``, because the clone was taken
-before the proof harness gained the helper assertion that ties the UCI
-writer's stored class decode to the beat's class, which the change of the
-writer's class decode needs for induction. The proof passes alone on the
-current RTL and harness, and every other step passed. The test and coverage
-steps grew by about 1,650 and 1,600 s of CPU with the UCI folders
-(``uci_map``, ``uci_out``, ``uci_demux``, ``top_uci_noiseless``,
-``top_uci_params``, ``top_uci_traffic``, ``top_uci_recovery``,
-``top_uci_harq`` and ``top_uci_random``) and ``top_axi_resp``. The mutant
-step fell from 3,062 to 1,840 s of CPU with the runner changes of section
-8.5, although it gained eight rows. The folders at P = 288 and P = 320 run
-in the test step only (section 4), and the three-CB recovery runs, the
-random runs at P = 96, the full-size decoder unit run, the two UCI
-measurements (``top_uci_throughput`` and ``top_uci_input_stall``) and the
-UCI soak (``top_uci_soak``) are in the perf suite. ``top_uci_stall_sweep``
-was added to the perf suite and ``top_uci_stall_small`` to the regular suite
-after this run.
+The whole run took 16 minutes on eight cores, and every step passed. The
+estimate for two cores, about 52 minutes, is inside the 70-minute aim. The
+run before, on the RTL without the overlapped CB boundaries, took
+13,314 s of CPU (about 111 minutes on two cores). The test step fell from
+5,921 to 3,428 s of CPU, although it gained ``top_uci_corners``,
+``top_uci_waits`` and ``top_uci_stall_small``, with the kept scrambling
+sequences and the clock toggled outside Python (section 8.6). The coverage
+step fell from 4,927 to 1,861 s with the narrower public signals of the
+top's builds and the coverage seed list (section 4), and the mutant step
+from 1,840 to 594 s, because it takes its unmutated runs from the test step
+and runs a fault's last killing case alone first (section 8.5). The folders
+at P = 288 and P = 320 run in the test step only (section 4), and the
+three-CB recovery runs, the random runs at P = 96, the full-size decoder
+unit run, the UCI measurements (``top_uci_throughput``,
+``top_uci_input_stall`` and ``top_uci_stall_sweep``) and the UCI soak
+(``top_uci_soak``) are in the perf suite.
 
 8.2 Hangs
 ---------

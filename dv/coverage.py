@@ -71,29 +71,31 @@ class ListError(Exception):
     pass
 
 
-def read_skips(path):
-    skips = {}
+def list_rows(path, count, missing):
+    """(line number, fields) of every row, split into at most count fields.
+
+    Comments and blank lines are passed over, and a row of fewer fields fails
+    with missing.
+    """
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.split("#", 1)[0].strip()
         if not text:
             continue
-        fields = text.split(None, 1)
-        if len(fields) < 2:
-            raise ListError(f"{path.name}:{number}: a skipped test needs a reason")
-        skips[fields[0]] = fields[1]
-    return skips
+        fields = text.split(None, count - 1)
+        if len(fields) < count:
+            raise ListError(f"{path.name}:{number}: {missing}")
+        yield number, fields
+
+
+def read_skips(path):
+    return {name: reason
+            for _, (name, reason) in list_rows(path, 2, "a skipped test needs a reason")}
 
 
 def read_seed_choice(path):
     """folder -> (seeds, reason) for the folders that run only some seeds."""
     chosen = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
-            continue
-        fields = text.split(None, 2)
-        if len(fields) < 3:
-            raise ListError(f"{path.name}:{number}: a folder needs its seeds and a reason")
+    for number, fields in list_rows(path, 3, "a folder needs its seeds and a reason"):
         try:
             seeds = {int(seed) for seed in fields[1].split(",") if seed}
         except ValueError:
@@ -107,13 +109,7 @@ def read_seed_choice(path):
 def read_waivers(path):
     """Rows of (file, first, last, pattern, reason); a pattern is matched on the source line."""
     waivers = []
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        text = line.split("#", 1)[0].strip()
-        if not text:
-            continue
-        fields = text.split(None, 2)
-        if len(fields) < 3:
-            raise ListError(f"{path.name}:{number}: an exclusion needs a file, lines and a reason")
+    for number, fields in list_rows(path, 3, "an exclusion needs a file, lines and a reason"):
         name, where, reason = fields
         if not (ROOT / name).is_file():
             raise ListError(f"{path.name}:{number}: no file {name}")

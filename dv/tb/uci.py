@@ -1151,8 +1151,14 @@ def late_bursts(capture, job, after, bound):
 # =============================================================================
 
 
-async def run(block, jobs, ahead=8):
-    """Post jobs at most ahead in front of the last retired one and wait for them all."""
+async def run(block, jobs, ahead=8, place_job=None):
+    """Post jobs at most ahead in front of the last retired one and wait for them all.
+
+    place_job(block, job) places each job; by default place() with the job's own skew.
+    """
+    if place_job is None:
+        def place_job(block, job):
+            place(block, job, skew=job.extra.get("skew", 0))
     ahead = min(ahead, block.ring_size - 1)
     base = block.retired
     posted = 0
@@ -1162,7 +1168,7 @@ async def run(block, jobs, ahead=8):
             count = min(len(jobs) - posted, ahead - waiting)
             batch = jobs[posted:posted + count]
             for job in batch:
-                place(block, job, skew=job.extra.get("skew", 0))
+                place_job(block, job)
             await block.post()
             for job in batch:
                 await block.send(job)

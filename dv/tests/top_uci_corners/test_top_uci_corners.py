@@ -343,24 +343,8 @@ def place(block, job, placer=None):
 
 
 async def run(block, jobs, ahead=8):
-    """Post jobs at most ahead in front of the last retired one and wait for them all."""
-    ahead = min(ahead, block.ring_size - 1)
-    base = block.retired
-    posted = 0
-    while block.retired < base + len(jobs):
-        waiting = posted - (block.retired - base)
-        if posted < len(jobs) and waiting < ahead:
-            batch = jobs[posted:posted + min(len(jobs) - posted, ahead - waiting)]
-            for job in batch:
-                place(block, job)
-            await block.post()
-            for job in batch:
-                await block.send(job)
-            posted += len(batch)
-        else:
-            await block.completions()
-    for job in jobs:
-        job.extra["retired"] = True
+    """uci.run with each job placed where its corner wants it."""
+    await uci.run(block, jobs, ahead, place_job=place)
 
 
 def harq_pair(ctx, seed):

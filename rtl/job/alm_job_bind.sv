@@ -124,5 +124,17 @@ bind alm_job_setup alm_job_setup_sva u_alm_job_setup_sva (
     .slot_write(slot_write),
     .slot_param(slot_param),
     .uci_param (uci_param),
-    .e1_wide   (e1[LlrsW-1])
+    .e1_wide   (e1[LLRS_W-1])
+);
+
+bind alm_uci_setup alm_uci_setup_sva u_alm_uci_setup_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .step_idle  (step_idle),
+    .step_decode(step_decode),
+    .step_counts(step_counts),
+    .step_scan  (step_scan),
+    .step_need  (step_need),
+    .step_check (step_check),
+    .uci_param  (uci_param)
 );

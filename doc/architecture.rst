@@ -43,10 +43,10 @@ The units and their modules are listed in the next table.
 Unit                        Modules                            Job
 ==========================  =================================  ===================================
 Job control                 alm_job_ctrl, alm_regs,            registers, ring fetch, parameter
-                            alm_desc_fetch, alm_job_setup,     derivation, HARQ contexts,
-                            alm_harq_table, alm_job_slots,     abort, interrupt, slot table,
-                            alm_uci_store                      read ports, retirement, UCI
-                                                               store
+                            alm_desc_fetch, alm_job_setup,     derivation, UCI section setup,
+                            alm_uci_setup, alm_harq_table,     HARQ contexts, abort,
+                            alm_job_slots, alm_uci_store       interrupt, slot table, read
+                                                               ports, retirement, UCI store
 AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for five requesters
                             alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
@@ -297,14 +297,17 @@ at RING_BASE + 128 * index and hands its 32 words to job setup. The copy of
 ``LLR_CLIP`` and ``MS_OFFSET`` depends only on the last beat, so its edge is
 unchanged.
 
-Job setup captures words 16 to 27 with the rest of the descriptor when
-``UCI_EN`` is set, and holds the section as zero otherwise. At capture it
-clears the fields that ``ACK_MODE`` leaves unused (Q_ACK, Q_RVD and ACK_KIND
-with mode 0, Q_RVD with mode 2), and stores the symbol entries from N_SYMB on
-as zero. The field checks of N_SYMB, ``ACK_MODE``, the three kinds and the
-UCI_ADDR alignment are made in the decode state. Four states then derive the
-section before the CB sizes, because N_RE_SCH takes the place of N_RE in the
-division by C. They are given in the next table.
+The UCI section of the descriptor is held and derived by ``alm_uci_setup``
+inside job setup. Job setup keeps the state machine and drives the module
+with one enable for each state that does UCI work. The module captures words
+16 to 27 with the rest of the descriptor when ``UCI_EN`` is set, and holds
+the section as zero otherwise.
+At capture it clears the fields that ``ACK_MODE`` leaves unused (Q_ACK, Q_RVD
+and ACK_KIND with mode 0, Q_RVD with mode 2), and stores the symbol entries
+from N_SYMB on as zero. The field checks of N_SYMB, ``ACK_MODE``, the three
+kinds and the UCI_ADDR alignment are made in the decode state. Four states
+then derive the section before the CB sizes, because N_RE_SCH takes the
+place of N_RE in the division by C. They are given in the next table.
 
 =================  ============  ==================================================
 State              Cycles        Work
@@ -328,6 +331,13 @@ in additive form, for example Q'_A(h) + Q'_CSI1(h) against S_CSI(h) for step
 B, so no difference can wrap. Each path holds at most one add of three
 counts or one compare behind a register. A job without FH has an empty second hop
 [N_SYMB, N_SYMB) with zero counts and both start symbols at N_SYMB.
+
+The checker bound to ``alm_uci_setup`` checks every cycle from the end of
+the derivation up to the next descriptor while the job is not rejected,
+which includes the cycle of the slot write. It asserts
+that the hops tile the symbols with each start symbol inside its hop, that
+the symbol entries add up to N_RE, that N_RE_SCH and the UCI REs add up to
+N_RE, and that each byte count is Qm * NL times its count of REs.
 
 A UCI job therefore spends N_SYMB + 4 more cycles in setup, 18 at most, and
 a job without UCI none. ``make test T=job_ctrl`` logs 160 setup cycles for a

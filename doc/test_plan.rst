@@ -625,10 +625,10 @@ Only the two lines below the walk's ``else if`` are excluded. The branch
 point on that line stays counted as missed, because the line also holds a
 hit ``else`` point that a line exclusion would remove too.
 
-Verilator records no hits in the bodies of ``symbol_bit`` (descrambler) and
-``k0_numerator`` and ``times_layers`` (job setup), although the cover points
-show every modulation, RV and layer count in use. Their lines stay counted
-as missed and are not excluded.
+Verilator records no hits in the bodies of ``symbol_bit`` (descrambler),
+``k0_numerator`` (job setup) and ``times_layers`` (job package), although
+the cover points show every modulation, RV and layer count in use. Their
+lines stay counted as missed and are not excluded.
 
 4.2 Cover points
 ----------------
@@ -878,12 +878,14 @@ its place. The 38 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
-m31 did with the UCI change of the descrambler. ``make mutants`` plants each one
-in its own copy of the RTL under the build folder, never in the product, and
-runs its unit test there, beside the unmutated run of the same test. A
-fault is judged only once that unmutated run has passed, and a mutated run
-stops at its first failing case. In CI the unmutated runs are taken from
-the test step, which ran the same tests on the same sources just before.
+m31 did with the UCI change of the descrambler and m14 and m15 did when the
+UCI section of job setup moved to a module of its own. ``make mutants``
+plants each one in its own copy of the RTL under the build folder, never in
+the product, and runs its unit test there, beside the unmutated run of the
+same test. A fault is judged only once that unmutated run has passed, and a
+mutated run stops at its first failing case. In CI the unmutated runs are
+taken from the test step, which ran the same tests on the same sources just
+before.
 A fault that the last results table shows killed by a case in the second
 half of its test runs that case alone first. It is killed if the case fails
 there and the same case alone passes on the unmutated copy, and otherwise

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import copy
+from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -639,6 +640,167 @@ def stall_summary(where, per_symbol=None):
 
 
 # =============================================================================
+# Input stalls by cause
+# =============================================================================
+
+PLANNING, FIRST_TAG, UCI_WRITER, SCH_PATH, OTHER = range(5)
+CAUSE_NAMES = ("planning", "first tag", "UCI writer", "UL-SCH path", "other")
+
+# A boundary blocked this many cycles back still counts as holding the one
+# above it, to cover the registered readies and buffers between them
+HOLD_REACH = 16
+
+
+class StallCauses(StreamStalls):
+    """Input stalls of each packet, each charged to one cause at alm_top's boundaries.
+
+    A stall cycle is traced down the front end through blocked handshakes
+    (valid high, ready low). From the stall, the latest cycle within
+    HOLD_REACH at which sym was blocked is taken, from there the latest at
+    which llr_demapped was blocked, and from there the latest at which the
+    descrambler waited, either with no tag offered for its input beat or with
+    llr_tagged blocked. A missing tag wins a tie, because it holds the beat
+    whatever the output does. A tag wait is a first tag when the waiting
+    beat is its job's first at llr_demapped, and planning otherwise. From a
+    blocked llr_tagged the beat's tag names the demultiplexer's outputs it
+    needs, and the latest block of uci_llr (UCI writer) or llr_descrambled
+    (UL-SCH path, the CB splitter and everything behind it) within
+    HOLD_REACH of it is the cause, the UCI writer winning a tie. A trace that
+    finds no block at some step is charged to other, with the step kept in
+    broken. Packets are as in StreamStalls, each with a sixth entry, the
+    cause of every stall in order, and reaches keeps the largest distance
+    from a stall to the block its trace ended on.
+    """
+
+    STEPS = ("layer demapper", "soft demapper", "descrambler", "UCI demultiplexer")
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.history = {name: deque(maxlen=4 * HOLD_REACH)
+                        for name in ("sym", "demapped", "descrambler", "uci", "sch")}
+        self.broken = {step: 0 for step in self.STEPS}
+        self.reach = 0
+        self.first_beat = True
+
+    def latest(self, name, at):
+        """(cycle, detail) of the latest event of a boundary at or before a cycle, in reach."""
+        for cycle, detail in reversed(self.history[name]):
+            if cycle <= at:
+                return (cycle, detail) if at - cycle <= HOLD_REACH else None
+        return None
+
+    def trace(self, cycle):
+        """Cause of an input stall cycle, by the rule of the class."""
+        sym = self.latest("sym", cycle)
+        if sym is None:
+            self.broken["layer demapper"] += 1
+            return OTHER
+        demapped = self.latest("demapped", sym[0])
+        if demapped is None:
+            self.broken["soft demapper"] += 1
+            return OTHER
+        held = self.latest("descrambler", demapped[0])
+        if held is None:
+            self.broken["descrambler"] += 1
+            return OTHER
+        kind, detail = held[1]
+        if kind == "tag":
+            self.reach = max(self.reach, cycle - held[0])
+            return FIRST_TAG if detail else PLANNING
+        options = []
+        if detail[0]:
+            options.append((self.latest("uci", held[0]), 1, UCI_WRITER))
+        if detail[1]:
+            options.append((self.latest("sch", held[0]), 0, SCH_PATH))
+        options = [(found[0], rank, cause) for found, rank, cause in options if found]
+        if not options:
+            self.broken["UCI demultiplexer"] += 1
+            return OTHER
+        found, _, cause = max(options)
+        self.reach = max(self.reach, cycle - found)
+        return cause
+
+    async def _run(self):
+        from cocotb.triggers import ReadOnly, RisingEdge
+        dut = self.dut
+        beat_width = len(dut.llr_demapped.data)
+        assert len(dut.llr_tagged.data) == len(dut.uci_tag.data) + beat_width, \
+            "llr_tagged is not a tag above a beat"
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                self.open = None
+                self.waiting = 0
+                self.first_beat = True
+                for events in self.history.values():
+                    events.clear()
+                continue
+            cycle = self.cycle
+
+            # blocked handshakes below the input
+            if int(dut.sym.valid.value) and not int(dut.sym.ready.value):
+                self.history["sym"].append((cycle, None))
+            if int(dut.llr_demapped.valid.value):
+                if int(dut.llr_demapped.ready.value):
+                    self.first_beat = bool(int(dut.llr_demapped.data.value) & 1)
+                else:
+                    self.history["demapped"].append((cycle, None))
+                    if not int(dut.uci_tag.valid.value):
+                        self.history["descrambler"].append((cycle, ("tag", self.first_beat)))
+            if int(dut.llr_tagged.valid.value) and not int(dut.llr_tagged.ready.value):
+                tag = int(dut.llr_tagged.data.value) >> beat_width
+                cls, punct = (tag >> 9) & 3, (tag >> 8) & 1
+                needs = (cls != SCH or punct == 1, cls == SCH)
+                if not self.history["descrambler"] or self.history["descrambler"][-1][0] != cycle:
+                    self.history["descrambler"].append((cycle, ("output", needs)))
+            if int(dut.uci_llr.valid.value) and not int(dut.uci_llr.ready.value):
+                self.history["uci"].append((cycle, None))
+            if int(dut.llr_descrambled.valid.value) and not int(dut.llr_descrambled.ready.value):
+                self.history["sch"].append((cycle, None))
+
+            # the input, as in StreamStalls
+            valid = int(dut.s_axis_tvalid.value)
+            ready = int(dut.s_axis_tready.value)
+            if valid and ready:
+                if self.open is None:
+                    self.open = [self.cycle, None, 0, 0, [], []]
+                    self.packets.append(self.open)
+                    self.leads.append(self.waiting)
+                self.open[3] += 1
+                if int(dut.s_axis_tlast.value):
+                    self.open[1] = self.cycle
+                    self.open = None
+                    self.waiting = 0
+            elif valid and self.open is not None:
+                self.open[2] += 1
+                self.open[4].append(self.open[3])
+                self.open[5].append(self.trace(cycle))
+            elif valid:
+                self.waiting += 1
+
+
+def cause_counts(causes):
+    """Stall cycles of each cause, in CAUSE_NAMES order."""
+    return [causes.count(cause) for cause in range(len(CAUSE_NAMES))]
+
+
+def cause_table(rows):
+    """Text table of stall cycles by cause, one row per (label, causes) and a total row."""
+    width = max([len("total")] + [len(label) for label, _ in rows])
+    heads = list(CAUSE_NAMES) + ["all"]
+    lines = [f"{'packet':{width}s}  " + "  ".join(f"{head:>11s}" for head in heads)]
+    totals = [0] * len(CAUSE_NAMES)
+    for label, causes in rows:
+        counts = cause_counts(causes)
+        totals = [a + b for a, b in zip(totals, counts)]
+        lines.append(f"{label:{width}s}  " + "  ".join(f"{n:11d}" for n in counts + [sum(counts)]))
+    lines.append(f"{'total':{width}s}  " + "  ".join(f"{n:11d}" for n in totals + [sum(totals)]))
+    return "\n".join(lines)
+
+
+# =============================================================================
 # Where input stalls fall
 # =============================================================================
 
@@ -686,23 +848,25 @@ def packet_layout(job):
     return PacketLayout(per_re, symbols, cb_starts, classes, punct)
 
 
-def stall_places(job, where, reach=16):
+def stall_places(job, where, reach=16, causes=None):
     """Stall cycles grouped by beat, each with its symbol, RE class and CB offset.
 
     A group reads "beat x cycles (symbol l, class of the waiting beat, CB r +k)",
     where k counts beats from the first beat of CB r. A stall within reach
     beats of the last punctured CSI2 beat before it also gives that distance,
     because such a beat is held downstream while later beats fill the front end.
+    With causes, one per stall as StallCauses gives them, the stalls of a
+    beat are grouped by cause as well, and each group ends with its cause.
     """
     layout = packet_layout(job)
     cut = np.flatnonzero((layout.classes == CSI2) & (layout.punct == 1))
     cut_beats = np.repeat(cut * layout.per_re, layout.per_re) + np.tile(np.arange(layout.per_re),
                                                                        len(cut))
     counts = {}
-    for beat in where:
-        counts[beat] = counts.get(beat, 0) + 1
+    for beat, cause in zip(where, causes if causes is not None else [None] * len(where)):
+        counts[beat, cause] = counts.get((beat, cause), 0) + 1
     parts = []
-    for beat in sorted(counts):
+    for beat, cause in sorted(counts, key=lambda key: (key[0], -1 if key[1] is None else key[1])):
         symbol = max((l for l, first, _ in layout.symbols if first <= beat), default=0)
         re = min(beat // layout.per_re, len(layout.classes) - 1)
         kind = CLASS_NAMES[int(layout.classes[re])]
@@ -715,7 +879,9 @@ def stall_places(job, where, reach=16):
         before = cut_beats[cut_beats <= beat]
         if len(before) and beat - before.max() <= reach:
             place += f", punctured CSI2 +{beat - before.max()}"
-        parts.append(f"{beat}x{counts[beat]} ({place})")
+        if cause is not None:
+            place += f"; {CAUSE_NAMES[cause]}"
+        parts.append(f"{beat}x{counts[beat, cause]} ({place})")
     return ", ".join(parts)
 
 

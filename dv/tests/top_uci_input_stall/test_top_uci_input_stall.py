@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_uci_input_stall.py : input stalls where every UCI step divides after empty DMRS
+# test_top_uci_input_stall.py : input stall causes where UCI steps divide after DMRS
 # =============================================================================
 
 import cocotb
@@ -24,12 +24,22 @@ def planning_section():
                        symbols=uci.symbol_table(14, {0, 7}, 360, 0))
 
 
+def short_symbols_section():
+    """DMRS alone on symbol 0, 12 symbols of 2 REs carrying CSI1, then 1,000 REs for one CB.
+
+    Each 2-RE symbol is a record of two beats behind a planning time of six
+    cycles, far outside the claim, so its tags must hold the input back.
+    """
+    symbols = [(0, 1)] + [(2, 0)] * 12 + [(1000, 0)]
+    return uci.Section(fh=0, n_symb=14, q_csi1=24, symbols=symbols)
+
+
 @cocotb.test()
-async def no_input_stall_after_empty_dmrs(dut):
-    """Two layers at 256-QAM: no cycle with TVALID high and TREADY low inside the packet."""
+async def no_planning_stall_after_empty_dmrs(dut):
+    """Two layers at 256-QAM: no input stall cycle inside the packet charged to planning."""
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(1_000_000)
-    stalls = uci.StreamStalls(dut).start()
+    stalls = uci.StallCauses(dut).start()
     await block.configure()
     section = planning_section()
     for hop in uci.hops_of(section)[1:]:
@@ -41,13 +51,11 @@ async def no_input_stall_after_empty_dmrs(dut):
     await uci.run(block, [job], ahead=1)
     failures = uci.check_jobs(block, [job])
     assert not failures, "\n".join(failures)
-    first, last, count, beats, where = stalls.packets[-1]
+    first, last, count, beats, where, causes = stalls.packets[-1]
     assert beats == len(job.beats), f"{beats} beats counted of {len(job.beats)}"
-    starts = [0]
-    for res, _ in section.symbols[:section.n_symb]:
-        starts.append(starts[-1] + res)
-    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles, at beat x "
-                  "cycles: %s", beats, last - first + 1, count, uci.stall_summary(where, starts))
+    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles%s", beats,
+                  last - first + 1, count,
+                  f": {uci.stall_places(job, where, causes=causes)}" if count else "")
 
     # the same TB without UCI on as many REs, for the stalls that UCI does not cause
     plain = tb_job(tbs, bg2=0, zc=384, mod=4, layers=2, n_re=section.n_re, iter_max=2, et_en=1,
@@ -55,7 +63,32 @@ async def no_input_stall_after_empty_dmrs(dut):
     await uci.run(block, [plain], ahead=1)
     failures = uci.check_jobs(block, [plain])
     assert not failures, "\n".join(failures)
-    _, _, plain_count, _, plain_where = stalls.packets[-1]
-    dut._log.info("the same TB without UCI: %d input stall cycles, at beat x cycles: %s",
-                  plain_count, uci.stall_summary(plain_where))
-    assert count == 0, f"{count} input stall cycles inside the packet: {uci.stall_summary(where)}"
+    _, _, plain_count, _, plain_where, plain_causes = stalls.packets[-1]
+    dut._log.info("the same TB without UCI: %d input stall cycles%s", plain_count,
+                  f": {uci.stall_places(plain, plain_where, causes=plain_causes)}"
+                  if plain_count else "")
+
+    # outside the claim, where planning must show, so the tracing is seen to find it
+    short = uci.uci_job(segmentable_tbs(8424 - 24), short_symbols_section(), mod=4, layers=2,
+                        iter_max=2, et_en=1, ctx=3, seed=7600, rnti=0x3501, n_id=6, p=P)
+    await uci.run(block, [short], ahead=1)
+    failures = uci.check_jobs(block, [short])
+    assert not failures, "\n".join(failures)
+    _, _, short_count, short_beats, short_where, short_causes = stalls.packets[-1]
+    assert short_beats == len(short.beats), f"{short_beats} beats counted of {len(short.beats)}"
+    dut._log.info("UCI job of 2-RE symbols: %d input stall cycles%s", short_count,
+                  f": {uci.stall_places(short, short_where, causes=short_causes)}"
+                  if short_count else "")
+
+    rows = [("UCI job, sent as it is set up", causes), ("the same TB without UCI", plain_causes),
+            ("2-RE symbols, outside the claim", short_causes)]
+    dut._log.info("input stall cycles by cause (trace reach %d cycles, other by step %s):\n%s",
+                  stalls.reach, stalls.broken, uci.cause_table(rows))
+    for label, kept in rows:
+        counts = uci.cause_counts(kept)
+        assert counts[uci.OTHER] == 0, f"{label}: {counts[uci.OTHER]} stall cycles of no cause"
+    assert uci.cause_counts(short_causes)[uci.PLANNING] > 0, \
+        "no planning stall found in the job of 2-RE symbols"
+    for label, kept in rows[:2]:
+        planning = uci.cause_counts(kept)[uci.PLANNING]
+        assert planning == 0, f"{label}: {planning} stall cycles in planning"

@@ -668,8 +668,13 @@ class StallCauses(StreamStalls):
     HOLD_REACH of it is the cause, the UCI writer winning a tie. A trace that
     finds no block at some step is charged to other, with the step kept in
     broken. Packets are as in StreamStalls, each with a sixth entry, the
-    cause of every stall in order, and reaches keeps the largest distance
-    from a stall to the block its trace ended on.
+    cause of every stall in order, and reach keeps the largest distance
+    from a stall to the block its trace ended on. For each packet, w_heads
+    holds the W channel at the uci_llr block of every UCI writer stall, as
+    (ID of the burst at the head of W or None, whether its first W beat has
+    been taken, ID of the burst whose WLAST was taken last or None, cycles
+    since that WLAST), since the writer's reads wait on W behind the bursts
+    granted before its own.
     """
 
     STEPS = ("layer demapper", "soft demapper", "descrambler", "UCI demultiplexer")
@@ -681,6 +686,11 @@ class StallCauses(StreamStalls):
         self.broken = {step: 0 for step in self.STEPS}
         self.reach = 0
         self.first_beat = True
+        self.w_order = deque()
+        self.w_started = False
+        self.w_done = (None, 0)
+        self.w_heads = []
+        self.writer_head = None
 
     def latest(self, name, at):
         """(cycle, detail) of the latest event of a boundary at or before a cycle, in reach."""
@@ -718,6 +728,8 @@ class StallCauses(StreamStalls):
             return OTHER
         found, _, cause = max(options)
         self.reach = max(self.reach, cycle - found)
+        if cause == UCI_WRITER:
+            self.writer_head = self.latest("uci", held[0])[1]
         return cause
 
     async def _run(self):
@@ -734,10 +746,19 @@ class StallCauses(StreamStalls):
                 self.open = None
                 self.waiting = 0
                 self.first_beat = True
+                self.w_order.clear()
+                self.w_started = False
+                self.w_done = (None, 0)
                 for events in self.history.values():
                     events.clear()
                 continue
             cycle = self.cycle
+
+            # bursts in AW order, each until its WLAST is taken
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                self.w_order.append(int(dut.m_axi_awid.value))
+            w_beat = int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value)
+            w_last = w_beat and int(dut.m_axi_wlast.value)
 
             # blocked handshakes below the input
             if int(dut.sym.valid.value) and not int(dut.sym.ready.value):
@@ -756,7 +777,9 @@ class StallCauses(StreamStalls):
                 if not self.history["descrambler"] or self.history["descrambler"][-1][0] != cycle:
                     self.history["descrambler"].append((cycle, ("output", needs)))
             if int(dut.uci_llr.valid.value) and not int(dut.uci_llr.ready.value):
-                self.history["uci"].append((cycle, None))
+                head = self.w_order[0] if self.w_order else None
+                self.history["uci"].append((cycle, (head, self.w_started, self.w_done[0],
+                                                    cycle - self.w_done[1])))
             if int(dut.llr_descrambled.valid.value) and not int(dut.llr_descrambled.ready.value):
                 self.history["sch"].append((cycle, None))
 
@@ -768,6 +791,7 @@ class StallCauses(StreamStalls):
                     self.open = [self.cycle, None, 0, 0, [], []]
                     self.packets.append(self.open)
                     self.leads.append(self.waiting)
+                    self.w_heads.append([])
                 self.open[3] += 1
                 if int(dut.s_axis_tlast.value):
                     self.open[1] = self.cycle
@@ -776,9 +800,32 @@ class StallCauses(StreamStalls):
             elif valid and self.open is not None:
                 self.open[2] += 1
                 self.open[4].append(self.open[3])
-                self.open[5].append(self.trace(cycle))
+                cause = self.trace(cycle)
+                self.open[5].append(cause)
+                if cause == UCI_WRITER:
+                    self.w_heads[-1].append(self.writer_head)
             elif valid:
                 self.waiting += 1
+            if w_last and self.w_order:
+                self.w_done = (self.w_order.popleft(), cycle)
+            self.w_started = bool((w_beat or self.w_started) and not w_last)
+
+
+def w_head_summary(heads):
+    """UCI writer stalls grouped by the W channel that StallCauses.w_heads keeps.
+
+    A group reads "ID 4 on W after ID 2 (WLAST 3 to 7 cycles before) x5".
+    """
+    groups = {}
+    for head, started, before, gap in heads:
+        groups.setdefault((head, started, before), []).append(gap)
+    parts = []
+    for (head, started, before), gaps in sorted(groups.items(), key=lambda item: str(item[0])):
+        name = "no burst" if head is None else f"ID {head} {'on' if started else 'waiting for'} W"
+        span = f"{min(gaps)}" if min(gaps) == max(gaps) else f"{min(gaps)} to {max(gaps)}"
+        after = "" if before is None else f" after ID {before} (WLAST {span} cycles before)"
+        parts.append(f"{name}{after} x{len(gaps)}")
+    return ", ".join(parts)
 
 
 def cause_counts(causes):

@@ -53,9 +53,12 @@ async def no_planning_stall_after_empty_dmrs(dut):
     assert not failures, "\n".join(failures)
     first, last, count, beats, where, causes = stalls.packets[-1]
     assert beats == len(job.beats), f"{beats} beats counted of {len(job.beats)}"
-    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles%s", beats,
+    heads = stalls.w_heads[-1]
+    dut._log.info("UCI job: packet of %d beats over %d cycles, %d input stall cycles%s%s", beats,
                   last - first + 1, count,
-                  f": {uci.stall_places(job, where, causes=causes)}" if count else "")
+                  f": {uci.stall_places(job, where, causes=causes)}" if count else "",
+                  f"; W head at the UCI writer stalls: {uci.w_head_summary(heads)}"
+                  if heads else "")
 
     # the same TB without UCI on as many REs, for the stalls that UCI does not cause
     plain = tb_job(tbs, bg2=0, zc=384, mod=4, layers=2, n_re=section.n_re, iter_max=2, et_en=1,

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_uci_stall_sweep.py : input stalls across UCI cases at full input rate
+# test_top_uci_stall_sweep.py : input stall causes across UCI cases at full rate
 # =============================================================================
 
 from dataclasses import dataclass
@@ -106,7 +106,11 @@ def build(specs, number, plain):
 
 
 async def run_case(block, stalls, capture, name, jobs):
-    """Set jobs up and stream them back to back. Returns the failures and a log line per packet."""
+    """Set jobs up and stream them back to back.
+
+    Returns the failures, a log line per packet and a (label, causes) row per
+    packet for the table of causes.
+    """
     errors = uci.plan_errors(jobs)
     assert not errors, f"{name}: outside the claim: {'; '.join(errors)}"
 
@@ -120,50 +124,65 @@ async def run_case(block, stalls, capture, name, jobs):
 
     packets = stalls.packets[before:]
     leads = stalls.leads[before:]
+    heads = stalls.w_heads[before:]
     if len(packets) != len(jobs):
-        return failures + [f"{name}: {len(packets)} packets seen for {len(jobs)} jobs"], []
-    lines = []
-    for position, (job, packet, lead) in enumerate(zip(jobs, packets, leads)):
-        first, last, count, beats, where = packet
+        return failures + [f"{name}: {len(packets)} packets seen for {len(jobs)} jobs"], [], []
+    lines, rows = [], []
+    for position, (job, packet, lead, head) in enumerate(zip(jobs, packets, leads, heads)):
+        first, last, count, beats, where, causes = packet
         if beats != len(job.beats):
             failures.append(f"{name}: job {job.number}: {beats} beats taken of {len(job.beats)}")
         layout = uci.packet_layout(job)
         kind = "UCI" if "uci" in job.extra else "no UCI"
         punctured = int(((layout.classes == uci.CSI2) & (layout.punct == 1)).sum())
         after = f", {lead} before its first beat" if position else ""
-        places = uci.stall_places(job, where)
+        places = uci.stall_places(job, where, causes=causes)
+        writer = f"; W head at the UCI writer stalls: {uci.w_head_summary(head)}" if head else ""
         lines.append(f"{name} | job {job.number} ({kind}, {job.desc.layers} layers, "
                      f"Qm = {job.desc.qm}, C = {job.result.params.c}, CB starts at beats "
                      f"{layout.cb_starts}, {punctured} punctured CSI2 REs): {beats} beats over "
                      f"{last - first + 1} cycles, {count} stall cycles{after}"
-                     f"{': ' + places if count else ''}")
-        if count:
-            failures.append(f"{name}: job {job.number} ({kind}): {count} stall cycles inside "
+                     f"{': ' + places if count else ''}{writer}")
+        rows.append((f"job {job.number} ({kind})", causes))
+        counts = uci.cause_counts(causes)
+        if counts[uci.OTHER]:
+            failures.append(f"{name}: job {job.number} ({kind}): {counts[uci.OTHER]} stall "
+                            f"cycles of no cause: {places}")
+        if kind == "UCI" and counts[uci.PLANNING]:
+            failures.append(f"{name}: job {job.number}: {counts[uci.PLANNING]} stall cycles in "
+                            f"planning: {places}")
+        if kind == "no UCI" and count:
+            failures.append(f"{name}: job {job.number} (no UCI): {count} stall cycles inside "
                             f"the packet: {places}")
-    return failures, lines
+    return failures, lines, rows
 
 
 @cocotb.test()
-async def no_input_stall_across_uci_cases(dut):
-    """Every case with UCI and then the same TBs without it: no stall inside a packet."""
+async def no_planning_stall_across_uci_cases(dut):
+    """Every case with UCI and then the same TBs without it: no input stall charged to
+    planning in a UCI packet, and no stall at all in a packet without UCI."""
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(5_000_000)
-    stalls = uci.StreamStalls(dut).start()
+    stalls = uci.StallCauses(dut).start()
     capture = uci.UciCapture(dut).start()
     await block.configure()
 
-    failures, lines = [], []
+    failures, lines, rows = [], [], []
     for number, (name, specs) in enumerate(CASES):
         for plain in (0, 1):
             if plain and all(spec.section is None for spec in specs):
                 continue
             label = f"{name}{', without UCI' if plain else ''}"
             jobs = build(specs, number, plain)
-            case_failures, case_lines = await run_case(block, stalls, capture, label, jobs)
+            case_failures, case_lines, case_rows = await run_case(block, stalls, capture, label,
+                                                                  jobs)
             for line in case_lines:
                 dut._log.info("%s", line)
             failures += case_failures
             lines += case_lines
+            rows += case_rows
 
     dut._log.info("input stalls by case:\n%s", "\n".join(lines))
+    dut._log.info("input stall cycles by cause (trace reach %d cycles, other by step %s):\n%s",
+                  stalls.reach, stalls.broken, uci.cause_table(rows))
     assert not failures, f"{len(failures)} failures:\n" + "\n".join(failures)

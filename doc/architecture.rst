@@ -166,7 +166,9 @@ keeps the burst's length and last strobes from that read, and a class that
 takes the segment writes only the lines the read has passed. It cannot queue
 the segment, and so cannot end its class there, until the burst's last line
 is read. A segment whose burst is still being read is therefore taken only
-when no other segment is free.
+when no other segment is free. The class's writes then wait for that read,
+which waits on W while a HARQ write-back burst granted the address channel
+first holds W, and the input waits with them (section 4.3).
 
 A burst is dropped at the address stage when its job is marked aborted or
 has an error response (BRESP bit 1), including a response offered in that
@@ -612,6 +614,16 @@ REs, and across jobs it is at most 38 cycles, with six rejected jobs (the
 other two slots hold the jobs on either side) and 13 symbols without REs
 passed over. Every record of 64 beats or more is
 therefore followed without a lost cycle.
+
+Only the planning share of the input stalls is held to zero, for every job
+inside this claim. Two other waits of a UCI job are accepted
+and are reported with their counts instead. A packet that arrives as its job
+is set up waits for the job's first tag (section 4.4), because its first
+symbol has no symbol streaming before it. A class of the UCI writer that
+must take the segment whose burst is still being read waits for that read,
+which can itself wait on W behind a HARQ write-back burst (section 2.2).
+The verification plan, section 2, gives the rule by which each input stall
+cycle is charged to one cause.
 
 ``make test T=uci_map`` judges every record against these bounds, with every
 tag taken at once. The testbench finds the symbols in which a step ends

@@ -307,8 +307,15 @@ in the next table, numbered on from the second table.
      - The RE map plans the next symbol that carries REs while the current
        one streams, with one divider per step, and keeps two plans queued.
        The claim is one beat per cycle wherever the symbol before has at
-       least 64 beats.
-     - top_uci_input_stall and top_uci_stall_sweep (``make perf``, stall
-       cycles counted at the stream port); top_uci_stall_small; uci_map:
+       least 64 beats, and only the planning share of the input stalls is
+       held to zero. A job's first tag, when its packet comes as the job is
+       set up, and a UCI writer class that takes the segment still being
+       read while that read waits on W behind a HARQ write-back burst are
+       accepted waits, reported with their counts.
+     - top_uci_input_stall and top_uci_stall_sweep (``make perf``, every
+       input stall cycle traced to one cause through the top's stream
+       interfaces, no planning share, first-tag and UCI writer waits
+       reported, and a job of 2-RE symbols in which planning stalls must be
+       found); top_uci_stall_small (no stall at all); uci_map:
        planning_stalls and plan_timing (every record against its planning
        time, symbols of any length)

@@ -289,16 +289,21 @@ top_uci_throughput          top level at P = 384 (perf suite): the rate-0.9
                             CSI1 and CSI2 of 5 % of the REs each, with and without
                             FH, reported beside the target
 top_uci_input_stall         top level at P = 384 (perf suite): input stall cycles
-                            of a job whose four UCI steps all divide on the symbol
-                            after an empty DMRS symbol, which must be zero
+                            by cause of a job whose four UCI steps all divide on
+                            the symbol after an empty DMRS symbol, sent as the job
+                            is set up, and of the same TB without UCI, with no
+                            planning share; a job of 2-RE symbols outside the
+                            claim, whose planning stalls the tracing must find
 top_uci_stall_sweep         top level at P = 384 (perf suite): input stall cycles
-                            inside every packet, which must be zero, on noiseless
-                            UCI jobs with and without FH, one to four layers, QPSK
-                            to 256-QAM, HARQ-ACK of at most two bits puncturing
-                            UL-SCH and CSI2 and of more than two bits, CB starts
-                            inside UCI symbols, one to four CBs, jobs back to back
-                            with and without UCI, each TB again without UCI, and
-                            the job of top_uci_input_stall set up ahead
+                            by cause inside every packet, with no planning share
+                            in a UCI packet and no stall in a packet without UCI,
+                            on noiseless UCI jobs with and without FH, one to four
+                            layers, QPSK to 256-QAM, HARQ-ACK of at most two bits
+                            puncturing UL-SCH and CSI2 and of more than two bits,
+                            CB starts inside UCI symbols, one to four CBs, jobs
+                            back to back with and without UCI, each TB again
+                            without UCI, and the job of top_uci_input_stall set
+                            up ahead
 top_uci_stall_small         top level at P = 288: input stall cycles of one UCI job
                             of two CBs at Zc = 208 with punctured CSI2 REs, whose
                             CB 1 starts in the symbol after an empty DMRS symbol,
@@ -327,14 +332,55 @@ is low for at least one cycle after each TLAST. ``top_uci_stall_sweep`` and
 descriptors has been fetched. A packet that arrives as its job is set up
 waits inside its first symbol for the job's first tag (Architecture, section
 4.4), and that symbol has no symbol before it, so the claim does not cover
-it. ``top_uci_input_stall`` sends its packet at once and counts that wait. Each case must lie inside the
-claim of one beat per cycle (Architecture, section 4.3), which the test
-checks before it runs: every symbol that streams while the next symbol with
-REs is planned has at least 64 beats, the last symbol of a packet included
-when another packet follows, and Zc is at least 4 Qm NL, twice the size
-below which the rate recovery is known to slow. Each stall is logged with its
-symbol, the class of the beat that waits and its distance from the start of
-its CB.
+it. ``top_uci_input_stall`` sends its packet at once and counts that wait.
+Each case must lie inside the claim of one beat per cycle (Architecture,
+section 4.3), which the test checks before it runs: every symbol that
+streams while the next symbol with REs is planned has at least 64 beats, the
+last symbol of a packet included when another packet follows, and Zc is at
+least 4 Qm NL, twice the size below which the rate recovery is known to
+slow. Each stall is logged with its symbol, the class of the beat that waits,
+its distance from the start of its CB and its cause.
+
+``top_uci_input_stall`` and ``top_uci_stall_sweep`` charge every stall cycle
+to exactly one cause, traced through the stream interfaces of ``alm_top``
+alone. A stall is traced down the front end through blocked handshakes
+(valid high and ready low), and at each step the latest block within 16
+cycles at or before the cycle reached is taken, which covers the registered
+readies and buffers between two boundaries. The steps are given in the next
+table.
+
+====  =============================  ==========================================
+Step  Boundary taken                 Result
+====  =============================  ==========================================
+1     ``sym`` blocked                step 2, or other
+2     ``llr_demapped`` blocked       step 3, or other
+3     the descrambler's wait:        a missing tag is a first tag when the
+      ``llr_demapped`` offered with  waiting beat is its job's first at
+      no tag, or ``llr_tagged``      ``llr_demapped``, and planning otherwise.
+      blocked                        A blocked ``llr_tagged`` goes to step 4.
+                                     Neither gives other.
+4     ``uci_llr`` blocked (the       UCI writer or UL-SCH path, for the
+      beat's tag sends it to the     outputs that the tag of the beat on
+      UCI writer) or                 ``llr_tagged`` needs, or other
+      ``llr_descrambled`` blocked
+      (it goes to the CB splitter)
+====  =============================  ==========================================
+
+At step 3 a missing tag wins a tie, because it holds the beat whatever the
+output does, and at step 4 the UCI writer wins a tie. The UL-SCH path covers
+the CB splitter, the rate recovery and everything behind them. Each test
+prints a table of the cycles of every cause per packet with their totals,
+and fails when a stall cycle of any packet is charged to other, or one of a
+packet within the claim to planning. The first-tag and UCI-writer waits are
+accepted (Architecture, section 4.3) and are reported with their counts. The
+tracing cannot tell the accepted UCI writer wait from another wait of that
+unit, so each UCI writer stall is also logged with the ID of the burst at
+the head of the W channel when ``uci_llr`` was blocked, which is 2 for a
+HARQ write-back burst. A packet without UCI in the sweep must take no stall
+at all. So that the tracing is seen to find planning,
+``top_uci_input_stall`` also sends a job of twelve 2-RE symbols carrying CSI
+part 1, well below 64 beats a symbol, and fails unless planning stalls are
+counted in it.
 
 The segmentation rule gives C from Kcb alone, so no TB has two CBs below
 Zc = 208 and every TB at P = 64 or 96 has one CB. Four CBs need
@@ -435,9 +481,11 @@ UCI regions and the guard bytes around them        every top-level test with a U
 HARQ-ACK, CSI1 and CSI2 in turn on one symbol      top_uci_traffic
 under AW, W and B stalls
 Every UCI step dividing after an empty DMRS        top_uci_input_stall (perf),
-symbol, input stalls counted                       top_uci_stall_small
-Input stalls across FH, layers, modulations,       top_uci_stall_sweep (perf)
-HARQ-ACK modes, CB starts and back-to-back jobs
+symbol, input stalls counted by cause              top_uci_stall_small
+Input stalls by cause across FH, layers,           top_uci_stall_sweep (perf)
+modulations, HARQ-ACK modes, CB starts and
+back-to-back jobs
+Planning stalls found below 64 beats a symbol      top_uci_input_stall (perf)
 UCI map records after symbols of fewer than 64     uci_map
 beats, judged against their planning time
 First beat of a UCI packet behind a set-up job     top_uci_waits

@@ -257,7 +257,7 @@ module alm_uci_out_formal
   logic             axi_wait;
 
   assign axi_wait = (uci_wr.aw_valid && !aw_ready) || (uci_wr.w_valid && !w_ready)
-                    || (!dut.pend_room && !b_valid);
+                    || (!dut.u_issue.pend_room && !b_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !in_valid || uci_in.ready) begin
@@ -301,35 +301,35 @@ module alm_uci_out_formal
   logic [7:0]      read_seg_lines;
   logic [7:0]      write_seg_lines;
 
-  assign queue_length = dut.push_ptr - dut.read_ptr;
-  assign issue_length = dut.aw_ptr - dut.read_ptr;
+  assign queue_length = dut.u_issue.push_ptr - dut.u_issue.read_ptr;
+  assign issue_length = dut.u_issue.aw_ptr - dut.u_issue.read_ptr;
 
   always_comb begin
-    class_seg = dut.class_seg;
+    class_seg = dut.u_segments.class_seg;
     for (int s = 0; s < 4; s++) begin
       filling[s] = 1'b0;
       queued[s]  = 1'b0;
       for (int c = 0; c < 3; c++) begin
-        if (dut.has_segment[c] && (dut.class_seg[c] == 2'(s))) begin
+        if (dut.u_segments.has_segment[c] && (dut.u_segments.class_seg[c] == 2'(s))) begin
           filling[s] = 1'b1;
         end
       end
       for (int i = 0; i < 4; i++) begin
-        offset = 2'(i) - dut.read_ptr[1:0];
-        if ((3'(offset) < queue_length) && (dut.order[i] == 2'(s))) begin
+        offset = 2'(i) - dut.u_issue.read_ptr[1:0];
+        if ((3'(offset) < queue_length) && (dut.u_issue.order[i] == 2'(s))) begin
           queued[s] = 1'b1;
         end
       end
-      read_now[s] = dut.reading && (dut.read_seg == 2'(s));
+      read_now[s] = dut.u_issue.reading && (dut.u_issue.read_seg == 2'(s));
     end
     read_seg_lines  = '0;
     write_seg_lines = '0;
     for (int s = 0; s < 4; s++) begin
-      if (dut.read_seg == 2'(s)) begin
-        read_seg_lines = 8'(dut.seg_beats[s]);
+      if (dut.u_issue.read_seg == 2'(s)) begin
+        read_seg_lines = 8'(dut.u_segments.seg_beats[s]);
       end
-      if (dut.write_seg == 2'(s)) begin
-        write_seg_lines = 8'(dut.seg_beats[s]);
+      if (dut.u_segments.write_seg == 2'(s)) begin
+        write_seg_lines = 8'(dut.u_segments.seg_beats[s]);
       end
     end
     waiting = queued & ~read_now;
@@ -337,44 +337,50 @@ module alm_uci_out_formal
 
   a_queue_length : assert property (@(posedge clk) !rst_n
                                     || (queue_length <= 3'd4 && issue_length <= queue_length));
-  a_used         : assert property (@(posedge clk) !rst_n || dut.seg_used == (filling | waiting));
+  a_used         : assert property (@(posedge clk) !rst_n
+                                    || dut.u_segments.seg_used == (filling | waiting));
   a_alone        : assert property (@(posedge clk) !rst_n || ((filling & waiting) == '0));
   a_classes      : assert property (@(posedge clk) !rst_n
-                                    || (!(dut.has_segment[0] && dut.has_segment[1]
+                                    || (!(dut.u_segments.has_segment[0]
+                                          && dut.u_segments.has_segment[1]
                                           && class_seg[0] == class_seg[1])
-                                        && !(dut.has_segment[0] && dut.has_segment[2]
+                                        && !(dut.u_segments.has_segment[0]
+                                             && dut.u_segments.has_segment[2]
                                              && class_seg[0] == class_seg[2])
-                                        && !(dut.has_segment[1] && dut.has_segment[2]
+                                        && !(dut.u_segments.has_segment[1]
+                                             && dut.u_segments.has_segment[2]
                                              && class_seg[1] == class_seg[2])));
   a_entries      : assert property (@(posedge clk) !rst_n
                                     || ($countones(queued) == 32'(queue_length)));
 
   // A burst being read was issued, and the class filling its segment again
   // stays behind the read
-  a_reading      : assert property (@(posedge clk) !rst_n || !dut.reading
+  a_reading      : assert property (@(posedge clk) !rst_n || !dut.u_issue.reading
                                     || ((issue_length != '0)
-                                        && (8'(dut.read_beat) < 8'(dut.read_length))
-                                        && (8'(dut.read_length) <= 8'(SegmentBeats))));
-  a_behind       : assert property (@(posedge clk) !rst_n || !dut.reading
-                                    || !(filling[dut.read_seg])
-                                    || (read_seg_lines <= 8'(dut.read_beat)));
+                                        && (8'(dut.u_issue.read_beat)
+                                            < 8'(dut.u_issue.read_length))
+                                        && (8'(dut.u_issue.read_length) <= 8'(SegmentBeats))));
+  a_behind       : assert property (@(posedge clk) !rst_n || !dut.u_issue.reading
+                                    || !(filling[dut.u_issue.read_seg])
+                                    || (read_seg_lines <= 8'(dut.u_issue.read_beat)));
   // The registered behind and room flags of a class with a segment match the read
   logic [2:0] behind_ok;
 
   always_comb begin
     for (int c = 0; c < 3; c++) begin
-      behind_ok[c] = !dut.has_segment[c]
-                     || ((dut.class_behind[c] == read_now[class_seg[c]])
-                         && (!dut.class_behind[c] || !dut.class_room[c]
-                             || (read_seg_lines < 8'(dut.read_beat))));
+      behind_ok[c] = !dut.u_segments.has_segment[c]
+                     || ((dut.u_segments.class_behind[c] == read_now[class_seg[c]])
+                         && (!dut.u_segments.class_behind[c] || !dut.u_segments.class_room[c]
+                             || (read_seg_lines < 8'(dut.u_issue.read_beat))));
     end
   end
 
   a_behind_flags : assert property (@(posedge clk) !rst_n || (&behind_ok));
-  a_write_behind : assert property (@(posedge clk) !rst_n || !dut.write || !dut.reading
-                                    || (dut.write_seg != dut.read_seg)
-                                    || ((write_seg_lines < 8'(dut.read_beat))
-                                        && !dut.write_queue));
+  a_write_behind : assert property (@(posedge clk) !rst_n || !dut.u_segments.write
+                                    || !dut.u_issue.reading
+                                    || (dut.u_segments.write_seg != dut.u_issue.read_seg)
+                                    || ((write_seg_lines < 8'(dut.u_issue.read_beat))
+                                        && !dut.u_segments.write_queue));
 
   // A segment being filled has room for a line, and a queued one holds one
   // line or more
@@ -382,9 +388,9 @@ module alm_uci_out_formal
 
   always_comb begin
     for (int s = 0; s < 4; s++) begin
-      lines_ok[s] = (!filling[s] || (32'(dut.seg_beats[s]) < SegmentBeats))
-                    && (!waiting[s] || ((32'(dut.seg_beats[s]) <= SegmentBeats)
-                                        && (dut.seg_beats[s] != '0)));
+      lines_ok[s] = (!filling[s] || (32'(dut.u_segments.seg_beats[s]) < SegmentBeats))
+                    && (!waiting[s] || ((32'(dut.u_segments.seg_beats[s]) <= SegmentBeats)
+                                        && (dut.u_segments.seg_beats[s] != '0)));
     end
   end
 
@@ -392,13 +398,19 @@ module alm_uci_out_formal
 
   // Pending last lines and the held line belong to classes still active
   a_flush_active : assert property (@(posedge clk) !rst_n
-                                    || (((dut.flush_mask & (~dut.active | dut.class_open)) == '0)
-                                        && ((dut.class_open & ~dut.active) == '0)));
-  a_held_active  : assert property (@(posedge clk) !rst_n || !dut.held_valid
-                                    || (dut.active[2] && (!dut.held_final
-                                                           || (!dut.class_open[2] && !dut.flush_mask[2]))));
+                                    || (((dut.u_segments.flush_mask
+                                          & (~dut.u_segments.active | dut.u_segments.class_open))
+                                         == '0)
+                                        && ((dut.u_segments.class_open & ~dut.u_segments.active)
+                                            == '0)));
+  a_held_active  : assert property (@(posedge clk) !rst_n || !dut.u_segments.held_valid
+                                    || (dut.u_segments.active[2]
+                                        && (!dut.u_segments.held_final
+                                            || (!dut.u_segments.class_open[2]
+                                                && !dut.u_segments.flush_mask[2]))));
   a_pending_run  : assert property (@(posedge clk) !rst_n
-                                    || (((dut.flush_mask == '0) && !dut.held_valid)
+                                    || (((dut.u_segments.flush_mask == '0)
+                                         && !dut.u_segments.held_valid)
                                         || (dut.job_state == 3'd4)));
 
   // The class decoded ahead of the input skid matches the class it carries
@@ -412,24 +424,27 @@ module alm_uci_out_formal
   endfunction
 
   uci_beat_t skid_beat;
-  assign skid_beat = dut.u_in_skid.skid_data[BeatW-1:0];
+  assign skid_beat = dut.u_segments.u_in_skid.skid_data[BeatW-1:0];
 
   a_decoded     : assert property (@(posedge clk) !rst_n
-                                   || ((!dut.beat_valid
-                                        || ({dut.beat_zero, dut.beat_onehot} == decoded(dut.beat)))
-                                       && (!dut.u_in_skid.skid_valid
-                                           || (dut.u_in_skid.skid_data[BeatW+:4]
+                                   || ((!dut.u_segments.beat_valid
+                                        || ({dut.u_segments.beat_zero, dut.u_segments.beat_onehot}
+                                            == decoded(dut.u_segments.beat)))
+                                       && (!dut.u_segments.u_in_skid.skid_valid
+                                           || (dut.u_segments.u_in_skid.skid_data[BeatW+:4]
                                                == decoded(skid_beat)))));
 
   // At most three segments fill at once, so a full buffer always holds a
   // segment on its way to W
-  a_full_queued : assert property (@(posedge clk) !rst_n || !(&dut.seg_used) || dut.aw_waiting
-                                   || dut.read_waiting || uci_wr.w_valid);
+  a_full_queued : assert property (@(posedge clk) !rst_n || !(&dut.u_segments.seg_used)
+                                   || dut.u_issue.aw_waiting || dut.u_issue.read_waiting
+                                   || uci_wr.w_valid);
 
   // A full buffer with a queued segment commits it when the channel is free
   a_full_aw     : assert property (@(posedge clk) !rst_n
-                                   || !((&dut.seg_used) && dut.aw_waiting && dut.aw_open
-                                        && dut.pend_room) || dut.aw_commit);
+                                   || !((&dut.u_segments.seg_used) && dut.u_issue.aw_waiting
+                                        && dut.u_issue.aw_open && dut.u_issue.pend_room)
+                                   || dut.u_issue.aw_commit);
 `endif
 
 endmodule

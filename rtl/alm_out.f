@@ -4,4 +4,6 @@ out/alm_deseg_pack.sv
 out/alm_crc_deseg.sv
 out/alm_out_record.sv
 out/alm_out_dma.sv
+out/alm_uci_segments.sv
+out/alm_uci_issue.sv
 out/alm_uci_out.sv

@@ -15,6 +15,8 @@ job/alm_job_bind.sv
 out/alm_crc_deseg_sva.sv
 out/alm_out_dma_sva.sv
 out/alm_uci_out_sva.sv
+out/alm_uci_segments_sva.sv
+out/alm_uci_issue_sva.sv
 out/alm_out_bind.sv
 rr/alm_cb_buffer_sva.sv
 rr/alm_rate_recover_sva.sv

@@ -164,19 +164,38 @@ bind alm_uci_map alm_uci_map_cover u_alm_uci_map_cover (
 // UCI writer
 // =============================================================================
 
-module alm_uci_out_cover
+module alm_uci_segments_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       page_end,
+    input logic [3:0] seg_used
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  `include "alm_checker_guard.svh"
+
+  // verilog_format: off
+
+  c_uci_page_end      : cover property (page_end);
+  c_uci_four_segments : cover property (seg_used == 4'hf);
+
+  // verilog_format: on
+
+endmodule
+
+module alm_uci_issue_cover
   import alm_pkg::*;
 #(
     parameter int PENDING_W = 5
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 page_end,
     input logic                 partial_line,
-    input logic [          3:0] seg_used,
     input logic                 write_error,
     input logic [JOB_SLOTS-1:0] abort,
-    input logic [PENDING_W-1:0] pending [JOB_SLOTS]
+    input logic [PENDING_W-1:0] pending     [JOB_SLOTS]
 );
 
   default clocking cb @(posedge clk);
@@ -197,9 +216,7 @@ module alm_uci_out_cover
 
   // verilog_format: off
 
-  c_uci_page_end      : cover property (page_end);
   c_uci_partial_line  : cover property (partial_line);
-  c_uci_four_segments : cover property (seg_used == 4'hf);
   c_uci_write_error   : cover property (write_error);
   c_uci_abort_pending : cover property (in_flight_abort);
 
@@ -207,18 +224,25 @@ module alm_uci_out_cover
 
 endmodule
 
-// A segment cut short at the last line of a 4 KB page, and a class whose last
-// line carries fewer than 32 bytes
-bind alm_uci_out alm_uci_out_cover #(
+// A segment cut short at the last line of a 4 KB page, and all four segments
+// in use
+bind alm_uci_segments alm_uci_segments_cover u_alm_uci_segments_cover (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .page_end(write_queue && !write_final
+              && (seg_beats[write_seg] != SegCountW'(SEGMENT_BEATS - 1))
+              && (write_class_line[PageLineW-1:0] == '1)),
+    .seg_used(seg_used)
+);
+
+// A class whose last line carries fewer than 32 bytes, an error response and
+// an abort while the job still owns segments or bursts
+bind alm_uci_issue alm_uci_issue_cover #(
     .PENDING_W(PendingW)
-) u_alm_uci_out_cover (
+) u_alm_uci_issue_cover (
     .clk         (clk),
     .rst_n       (rst_n),
-    .page_end    (write_queue && !write_final
-                  && (seg_beats[write_seg] != SegCountW'(SEGMENT_BEATS - 1))
-                  && (write_class_line[PageLineW-1:0] == '1)),
     .partial_line(w_valid && w_ready && w_last && (w_strb != '1)),
-    .seg_used    (seg_used),
     .write_error (b_error),
     .abort       (slots.abort),
     .pending     (pending)

@@ -133,7 +133,7 @@ module alm_uci_out_m36_formal
   logic [SEQ_W-1:0] setup_ahead;
 
   assign done_ahead   = done_tag - free_tag;
-  assign report_ahead = dut.report_tag - free_tag;
+  assign report_ahead = dut.u_issue.report_tag - free_tag;
   assign job_ahead    = dut.job_tag - free_tag;
   assign setup_ahead  = setup_tag - free_tag;
 
@@ -175,7 +175,7 @@ module alm_uci_out_m36_formal
   logic [2:0][UCI_BYTES_W-1:0] shadow_bytes;
   logic [2:0][UCI_BYTES_W-1:0] job_bytes;
 
-  // The writer keeps its sizes in an unpacked array, which the asserts cannot read
+  // Class sizes of the writer, one entry per class
   always_comb begin
     for (int c = 0; c < 3; c++) begin
       job_bytes[c] = dut.job_bytes[c];

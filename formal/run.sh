@@ -29,6 +29,27 @@ jobs=(
   "alm_fifo fall_through"
 )
 
+# FORMAL_ONLY, where set, names the jobs to run (file, or file_task); a name
+# that matches no job fails the run
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  selected=()
+  for wanted in $FORMAL_ONLY; do
+    found=0
+    for job in "${jobs[@]}"; do
+      read -r file task <<< "$job"
+      if [ "$file${task:+_$task}" = "$wanted" ]; then
+        selected+=("$job")
+        found=1
+      fi
+    done
+    if [ $found -eq 0 ]; then
+      echo "FAIL $wanted: no such job"
+      exit 1
+    fi
+  done
+  jobs=("${selected[@]}")
+fi
+
 passed=0
 failed=0
 

@@ -67,8 +67,8 @@ LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset mi
                             alm_ldpc_dp
 CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing
 Output DMA                  alm_out_dma                        payload, records, retirement
-UCI writer                  alm_uci_out                        UCI LLR buffer and bursts, job
-                                                               reports
+UCI writer                  alm_uci_out, alm_uci_segments,     UCI LLR buffer and bursts, job
+                            alm_uci_issue                      reports
 ==========================  =================================  ===================================
 
 Common blocks are ``alm_fifo``, ``alm_skid``, ``alm_seq_div`` (the only
@@ -120,6 +120,25 @@ job, a job without UCI and a job whose three classes are empty are reported
 at once, in their turn. For a UCI job the three region starts are computed
 in three cycles: HARQ-ACK at UCI_ADDR, and each later class one 32-byte
 line after the end of the one before.
+
+The writer is split into three modules, which are listed in the next table.
+The two inner modules are joined by plain ports, because no handshake passes
+between them. A segment is queued and freed by single-cycle strobes, and the
+line buffer is read with the fixed latency of its RAM. Each module has a
+bound checker of its own. The writer's checker keeps the assertions that
+need both inner modules: the beat's job tag, the full-buffer properties and
+the bound on blocked input cycles.
+
+==================  ===========================================================
+Module              Contents
+==================  ===========================================================
+alm_uci_out         job intake, region starts, the two modules below
+alm_uci_segments    input register, class line registers, held CSI part 2 line,
+                    line writes, segment allocation and state, line buffer RAM
+alm_uci_issue       segment queue, address stage with drops, read stage and W,
+                    response queue, per-slot counts and error flags, job
+                    reports
+==================  ===========================================================
 
 Each class has a 32-byte line register into which its LLRs are packed, one
 byte each, in arrival order. A beat of up to 16 LLRs either stays in the

@@ -675,8 +675,9 @@ Point (module)                  Hit when
 
 The UCI points are given in the next table with a test of the regular suite
 that reaches each. The top-level points watch the tags that the UCI map
-hands to the descrambler and the jobs that the map takes, and the map and
-writer points are bound into those units.
+hands to the descrambler and the jobs that the map takes. The map points are
+bound into the map, and the writer points into the writer's segment module
+(page end, four segments) and issue module (the other three).
 
 ============================  ==========================================  ==================
 Point (module)                Hit when                                    Reached by
@@ -878,11 +879,13 @@ its place. The 38 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
-m31 did with the UCI change of the descrambler. ``make mutants`` plants each one
-in its own copy of the RTL under the build folder, never in the product, and
-runs its unit test there, beside the unmutated run of the same test. A
-fault is judged only once that unmutated run has passed, and a mutated run
-stops at its first failing case. In CI the unmutated runs are taken from
+m31 did with the UCI change of the descrambler. A row whose line moved to
+another file takes that file too, as m37 and m38 did when the UCI writer was
+split (m37 in ``alm_uci_segments``, m38 in ``alm_uci_issue``).
+``make mutants`` plants each one in its own copy of the RTL under the build
+folder, never in the product, and runs its unit test there, beside the
+unmutated run of the same test. A fault is judged only once that unmutated
+run has passed, and a mutated run stops at its first failing case. In CI the unmutated runs are taken from
 the test step, which ran the same tests on the same sources just before.
 A fault that the last results table shows killed by a case in the second
 half of its test runs that case alone first. It is killed if the case fails
@@ -971,10 +974,12 @@ watchdog.
 under a time limit (``FORMAL_TIMEOUT``, 240 s by default). A job passes only
 when the solver reports PASS and the number of assertions in its model
 equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
-undecided result fails. Each harness assumes only on its own inputs, resets
-once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
-except the UCI writer's buffer properties, which k-induction with bitwuzla
-proves. The bounded jobs of the output DMA and the UCI writer use bitwuzla,
+undecided result fails. ``FORMAL_ONLY`` may name some of the jobs (such as
+``FORMAL_ONLY="alm_uci_out alm_uci_out_progress"``), and only those run. A
+name that matches no job fails. Each harness assumes only on its own
+inputs, resets once at the start and states the sizes it uses. Unbounded
+jobs use abc pdr, except the UCI writer's buffer properties, which
+k-induction with bitwuzla proves. The bounded jobs of the output DMA and the UCI writer use bitwuzla,
 and the write-sharing beat count uses abc bmc3.
 
 The proven properties are listed in the next table.
@@ -1058,9 +1063,9 @@ The sizes and environment of the new jobs are as follows.
   over three minutes. The unit test compares every bit.
 * The response slices leave the read grant bound at 10 cycles, because a
   read's credit still returns at the RLAST handshake on the port.
-* ``alm_uci_out`` and ``alm_uci_out_progress`` build the UCI writer with
-  segments of two lines (a buffer of eight lines) and two bursts awaiting
-  responses. The harness offers beats for the first two jobs only, in job
+* ``alm_uci_out`` and ``alm_uci_out_progress`` build the UCI writer and its
+  segment and issue modules with segments of two lines (a buffer of eight
+  lines) and two bursts awaiting responses. The harness offers beats for the first two jobs only, in job
   order, of any class, with 1 to 16 LLRs each and no more than the class
   has left. A punctured beat is CSI part 2 and takes as many bytes from
   HARQ-ACK. Every job's class sizes (up to 255 bytes each), region start in

@@ -143,7 +143,8 @@ Offset  Name              Access  Reset         Fields
 0x030   LLR_CLIP          RW      127           [6:0] LLR saturation level
 0x034   MS_OFFSET         RW      1             [3:0] min-sum offset
 0x038   CONFIG            RO      build         [9:0] P, [15:12] JOB_SLOTS,
-                                                [23:16] HARQ_CTX
+                                                [23:16] HARQ_CTX, [27:24]
+                                                DEC_CORES
 ======  ================  ======  ============  ========================================
 
 The fields behave as follows:

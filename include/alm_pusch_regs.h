@@ -59,6 +59,7 @@
 #define ALM_CONFIG_P(v)          ((v) & 0x3FFu)
 #define ALM_CONFIG_JOB_SLOTS(v)  (((v) >> 12) & 0xFu)
 #define ALM_CONFIG_HARQ_CTX(v)   (((v) >> 16) & 0xFFu)
+#define ALM_CONFIG_DEC_CORES(v)  (((v) >> 24) & 0xFu)
 
 /* -------------------------------------------------------------------------- */
 /* Descriptor, 128 bytes, 128-byte aligned ring                               */

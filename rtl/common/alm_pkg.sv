@@ -23,6 +23,12 @@ package alm_pkg;
   localparam int CB_MAX    = 160;
   localparam int CB_BUFS   = 3;
 
+`ifdef ALM_DEC_CORES
+  localparam int DEC_CORES = `ALM_DEC_CORES;
+`else
+  localparam int DEC_CORES = 2;
+`endif
+
   // ---------------------------------------------------------------------------
   // Derived widths
   // ---------------------------------------------------------------------------
@@ -59,6 +65,13 @@ package alm_pkg;
   localparam int MAX_DEGREE   = 19;
   localparam int CRC_W        = 24;
   localparam int COL_READ_LATENCY = 3;
+
+  // Decoder cores: the dispatch registers the copy data once, and each core
+  // holds at most three tokens, so the order FIFO never fills
+  localparam int CORE_W           = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1;
+  localparam int CORE_COL_LATENCY = COL_READ_LATENCY + 1;
+  localparam int ORDER_DEPTH      = 8;
+  localparam int CORE_ENTRIES     = 2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -505,6 +518,13 @@ package alm_pkg;
     logic                               skip;
     logic                               last_cb;
   } cb_token_t;
+
+  // dispatch order of CB tokens to the cores, popped by the unpacker
+  typedef struct packed {
+    logic [CORE_W-1:0]                  core;
+    job_tag_t                           job;
+    logic [CB_W-1:0]                    cb;
+  } dec_order_t;
 
   // decoder readout column to CRC and desegmentation
   typedef struct packed {

@@ -76,7 +76,7 @@ module alm_regs
   localparam logic [11:0] AddrConfig = 12'h038;
 
   localparam logic [31:0] IdValue = 32'h414C_4D02;
-  localparam logic [31:0] ConfigValue = {8'd0, 8'(HARQ_CTX), 4'(JOB_SLOTS), 2'd0, 10'(P)};
+  localparam logic [31:0] ConfigValue = {4'd0, 4'(DEC_CORES), 8'(HARQ_CTX), 4'(JOB_SLOTS), 2'd0, 10'(P)};
 
   localparam int IrqDone = 0;
   localparam int IrqDescErr = 1;

@@ -5,3 +5,4 @@ ldpc/alm_ldpc_check_lane.sv
 ldpc/alm_ldpc_dp.sv
 ldpc/alm_ldpc_seq.sv
 ldpc/alm_ldpc.sv
+ldpc/alm_dec_dispatch.sv

@@ -35,4 +35,5 @@ fe/alm_uci_map_sva.sv
 fe/alm_fe_bind.sv
 ldpc/alm_ldpc_seq_sva.sv
 ldpc/alm_ldpc_dp_sva.sv
+ldpc/alm_dec_dispatch_sva.sv
 ldpc/alm_ldpc_bind.sv

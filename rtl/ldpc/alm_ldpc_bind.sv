@@ -31,3 +31,25 @@ bind alm_ldpc_seq alm_ldpc_seq_sva #(
 );
 
 bind alm_ldpc_dp alm_ldpc_dp_sva u_alm_ldpc_dp_sva (.*);
+
+bind alm_dec_dispatch alm_dec_dispatch_sva u_alm_dec_dispatch_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dec_token_valid(dec_token.valid),
+    .dec_token_ready(dec_token.ready),
+    .dec_token_data (dec_token.data),
+    .dec_req        (dec_col.req),
+    .dec_release    (dec_col.release_valid),
+    .dec_rsp_valid  (dec_col.rsp_valid),
+    .dec_rsp_llr    (dec_col.rsp_llr),
+    .core_valid     (core_valid),
+    .core_ready     (core_ready),
+    .core_req       (core_req),
+    .core_release   (core_release),
+    .core_rsp_valid (core_rsp_valid),
+    .rsp_llr        (rsp_llr),
+    .order_valid    (order.valid),
+    .order_ready    (order.ready),
+    .order_data     (order.data),
+    .order_count    (order_count)
+);

@@ -40,8 +40,8 @@ module alm_job_slots
            alm_slot_rd_if.provider                 rr_rd,
            alm_slot_rd_if.provider                 prefetch_rd,
            alm_slot_rd_if.provider                 writeback_rd,
-           alm_slot_rd_if.provider                 ldpc_rd,
-           alm_slot_rd_if.provider                 crc_rd,
+           alm_slot_rd_if.provider                 ldpc_rd       [DEC_CORES],
+           alm_slot_rd_if.provider                 crc_rd        [DEC_CORES],
            alm_slot_rd_if.provider                 unpack_rd,
            alm_slot_rd_if.provider                 pack_rd,
            alm_slot_rd_if.provider                 front_rd,
@@ -260,11 +260,15 @@ module alm_job_slots
   assign cb_split_rd.fields    = cb_split_slot(param[cb_split_rd.slot]);
   assign rr_rd.fields          = rr_slot(param[rr_rd.slot]);
   assign writeback_rd.fields   = writeback_slot(param[writeback_rd.slot]);
-  assign ldpc_rd.fields        = ldpc_slot(param[ldpc_rd.slot]);
-  assign crc_rd.fields         = crc_slot(param[crc_rd.slot]);
   assign unpack_rd.fields      = unpack_slot(param[unpack_rd.slot]);
   assign pack_rd.fields        = pack_slot(param[pack_rd.slot]);
   assign status_rd.fields      = report[status_rd.slot];
+
+  // One decoder and one CB CRC port per core
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core_rd
+    assign ldpc_rd[c].fields = ldpc_slot(param[ldpc_rd[c].slot]);
+    assign crc_rd[c].fields  = crc_slot(param[crc_rd[c].slot]);
+  end
 
   // The HARQ prefetch port and the output DMA's front, burst and record
   // ports are registered. The unit gives each the slot that it will read in

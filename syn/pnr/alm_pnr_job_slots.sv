@@ -41,8 +41,10 @@ module alm_pnr_job_slots
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(rr_rd, rr_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(prefetch_rd, prefetch_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(writeback_rd, writeback_slot_t),
-    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(ldpc_rd, ldpc_slot_t),
-    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(crc_rd, crc_slot_t),
+    input  logic       [DEC_CORES-1:0][SLOT_W-1:0] ldpc_rd_slot,
+    output ldpc_slot_t [DEC_CORES-1:0]             ldpc_rd_fields,
+    input  logic       [DEC_CORES-1:0][SLOT_W-1:0] crc_rd_slot,
+    output crc_slot_t  [DEC_CORES-1:0]             crc_rd_fields,
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(unpack_rd, unpack_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(pack_rd, pack_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(front_rd, out_front_slot_t),
@@ -55,6 +57,18 @@ module alm_pnr_job_slots
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
   `ALM_PNR_RETIRE_SINK_WIRES(retire)
   `ALM_PNR_PACKET_DONE_SINK_WIRES(packet_done)
+
+  // Decoder and CB CRC read ports, one per core
+  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd[DEC_CORES] ();
+  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd[DEC_CORES] ();
+
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core_rd
+    assign ldpc_rd[c].slot   = ldpc_rd_slot[c];
+    assign ldpc_rd_fields[c] = ldpc_rd[c].fields;
+    assign crc_rd[c].slot    = crc_rd_slot[c];
+    assign crc_rd_fields[c]  = crc_rd[c].fields;
+  end
+
   `ALM_PNR_SLOTS_OWNER_WIRES(slots)
   `ALM_PNR_SLOT_VIEW_OWNER_WIRES(slot_view)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(layer_demap_rd, layer_demap_slot_t)
@@ -64,8 +78,6 @@ module alm_pnr_job_slots
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(rr_rd, rr_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(prefetch_rd, prefetch_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(writeback_rd, writeback_slot_t)
-  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(ldpc_rd, ldpc_slot_t)
-  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(crc_rd, crc_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(unpack_rd, unpack_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(pack_rd, pack_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(front_rd, out_front_slot_t)

@@ -241,8 +241,8 @@ module alm_job_tb
   alm_slot_rd_if #(.T(rr_slot_t)) rr_rd ();
   alm_slot_rd_if #(.T(prefetch_slot_t)) prefetch_rd ();
   alm_slot_rd_if #(.T(writeback_slot_t)) writeback_rd ();
-  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd ();
-  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd ();
+  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd[DEC_CORES] ();
+  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd[DEC_CORES] ();
   alm_slot_rd_if #(.T(unpack_slot_t)) unpack_rd ();
   alm_slot_rd_if #(.T(pack_slot_t)) pack_rd ();
   alm_slot_rd_if #(.T(out_front_slot_t)) front_rd ();
@@ -379,8 +379,6 @@ module alm_job_tb
   assign rr_rd.slot          = rr_slot;
   assign prefetch_rd.slot    = prefetch_slot;
   assign writeback_rd.slot   = writeback_slot;
-  assign ldpc_rd.slot        = ldpc_slot;
-  assign crc_rd.slot         = crc_slot;
   assign unpack_rd.slot      = unpack_slot;
   assign pack_rd.slot        = pack_slot;
   assign front_rd.slot       = front_slot;
@@ -394,8 +392,8 @@ module alm_job_tb
   assign rr_fields           = rr_rd.fields;
   assign prefetch_fields     = prefetch_rd.fields;
   assign writeback_fields    = writeback_rd.fields;
-  assign ldpc_fields         = ldpc_rd.fields;
-  assign crc_fields          = crc_rd.fields;
+  assign ldpc_fields         = ldpc_rd[0].fields;
+  assign crc_fields          = crc_rd[0].fields;
   assign unpack_fields       = unpack_rd.fields;
   assign pack_fields         = pack_rd.fields;
   assign front_fields        = front_rd.fields;
@@ -406,6 +404,22 @@ module alm_job_tb
   assign uci_out_rd.slot     = uci_out_slot;
   assign uci_map_fields      = uci_map_rd.fields;
   assign uci_out_fields      = uci_out_rd.fields;
+
+  // Every core's decoder and CB CRC port reads the same slot, and the test
+  // checks core 0 against the model, so the others must give the same fields
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core_rd
+    assign ldpc_rd[c].slot = ldpc_slot;
+    assign crc_rd[c].slot  = crc_slot;
+
+    always @(posedge clk) begin
+      if (rst_n === 1'b1) begin
+        assert (ldpc_rd[c].fields == ldpc_rd[0].fields)
+        else $error("core %0d decoder port differs from core 0", c);
+        assert (crc_rd[c].fields == crc_rd[0].fields)
+        else $error("core %0d CB CRC port differs from core 0", c);
+      end
+    end
+  end
 
   assign status_rd.slot      = slot_index;
 

@@ -97,7 +97,6 @@ module alm_top
   alm_axi_wr_if out_wr ();
   alm_axi_wr_if uci_wr ();
   alm_cbb_col_if dec_col ();
-  alm_readout_if readout ();
 
   alm_stream_if #(.T(sym_beat_t)) sym (
       .clk  (clk),
@@ -135,6 +134,10 @@ module alm_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  alm_stream_if #(.T(dec_order_t)) order (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   alm_stream_if #(.T(payload_beat_t)) payload (
       .clk  (clk),
       .rst_n(rst_n)
@@ -152,14 +155,22 @@ module alm_top
   alm_slot_rd_if #(.T(rr_slot_t))          rr_rd ();
   alm_slot_rd_if #(.T(prefetch_slot_t))    prefetch_rd ();
   alm_slot_rd_if #(.T(writeback_slot_t))   writeback_rd ();
-  alm_slot_rd_if #(.T(ldpc_slot_t))        ldpc_rd ();
-  alm_slot_rd_if #(.T(crc_slot_t))         crc_rd ();
   alm_slot_rd_if #(.T(unpack_slot_t))      unpack_rd ();
   alm_slot_rd_if #(.T(pack_slot_t))        pack_rd ();
   alm_slot_rd_if #(.T(out_front_slot_t))   front_rd ();
   alm_slot_rd_if #(.T(out_burst_slot_t))   burst_rd ();
   alm_slot_rd_if #(.T(out_record_slot_t))  record_rd ();
   alm_slot_rd_if #(.T(status_t))           status_rd ();
+
+  // Decoder cores: token, copy port, readout and slot reads of each
+  alm_stream_if #(.T(cb_token_t)) core_token[DEC_CORES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_cbb_col_if core_col[DEC_CORES] ();
+  alm_readout_if readout[DEC_CORES] ();
+  alm_slot_rd_if #(.T(ldpc_slot_t)) ldpc_rd[DEC_CORES] ();
+  alm_slot_rd_if #(.T(crc_slot_t)) crc_rd[DEC_CORES] ();
 
   // UCI store read ports
   alm_slot_rd_if #(.T(uci_param_t))        uci_map_rd ();
@@ -354,20 +365,32 @@ module alm_top
   );
 
   // ---------------------------------------------------------------------------
-  // LDPC decoder
+  // LDPC decoder cores
   // ---------------------------------------------------------------------------
 
-  alm_ldpc #(
-      .DEC_COL_LATENCY(COL_READ_LATENCY)
-  ) u_ldpc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .slots    (slots),
-      .slot_rd  (ldpc_rd),
-      .dec_token(dec_token),
-      .dec_col  (dec_col),
-      .readout  (readout)
+  alm_dec_dispatch u_dec_dispatch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dec_token (dec_token),
+      .dec_col   (dec_col),
+      .core_token(core_token),
+      .core_col  (core_col),
+      .order     (order)
   );
+
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
+    alm_ldpc #(
+        .DEC_COL_LATENCY(CORE_COL_LATENCY)
+    ) u_ldpc (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .slots    (slots),
+        .slot_rd  (ldpc_rd[c]),
+        .dec_token(core_token[c]),
+        .dec_col  (core_col[c]),
+        .readout  (readout[c])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // CRC, desegmentation and output
@@ -381,6 +404,7 @@ module alm_top
       .pack_rd  (pack_rd),
       .slot_view(slot_view),
       .readout  (readout),
+      .order    (order),
       .payload  (payload),
       .cb_status(cb_status)
   );

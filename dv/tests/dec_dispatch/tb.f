@@ -1,0 +1,2 @@
++incdir+../../../rtl/common
+alm_dec_dispatch_tb.sv

@@ -566,8 +566,9 @@ async def random_finishing(dut):
     bench = await traffic(dut, 1, 400, "random finishing")
     stats = bench.stats
     assert all(count > 0 for count in stats["handoffs"]), "a core never took a token"
-    assert stats["skips"] > 0 and stats["held_by_copy"] > 0
+    assert stats["skips"] > 0, "no token was skipped"
     if bench.layout.cores > 1:
+        assert stats["held_by_copy"] > 0, "no hand-off ever waited for an open copy"
         assert stats["lowest_of_several"] > 0, "never more than one core idle at a hand-off"
         assert stats["queue_full_cycles"] > 0, "no core ever waited for a queue entry"
 

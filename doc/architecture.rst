@@ -63,8 +63,10 @@ Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer c
                             alm_cb_buffer, alm_harq_mgr,
                             alm_harq_prefetch,
                             alm_harq_writeback
-LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum
-                            alm_ldpc_dp
+Decoder dispatch            alm_dec_dispatch                   CB tokens to the idle cores, copy
+                                                               port, dispatch order FIFO
+LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum, one
+                            alm_ldpc_dp                        instance per decoder core
 CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing
 Output DMA                  alm_out_dma                        payload, records, retirement
 UCI writer                  alm_uci_out                        UCI LLR buffer and bursts, job
@@ -829,10 +831,95 @@ and the datapath computes them a cycle ahead from the same pipeline state.
 Write data still arrives in the cycle of the access, so no latency is added
 and the sequencer's hazard distances are unchanged.
 
+6.1 Decoder cores
+-----------------
+
+The block has DEC_CORES decoder cores, set at build time by the define
+``ALM_DEC_CORES`` (1 or 2, 2 by default) in the way ``ALM_P`` sets P. A core
+is one ``alm_ldpc`` with its own posterior, Q and check memories and its own
+slot read port, so the cores share no memory. The front end, rate recovery,
+CB buffers and HARQ manager are shared. ``CONFIG`` bits 27:24 give the core
+count (Interface specification, section 3).
+
+``alm_dec_dispatch`` sits between the CB buffer pool and the cores. Its ports
+are given in the next table.
+
+=============  ==========  ============  =========================================
+Port           Modport     Payload       Connects
+=============  ==========  ============  =========================================
+dec_token      sink        cb_token_t    DRAIN tokens of the pool, in token order
+dec_col        decoder     column read   column reads and release to the pool
+core_token[c]  source      cb_token_t    token to core c
+core_col[c]    pool        column read   copy port of core c
+order          source      dec_order_t   dispatch order to ``alm_crc_deseg``
+=============  ==========  ============  =========================================
+
+A core is idle, with its token ready high, from the cycle after the done of
+its last token is taken. The dispatch hands the token offered by the pool to
+the lowest-numbered idle core, and only while no copy is open and the order
+FIFO has room. A copy opens at the hand-off and closes with the release of
+the core that took the token (the owner). For a skipped token, or one whose
+job is aborted, the release comes one cycle after the take. Otherwise it
+follows the owner's last column response. One CB buffer is therefore copied
+at a time and the pool sees one reader. The owner's requests and release go
+to the pool, and those of the other cores are not passed on. While every core
+is busy the DRAIN token waits, and the rotation of the CB buffers and the
+stream input wait with it.
+
+The pool answers a column read COL_READ_LATENCY (3) cycles after the request.
+The dispatch registers the P x 8-bit response once, because the data fans out
+to every core, and gives ``rsp_valid`` to the owner alone. Each core is
+therefore built with a read latency of CORE_COL_LATENCY (4) cycles in both
+builds, and a copy takes one cycle longer than the pool's latency alone would
+give.
+
+At each hand-off the dispatch pushes the entry {core, job, cb}
+(``dec_order_t``) into the order FIFO, an ``alm_fifo`` of ORDER_DEPTH (8)
+entries, in the same cycle. The unpacker of ``alm_crc_deseg`` pops it. Each
+core's readout has its own CB CRC checker, a bit buffer of two CBs and a queue
+of CORE_ENTRIES (2) entries in ``alm_crc_deseg``. A committed done takes an
+entry and a bit-buffer half, and a skipped done takes an entry with its
+status only. While both entries of a core are full, that core's ``col_ready``
+and ``done_ready`` are low. The unpacker pops the order FIFO and takes the
+oldest entry of the named core once it is there. A committed CB is then read
+from that core's bit buffer, and a skipped one gives its status without a
+read. The TB CRC, the payload bytes and the per-CB status thus leave in token
+order, whatever the order in which the cores finish (Interface
+specification, sections 6.7 and 7).
+
+The scheme cannot deadlock. The oldest token not yet unpacked is either in its
+core's queue, where it is the oldest entry and is unpacked next, or still in
+decoding or readout in its core. In the second case the queue of that core is
+empty, because every entry the core made before belongs to an older token,
+which has been unpacked, so the readout finds a free entry. A core thus holds
+at most three tokens (two entries and one in decoding or readout), and an idle
+core at most two. At a hand-off the order FIFO holds at most five entries with
+two cores, and six after it, so it never stalls the dispatch. The dispatch
+checker asserts that a token offered while a core is idle and no copy is open
+is always taken.
+
+A reset acts on the whole block. Every token held by a core, every entry in a
+core's queue, the order FIFO and the open copy are dropped with every job in
+flight, and the dispatch leaves reset with no copy open and an empty order
+FIFO. No valid or ready output of the dispatch is high from the first rising
+edge in reset.
+
+The one-core build (``ALM_DEC_CORES=1``) keeps the dispatch, the order FIFO
+and the read latency of four cycles. Its core field is one bit and always
+zero, and its unpacker reads one queue. The targets of section 8 apply to both
+builds.
+
+The checker of the dispatch asserts one hand-off at a time to the
+lowest-numbered idle core, one open copy, requests, releases and read data of
+the owner only, and order entries that leave in hand-off order and never find
+the FIFO full. ``make test T=dec_dispatch`` drives random decode times, skipped
+tokens, a slow unpacker and resets in traffic against a model of these rules.
+
 7. Memories
 ===========
 
-The RAMs at P = 384 are given in the next table.
+The RAMs at P = 384 are given in the next table. The decoder RAMs and the CB
+bit buffer are built once per decoder core.
 
 ====================  ====================  =======  ==================================
 RAM                   Words x bits          Ports    Note

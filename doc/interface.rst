@@ -94,7 +94,9 @@ state returns to its reset value. RAM contents are not cleared. After
 ``rst_n`` rises, the register port takes accesses from the second cycle on,
 so an access offered in the first cycle is taken at the second rising edge.
 
-A reset discards every job in flight without records. The AXI4 memory and
+A reset discards every job in flight without records, including the CBs
+held by a decoder core, in a core's queue of decoded CBs or in the order of
+dispatch. The AXI4 memory and
 the stream source must be reset with the block, because a read response, a
 write response or a stream beat left over from before the reset would be
 taken as new. The HARQ context table is cleared, so every context is invalid
@@ -773,4 +775,9 @@ Payload, HARQ write-back and UCI writes on AXI  interleaved by burst, never with
                                                 a burst; each ID in its own order
 UCI and payload writes of one job               no order between them; both
                                                 before the job's record
+CBs finishing on the decoder cores out of       payload bytes, per-CB status, TB CRC
+order (early termination, a short CB behind     and records in token order (CB order
+a long one), skipped CBs included               within job order), as with one core
+Reset while a decoder core, its queue of        those CBs are dropped with every job
+decoded CBs or the dispatch order holds CBs     in flight, without records
 ==============================================  ======================================

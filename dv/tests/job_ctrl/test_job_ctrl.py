@@ -3,6 +3,7 @@
 # =============================================================================
 
 import logging
+import os
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
@@ -34,6 +35,9 @@ ID_VALUE = 0x414C4D02
 P_BUILD = 384
 DESC_BYTES = P.DESC_BYTES
 SLOTS = 8
+# Decoder cores of the build: the ALM_DEC_CORES define, 2 without it
+DEC_CORES = next((int(define.split("=", 1)[1]) for define in os.environ.get("ALM_DEFINES", "").split()
+                  if define.startswith("ALM_DEC_CORES=")), 2)
 RING_BASE = 0x12_3456_7000
 DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv", "ndi", "et_en",
                      "new_ctx", "qm", "iter_max", "zc", "ctx", "tbs_lbrm", "rnti", "n_id",
@@ -467,7 +471,7 @@ async def register_map(dut):
     expected = {ID: ID_VALUE, CTRL: 0, STATUS: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0, RING_BASE_LO: 0,
                 RING_BASE_HI: 0, RING_SIZE: 0, RING_TAIL: 0, RING_HEAD: 0, COMPLETED_COUNT: 0,
                 LLR_CLIP: 127, MS_OFFSET: 1,
-                CONFIG: P_BUILD | SLOTS << 12 | 64 << 16}
+                CONFIG: P_BUILD | SLOTS << 12 | 64 << 16 | DEC_CORES << 24}
     for address, value in expected.items():
         assert await bench.read(address) == value, f"register {address:#05x}"
 

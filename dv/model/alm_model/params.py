@@ -453,7 +453,8 @@ def package_constants(p=DEFAULT_P, path=PKG_PATH):
     env = {"P": p}
     for match in re.finditer(r"localparam\s+int\s+(\w+)\s*=\s*([^;]+);", text):
         name, expr = match.groups()
-        if name == "P":
+        # A build define stands for its default, given in the line that follows
+        if name == "P" or expr.strip().startswith("`"):
             continue
         env[name] = int(_sv_expr(expr.replace("/", "//"), env))
     return env

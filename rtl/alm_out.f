@@ -1,4 +1,5 @@
 out/alm_crc_check.sv
+out/alm_deseg_order.sv
 out/alm_deseg_unpack.sv
 out/alm_deseg_pack.sv
 out/alm_crc_deseg.sv

@@ -13,6 +13,7 @@ job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv
 job/alm_job_bind.sv
 out/alm_crc_deseg_sva.sv
+out/alm_deseg_order_sva.sv
 out/alm_out_dma_sva.sv
 out/alm_uci_out_sva.sv
 out/alm_out_bind.sv

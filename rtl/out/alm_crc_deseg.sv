@@ -1,5 +1,5 @@
 // =============================================================================
-// alm_crc_deseg.sv : CB CRC check, bit buffer and desegmentation
+// alm_crc_deseg.sv : CB CRC checks, bit buffers and desegmentation
 // =============================================================================
 
 module alm_crc_deseg
@@ -8,16 +8,16 @@ module alm_crc_deseg
 (
     input logic                    clk,
     input logic                    rst_n,
-          alm_slot_rd_if.reader    crc_rd,
+          alm_slot_rd_if.reader    crc_rd   [DEC_CORES],
           alm_slot_rd_if.reader    unpack_rd,
           alm_slot_rd_if.reader    pack_rd,
           alm_slot_view_if.monitor slot_view,
-          alm_readout_if.deseg     readout,
+          alm_readout_if.deseg     readout  [DEC_CORES],
+          alm_stream_if.sink       order,
           alm_stream_if.source     payload,
           alm_stream_if.source     cb_status
 );
 
-  localparam int CbQueueDepth = 4;
   localparam int CbLen = 24;
 
   typedef enum logic [1:0] {
@@ -28,173 +28,247 @@ module alm_crc_deseg
   } readout_state_e;
 
   // ===========================================================================
-  // Readout sequencing
+  // Per-core signals
   // ===========================================================================
 
-  readout_state_e       ro_state;
-  logic                 fill_half;
-  logic           [1:0] halves_busy;
-  logic                 crc_ok_q;
+  logic        [DEC_CORES-1:0]                 col_valid;
+  logic        [DEC_CORES-1:0]                 col_ready;
+  dec_column_t [DEC_CORES-1:0]                 col;
+  logic        [DEC_CORES-1:0]                 done_valid;
+  logic        [DEC_CORES-1:0]                 done_ready;
+  dec_done_t   [DEC_CORES-1:0]                 done;
+  logic        [DEC_CORES-1:0]                 crc_done;
+  logic        [DEC_CORES-1:0][           1:0] core_halves_busy;
 
-  logic                 col_fire;
-  logic                 done_fire;
-  logic                 commit;
-  logic                 release_half;
-  logic                 cbq_in_ready;
-  logic                 crc_valid;
-  logic                 crc_pass;
+  logic        [DEC_CORES-1:0]                 buffer_we;
+  logic        [DEC_CORES-1:0][BIT_BUF_AW-1:0] buffer_waddr;
+  logic        [DEC_CORES-1:0]                 buffer_re;
+  logic        [DEC_CORES-1:0][         P-1:0] buffer_rdata;
+  logic        [DEC_CORES-1:0]                 buffer_release;
 
-  // Both readies stay low in reset, whatever the state registers hold
-  assign readout.col_ready  = rst_n && ((ro_state == RO_IDLE) || (ro_state == RO_COLUMNS))
-                              && (halves_busy != 2'd2);
-  assign readout.done_ready = rst_n && cbq_in_ready
+  logic        [DEC_CORES-1:0]                 entry_valid;
+  logic        [DEC_CORES-1:0]                 entry_ready;
+  deseg_cb_t   [DEC_CORES-1:0]                 entry;
+
+  // Read by the bound checker only
+  logic                                        unused_checked;
+  assign unused_checked = ^{crc_done, core_halves_busy};
+
+  // Unpacker side of the bit buffers
+  logic                  ram_re;
+  logic [    CORE_W-1:0] ram_core;
+  logic [BIT_BUF_AW-1:0] ram_raddr;
+  logic [         P-1:0] ram_rdata;
+  logic                  release_half;
+
+  for (genvar core = 0; core < DEC_CORES; core++) begin : g_core
+
+    // =========================================================================
+    // Readout sequencing
+    // =========================================================================
+
+    readout_state_e       ro_state;
+    logic                 fill_half;
+    logic           [1:0] halves_busy;
+    logic                 crc_ok_q;
+
+    logic                 col_fire;
+    logic                 done_fire;
+    logic                 commit;
+    logic                 crc_valid;
+    logic                 crc_pass;
+
+    assign col_valid[core] = readout[core].col_valid;
+    assign col[core] = readout[core].col;
+    assign done_valid[core] = readout[core].done_valid;
+    assign done[core] = readout[core].done;
+
+    // Both readies stay low in reset, whatever the state registers hold. A
+    // readout needs a free entry and a free half, and it cannot fill an entry
+    // of its own before its done, so both stay free until then.
+    assign col_ready[core] = rst_n && ((ro_state == RO_IDLE) || (ro_state == RO_COLUMNS))
+                             && entry_ready[core]
+                             && (halves_busy != 2'd2);
+    assign done_ready[core] = rst_n && entry_ready[core]
                               && ((ro_state == RO_IDLE) || (ro_state == RO_WAIT_DONE)
                                   || ((ro_state == RO_WAIT_CRC) && crc_valid));
 
-  assign col_fire = readout.col_valid && readout.col_ready;
-  assign done_fire = readout.done_valid && readout.done_ready;
-  assign commit = done_fire && !readout.done.skip && readout.done.commit;
+    assign readout[core].col_ready = col_ready[core];
+    assign readout[core].done_ready = done_ready[core];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ro_state    <= RO_IDLE;
-      fill_half   <= 1'b0;
-      halves_busy <= '0;
-      crc_ok_q    <= 1'b0;
-    end else begin
-      case (ro_state)
-        RO_IDLE, RO_COLUMNS: begin
-          if (col_fire) begin
-            ro_state <= readout.col.last ? RO_WAIT_CRC : RO_COLUMNS;
-          end
-        end
-        RO_WAIT_CRC: begin
-          if (done_fire) begin
-            ro_state <= RO_IDLE;
-          end else if (crc_valid) begin
-            ro_state <= RO_WAIT_DONE;
-          end
-        end
-        RO_WAIT_DONE: begin
-          if (done_fire) begin
-            ro_state <= RO_IDLE;
-          end
-        end
-        default: ro_state <= RO_IDLE;
-      endcase
+    assign col_fire = col_valid[core] && col_ready[core];
+    assign done_fire = done_valid[core] && done_ready[core];
+    assign commit = done_fire && !done[core].skip && done[core].commit;
 
-      if (crc_valid) begin
-        crc_ok_q <= crc_pass;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ro_state    <= RO_IDLE;
+        fill_half   <= 1'b0;
+        halves_busy <= '0;
+        crc_ok_q    <= 1'b0;
+      end else begin
+        case (ro_state)
+          RO_IDLE, RO_COLUMNS: begin
+            if (col_fire) begin
+              ro_state <= col[core].last ? RO_WAIT_CRC : RO_COLUMNS;
+            end
+          end
+          RO_WAIT_CRC: begin
+            if (done_fire) begin
+              ro_state <= RO_IDLE;
+            end else if (crc_valid) begin
+              ro_state <= RO_WAIT_DONE;
+            end
+          end
+          RO_WAIT_DONE: begin
+            if (done_fire) begin
+              ro_state <= RO_IDLE;
+            end
+          end
+          default: ro_state <= RO_IDLE;
+        endcase
+
+        if (crc_valid) begin
+          crc_ok_q <= crc_pass;
+        end
+
+        if (commit) begin
+          fill_half <= !fill_half;
+        end
+        halves_busy <= halves_busy + 2'(commit) - 2'(buffer_release[core]);
       end
-
-      if (commit) begin
-        fill_half <= !fill_half;
-      end
-      halves_busy <= halves_busy + 2'(commit) - 2'(release_half);
     end
+
+    assign core_halves_busy[core] = halves_busy;
+
+    // Columns follow the decisions in CB order, so their CB index is not needed
+    logic [CB_W-1:0] unused_col_cb;
+    assign unused_col_cb = col[core].cb;
+
+    // =========================================================================
+    // CB CRC
+    // =========================================================================
+
+    logic        [CB_CNT_W-1:0] col_c;
+    logic        [    ZC_W-1:0] col_zc;
+    logic        [     K_W-1:0] col_k_prime;
+    logic                       col_crc24;
+    crc_matrix_t                col_azc;
+    crc_sel_e                   col_sel;
+
+    assign crc_rd[core].slot = tag_slot(col[core].job);
+    assign col_c = crc_rd[core].fields.c;
+    assign col_zc = crc_rd[core].fields.zc;
+    assign col_k_prime = crc_rd[core].fields.k_prime;
+    assign col_crc24 = crc_rd[core].fields.tb_crc24;
+    assign col_azc = crc_rd[core].fields.crc_azc;
+    assign col_sel = (col_c > CB_CNT_W'(1)) ? CRC_SEL_24B : (col_crc24 ? CRC_SEL_24A : CRC_SEL_16);
+
+    alm_crc_check u_crc_check (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (col_fire),
+        .in_first  (ro_state == RO_IDLE),
+        .in_last   (col[core].last),
+        .in_bits   (col[core].bits),
+        .in_zc     (col_zc),
+        .in_k_prime(col_k_prime),
+        .in_sel    (col_sel),
+        .in_azc    (col_azc),
+        .crc_valid (crc_valid),
+        .crc_pass  (crc_pass)
+    );
+
+    assign readout[core].crc_valid = crc_valid;
+    assign readout[core].crc_pass = crc_pass;
+    assign crc_done[core] = crc_valid;
+
+    // =========================================================================
+    // CB bit buffer
+    // =========================================================================
+
+    assign buffer_we[core] = col_fire;
+    assign buffer_waddr[core]   = (fill_half ? BIT_BUF_AW'(CB_COLS_MAX) : '0)
+                                  + BIT_BUF_AW'(col[core].column);
+    assign buffer_re[core] = ram_re && (ram_core == CORE_W'(core));
+    assign buffer_release[core] = release_half && (ram_core == CORE_W'(core));
+
+    alm_ram_1r1w #(
+        .WORDS(BIT_BUF_WORDS),
+        .WIDTH(P)
+    ) u_bit_buffer (
+        .clk  (clk),
+        .re   (buffer_re[core]),
+        .raddr(ram_raddr),
+        .rdata(buffer_rdata[core]),
+        .we   (buffer_we[core]),
+        .waddr(buffer_waddr[core]),
+        .wdata(col[core].bits)
+    );
+
+    // =========================================================================
+    // Queue entry
+    // =========================================================================
+
+    deseg_cb_t queue_entry;
+
+    always_comb begin
+      queue_entry            = '0;
+      queue_entry.job        = done[core].job;
+      queue_entry.cb         = done[core].cb;
+      queue_entry.core       = CORE_W'(core);
+      queue_entry.half       = fill_half;
+      queue_entry.skip       = done[core].skip;
+      queue_entry.crc_ok     = crc_valid ? crc_pass : crc_ok_q;
+      queue_entry.iterations = done[core].iterations;
+      queue_entry.last_cb    = done[core].last_cb;
+    end
+
+    assign entry[core]       = queue_entry;
+    assign entry_valid[core] = done_fire && (done[core].skip || done[core].commit);
+
   end
 
-  // Columns follow the decisions in CB order, so their CB index is not needed
-  logic [CB_W-1:0] unused_col_cb;
-  assign unused_col_cb = readout.col.cb;
-
   // ===========================================================================
-  // CB CRC
+  // Read data of the named core
   // ===========================================================================
 
-  logic        [  SLOT_W-1:0] col_slot;
-  logic        [CB_CNT_W-1:0] col_c;
-  logic        [    ZC_W-1:0] col_zc;
-  logic        [     K_W-1:0] col_k_prime;
-  logic                       col_crc24;
-  crc_matrix_t                col_azc;
-  crc_sel_e                   col_sel;
+  // The select is the core of the last read, because read data holds until the
+  // next read of the same buffer
+  if (DEC_CORES > 1) begin : g_read_select
+    logic [CORE_W-1:0] read_core;
 
-  assign col_slot = tag_slot(readout.col.job);
-  assign crc_rd.slot = col_slot;
-  assign col_c = crc_rd.fields.c;
-  assign col_zc = crc_rd.fields.zc;
-  assign col_k_prime = crc_rd.fields.k_prime;
-  assign col_crc24 = crc_rd.fields.tb_crc24;
-  assign col_azc = crc_rd.fields.crc_azc;
-  assign col_sel = (col_c > CB_CNT_W'(1)) ? CRC_SEL_24B : (col_crc24 ? CRC_SEL_24A : CRC_SEL_16);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_core <= '0;
+      end else if (ram_re) begin
+        read_core <= ram_core;
+      end
+    end
 
-  alm_crc_check u_crc_check (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (col_fire),
-      .in_first  (ro_state == RO_IDLE),
-      .in_last   (readout.col.last),
-      .in_bits   (readout.col.bits),
-      .in_zc     (col_zc),
-      .in_k_prime(col_k_prime),
-      .in_sel    (col_sel),
-      .in_azc    (col_azc),
-      .crc_valid (crc_valid),
-      .crc_pass  (crc_pass)
-  );
-
-  assign readout.crc_valid = crc_valid;
-  assign readout.crc_pass  = crc_pass;
-
-  // ===========================================================================
-  // CB bit buffer
-  // ===========================================================================
-
-  logic                  ram_re;
-  logic [BIT_BUF_AW-1:0] ram_raddr;
-  logic [         P-1:0] ram_rdata;
-  logic [BIT_BUF_AW-1:0] ram_waddr;
-
-  assign ram_waddr = (fill_half ? BIT_BUF_AW'(CB_COLS_MAX) : '0) + BIT_BUF_AW'(readout.col.column);
-
-  alm_ram_1r1w #(
-      .WORDS(BIT_BUF_WORDS),
-      .WIDTH(P)
-  ) u_bit_buffer (
-      .clk  (clk),
-      .re   (ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata),
-      .we   (col_fire),
-      .waddr(ram_waddr),
-      .wdata(readout.col.bits)
-  );
-
-  // ===========================================================================
-  // CB queue
-  // ===========================================================================
-
-  deseg_cb_t                              cbq_in;
-  logic      [$clog2(CbQueueDepth+1)-1:0] unused_cbq_count;
-  deseg_cb_t                              cbq_out;
-  logic                                   cbq_out_valid;
-  logic                                   cbq_out_ready;
-
-  always_comb begin
-    cbq_in            = '0;
-    cbq_in.job        = readout.done.job;
-    cbq_in.cb         = readout.done.cb;
-    cbq_in.half       = fill_half;
-    cbq_in.skip       = readout.done.skip;
-    cbq_in.crc_ok     = crc_valid ? crc_pass : crc_ok_q;
-    cbq_in.iterations = readout.done.iterations;
-    cbq_in.last_cb    = readout.done.last_cb;
+    assign ram_rdata = buffer_rdata[read_core];
+  end else begin : g_read_single
+    assign ram_rdata = buffer_rdata[0];
   end
 
-  alm_fifo #(
-      .WIDTH($bits(deseg_cb_t)),
-      .DEPTH(CbQueueDepth)
-  ) u_cb_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_fire && (readout.done.skip || readout.done.commit)),
-      .in_ready (cbq_in_ready),
-      .in_data  (cbq_in),
-      .out_valid(cbq_out_valid),
-      .out_ready(cbq_out_ready),
-      .out_data (cbq_out),
-      .count    (unused_cbq_count)
+  // ===========================================================================
+  // Core queues in dispatch order
+  // ===========================================================================
+
+  deseg_cb_t cbq_out;
+  logic      cbq_out_valid;
+  logic      cbq_out_ready;
+
+  alm_deseg_order u_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .entry_valid(entry_valid),
+      .entry_ready(entry_ready),
+      .entry      (entry),
+      .order      (order),
+      .cb_valid   (cbq_out_valid),
+      .cb_ready   (cbq_out_ready),
+      .cb         (cbq_out)
   );
 
   // ===========================================================================
@@ -226,6 +300,7 @@ module alm_crc_deseg
       .cb_zc       (cb_zc),
       .cb_data_bits(cb_data_bits),
       .ram_re      (ram_re),
+      .ram_core    (ram_core),
       .ram_raddr   (ram_raddr),
       .ram_rdata   (ram_rdata),
       .release_half(release_half),

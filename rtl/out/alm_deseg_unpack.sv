@@ -16,11 +16,12 @@ module alm_deseg_unpack
     input  deseg_cb_t                     cb,
     input  logic         [      ZC_W-1:0] cb_zc,
     input  logic         [       K_W-1:0] cb_data_bits,
-    // CB bit buffer read port
+    // bit buffer read port of the CB's core
     output logic                          ram_re,
+    output logic         [    CORE_W-1:0] ram_core,
     output logic         [BIT_BUF_AW-1:0] ram_raddr,
     input  logic         [         P-1:0] ram_rdata,
-    // half of the bit buffer handed back
+    // half of the bit buffer handed back, of core ram_core
     output logic                          release_half,
     // chunks
     output logic                          chunk_valid,
@@ -74,6 +75,7 @@ module alm_deseg_unpack
   assign start_base = cb.half ? BIT_BUF_AW'(CB_COLS_MAX) : '0;
 
   assign ram_re     = (start && !cb.skip) || read_next;
+  assign ram_core   = start ? cb.core : cb_q.core;
   assign ram_raddr  = start ? start_base : (half_base + BIT_BUF_AW'(col_index));
 
   // ===========================================================================

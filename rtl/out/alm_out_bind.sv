@@ -3,24 +3,43 @@
 // =============================================================================
 
 bind alm_crc_deseg alm_crc_deseg_sva u_alm_crc_deseg_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .col_valid        (readout.col_valid),
-    .col_ready        (readout.col_ready),
-    .col              (readout.col),
-    .crc_valid        (readout.crc_valid),
-    .done_valid       (readout.done_valid),
-    .done_ready       (readout.done_ready),
-    .done             (readout.done),
-    .payload_valid    (payload.valid),
-    .payload_ready    (payload.ready),
-    .payload          (payload.data),
-    .status_valid     (cb_status.valid),
-    .status_ready     (cb_status.ready),
-    .status           (cb_status.data),
-    .done_job_cbs     (slot_view.param[tag_slot(readout.done.job)].c),
-    .payload_job_bytes(slot_view.param[tag_slot(payload.data.job)].tbs[TBS_W-1:3]),
-    .halves_busy      (halves_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .col_valid     (col_valid),
+    .col_ready     (col_ready),
+    .col           (col),
+    .crc_valid     (crc_done),
+    .done_valid    (done_valid),
+    .done_ready    (done_ready),
+    .done          (done),
+    .payload_valid (payload.valid),
+    .payload_ready (payload.ready),
+    .payload       (payload.data),
+    .status_valid  (cb_status.valid),
+    .status_ready  (cb_status.ready),
+    .status        (cb_status.data),
+    .slot_param    (slot_view.param),
+    .halves_busy   (core_halves_busy),
+    .buffer_we     (buffer_we),
+    .buffer_waddr  (buffer_waddr),
+    .buffer_re     (buffer_re),
+    .buffer_raddr  (ram_raddr),
+    .buffer_release(buffer_release)
+);
+
+bind alm_deseg_order alm_deseg_order_sva u_alm_deseg_order_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .entry_valid(entry_valid),
+    .entry_ready(entry_ready),
+    .entry      (entry),
+    .entry_count(entry_count),
+    .order_valid(order.valid),
+    .order_ready(order.ready),
+    .order      (order.data),
+    .cb_valid   (cb_valid),
+    .cb_ready   (cb_ready),
+    .cb         (cb)
 );
 
 bind alm_out_dma alm_out_dma_sva u_alm_out_dma_sva (

@@ -39,10 +39,11 @@ package alm_out_pkg;
   // Internal beats
   // ---------------------------------------------------------------------------
 
-  // committed or skipped CB waiting for desegmentation
+  // committed or skipped CB waiting for desegmentation, in its core's queue
   typedef struct packed {
     job_tag_t          job;
     logic [CB_W-1:0]   cb;
+    logic [CORE_W-1:0] core;
     logic              half;
     logic              skip;
     logic              crc_ok;

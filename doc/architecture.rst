@@ -199,6 +199,60 @@ With one or two classes and a ready memory the input waits only at the
 start of each job, and punctured CSI part 2 beats at one beat per cycle
 never wait after it.
 
+2.3 CRC and desegmentation
+--------------------------
+
+``alm_crc_deseg`` takes the readout of every decoder core on an
+``alm_readout_if`` of its own. Each core has its own readout state, CB CRC
+checker (``alm_crc_check``) and bit buffer of two CBs (``alm_ram_1r1w``, 44
+words of P bits), so a core's readout never waits for another core's. A
+readout is written to the free half of its core's buffer, and its CB CRC
+result follows the last column by three cycles.
+
+A done that commits or skips takes an entry in its core's queue, which is
+held in ``alm_deseg_order`` with two entries per core. A committed CB also
+holds its bit-buffer half until the unpacker has sent the last chunk of the
+CB, and a skipped CB carries its status only. A discarded readout takes no
+entry, and the core's next readout overwrites the same half. A core's
+``col_ready`` is low while both its entries are full or both its halves are
+held, and its ``done_ready`` is low while both entries are full. A readout
+cannot add an entry of its own core before its done, so a readout that has
+started is never stopped by its own core's queue.
+
+``alm_deseg_order`` pops the order FIFO of the dispatch into a register that
+keeps only the core index, and offers that core's oldest entry to the
+unpacker once it is there. The register is refilled in the cycle of the
+take, so the order adds no cycle between CBs. The unpacker
+(``alm_deseg_unpack``) reads a committed CB from the named core's bit buffer,
+64 bits per cycle, and sends a skipped CB's data bits as zeros without a
+read. Every buffer receives the same read address, and the read data is
+selected by the core registered with the read. The TB CRC, the byte packing
+(``alm_deseg_pack``) and the per-CB status then follow in token order, as
+with one core.
+
+The queues cannot deadlock the unpacker. The oldest token not yet unpacked
+either has its entry, or is being decoded or read out by its core. In the
+second case every entry of that core belongs to an older token and has been
+taken, so at most the half of the CB being unpacked is still held, and the
+readout can proceed.
+
+The resources of each core are given in the next table.
+
+==============================  ==================  ==============================
+Resource                        Size                Use
+==============================  ==================  ==============================
+Readout state and CRC checker   one                 CB CRC24B, or the TB CRC for
+                                                    C = 1, over one column per
+                                                    cycle
+Bit buffer                      2 x 22 x P bits     one half per committed CB
+Queue                           2 entries           committed or skipped CB with
+                                                    its status
+==============================  ==================  ==============================
+
+The one-core build (``DEC_CORES`` = 1) has the same structure with one core.
+Its queue holds two entries where release 1.2 held four. This changes nothing
+for committed CBs, which the two bit-buffer halves already limited to two.
+
 3. Jobs and tokens
 ==================
 

@@ -72,7 +72,15 @@ uci_map                     UCI RE map alone against the model's tags: random UC
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
-crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
+crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing,
+                            and two cores' readouts in random finishing orders
+                            against the model's dispatch order: decoding times of
+                            0 to 1,500 cycles, skipped tokens and jobs aborted part
+                            way, discarded readouts, order entries up to 40 cycles
+                            late, full queues, payload stalls of up to 1,500
+                            cycles, reset in traffic (seeds 1 to 3)
+crc_deseg_one_core          the crc_deseg bench on the one-core build (seeds 1
+                            and 2)
 out_dma                     payload bursts, strobes, 4 KB splits, records of up to
                             160 CBs, errors, records and retirements held for late
                             UCI reports, UCI_WR_ERR from the report
@@ -874,7 +882,9 @@ with the demultiplexer's two-cycle path for punctured CSI part 2 beats, and
 two more (m40 and m41) were drawn from the demultiplexer in their place, one
 control and one datapath. The line of m30 went with the rate recovery's
 one-bit-per-stage row-start divider, and m42 was drawn from the same file in
-its place. The 38 faults are kept in
+its place. The line of m21 went with the single readout of the CRC and
+desegmentation unit, and no fault was drawn in its place. The 37 faults are
+kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
@@ -917,6 +927,9 @@ m14    classification request       killed by job_ctrl
        held high through reset      (reset_after_setup_forgets_the_context)
 m15    CRC length 17 in the         killed by job_ctrl
        segmentation decision        (segmentation_boundary, TBS 3824 on graph 2)
+m21    readout ready never high     removed from the table: the readout's
+                                    ready is now one of an array, one per
+                                    decoder core
 m23    crc_ok_q set by reset        waived: never read before a CRC result
                                     under the readout protocol
 m24    wider cast of the packer's   proved equivalent by eqy on the packer
@@ -1175,8 +1188,8 @@ Testbench               Channels                                       Limit    
 axi_rd_mux              AR and R of both requesters and of the memory  2,000     165
 axi_wr_mux              AW, W and B of the three requesters and of     2,000     22
                         the memory
-crc_deseg               columns, CRC results, decisions, payload,      5,000     419
-                        status
+crc_deseg               columns, CRC results and decisions of every    5,000     1,478
+                        core, order entries, payload, status
 descrambler             input, tags and output                         2,000     29
 fe                      AXI4-Stream input, CB beats, UCI beats, flags  2,000     54
 fifo, skid              input and output                               1,000     21

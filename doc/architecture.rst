@@ -929,17 +929,13 @@ give.
 
 At each hand-off the dispatch pushes the entry {core, job, cb}
 (``dec_order_t``) into the order FIFO, an ``alm_fifo`` of ORDER_DEPTH (8)
-entries, in the same cycle. The unpacker of ``alm_crc_deseg`` pops it. Each
-core's readout has its own CB CRC checker, a bit buffer of two CBs and a queue
-of CORE_ENTRIES (2) entries in ``alm_crc_deseg``. A committed done takes an
-entry and a bit-buffer half, and a skipped done takes an entry with its
-status only. While both entries of a core are full, that core's ``col_ready``
-and ``done_ready`` are low. The unpacker pops the order FIFO and takes the
-oldest entry of the named core once it is there. A committed CB is then read
-from that core's bit buffer, and a skipped one gives its status without a
-read. The TB CRC, the payload bytes and the per-CB status thus leave in token
-order, whatever the order in which the cores finish (Interface
-specification, sections 6.7 and 7).
+entries, in the same cycle. ``alm_crc_deseg`` keeps a queue of CORE_ENTRIES
+(2) entries per core, which a committed or a skipped done enters, and holds a
+core's readout while both of its entries are full (section 2.3). Its unpacker
+pops the order FIFO and takes the oldest entry of the named core once it is
+there. The TB CRC, the payload bytes and the per-CB status thus leave in token
+order, skipped CBs included, whatever the order in which the cores finish
+(Interface specification, section 7).
 
 The scheme cannot deadlock. The oldest token not yet unpacked is either in its
 core's queue, where it is the oldest entry and is unpacked next, or still in

@@ -72,6 +72,12 @@ uci_map                     UCI RE map alone against the model's tags: random UC
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
+dec_dispatch                decoder dispatch against a model of its rules: hand-off
+                            to the lowest-numbered idle core, one copy at a time,
+                            the owner's reads, responses and release, order FIFO
+                            entries, with random decoding times, skipped tokens,
+                            a slow unpacker, full core queues and reset in traffic
+                            (seeds 1 to 3)
 crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing,
                             and two cores' readouts in random finishing orders
                             against the model's dispatch order: decoding times of
@@ -365,7 +371,9 @@ slot table shows, with the projections of the design's package. The
 ``job_ctrl`` wrapper brings out the 14 parameter read ports of job control
 and the two read ports of the UCI store instead, each with its own slot index,
 and the test compares every field with the model's value for the job in that
-slot. The registered ports are sampled
+slot. Of the decoder and CB CRC ports, which job control has once per decoder
+core, the wrapper brings out those of core 0; every other core's port reads
+the same slot, and the wrapper asserts that it gives the same fields. The registered ports are sampled
 one cycle after their index.
 
 The shared AXI ports issue one fixed ID each, and their assertions fail the
@@ -1190,6 +1198,7 @@ axi_wr_mux              AW, W and B of the three requesters and of     2,000    
                         the memory
 crc_deseg               columns, CRC results and decisions of every    5,000     1,478
                         core, order entries, payload, status
+dec_dispatch            pool tokens, order entries                     3,000     339
 descrambler             input, tags and output                         2,000     29
 fe                      AXI4-Stream input, CB beats, UCI beats, flags  2,000     54
 fifo, skid              input and output                               1,000     21

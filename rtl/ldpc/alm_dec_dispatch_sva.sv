@@ -134,6 +134,17 @@ module alm_dec_dispatch_sva
                                          |-> !dec_token_ready && core_valid == '0 && !order_valid
                                              && !dec_req && !dec_release && core_rsp_valid == '0);
 
+  // Cases the benches must reach
+  c_token_waits_copy  : cover property (dec_token_valid && copy_open && core_ready != '0);
+  c_handoff_skip      : cover property (handoff && dec_token_data.skip);
+  c_order_waits       : cover property (order_valid && !order_ready);
+
+  if (DEC_CORES > 1) begin : g_cores_cover
+    c_handoff_upper_core : cover property (handoff && taker != '0);
+    c_handoff_lowest_of_idle : cover property (handoff && !$onehot(core_ready));
+    c_order_deep : cover property (handoff && order_count >= OrderCountW'(4));
+  end
+
   // verilog_format: on
 
 endmodule

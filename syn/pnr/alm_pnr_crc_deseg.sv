@@ -7,8 +7,8 @@
 module alm_pnr_crc_deseg
   import alm_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // slot read ports of the CB CRC checks, one per core
     output logic        [DEC_CORES-1:0][SLOT_W-1:0] crc_rd_slot,
     input  crc_slot_t   [DEC_CORES-1:0]             crc_rd_fields,

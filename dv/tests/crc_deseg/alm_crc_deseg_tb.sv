@@ -4,57 +4,57 @@
 
 // Ports of the wrapper, all sampled on the rising edge of clk:
 //
-//   Port                Dir  Width          Use
-//   ------------------  ---  -------------  -----------------------------------------
-//   clk, rst_n          in   1              clock, synchronous active-low reset
-//   param_we            in   1              load param_data into slot param_slot
-//   param_slot          in   3              slot index
-//   param_data          in   PARAM_BITS     packed alm_pkg::job_param_t
-//   status_we           in   1              load status_data into status_slot
-//   status_slot         in   3              slot index
-//   status_data         in   16             slot status flags
-//   slot_ready          in   8              per-slot ready level
-//   slot_lap            in   8              per-slot lap bit (tag bit 3)
-//   slot_abort          in   8              per-slot abort level
-//   slot_wb_done        in   8              per-slot write-back done level
-//   coreN_col_valid     in   1              readout column valid of core N (0 or 1)
-//   coreN_col_ready     out  1              readout column ready
-//   coreN_col_job       in   4              job tag
-//   coreN_col_cb        in   8              CB index
-//   coreN_col_column    in   5              systematic column, 0 first
-//   coreN_col_bits      in   P              hard decisions, bit k of CB in lane k mod Zc
-//   coreN_col_last      in   1              last column of the readout
-//   coreN_crc_valid     out  1              CB CRC result of the readout
-//   coreN_crc_pass      out  1              CB CRC remainder was zero
-//   coreN_done_valid    in   1              decision valid
-//   coreN_done_ready    out  1              decision ready
-//   coreN_done_job      in   4              job tag
-//   coreN_done_cb       in   8              CB index
-//   coreN_done_skip     in   1              skipped CB, no columns were sent
-//   coreN_done_commit   in   1              keep the readout (0 = discard)
-//   coreN_done_iterations in 5              iterations used
-//   coreN_done_last_cb  in   1              last CB of the job
-//   order_valid         in   1              dispatch order entry valid
-//   order_ready         out  1              dispatch order entry taken
-//   order_core          in   1              core the token was handed to
-//   order_job           in   4              job tag
-//   order_cb            in   8              CB index
-//   cores               out  4              DEC_CORES of the build
-//   payload_valid       out  1              payload beat valid
-//   payload_ready       in   1              payload beat ready
-//   payload_job         out  4              job tag
-//   payload_data        out  64             byte k in bits 8k+7:8k, first bit in the MSB
-//   payload_bytes       out  4              valid bytes from byte 0, 1 to 8
-//   payload_last        out  1              last beat of the job
-//   status_valid        out  1              CB status valid
-//   status_ready        in   1              CB status ready
-//   status_job          out  4              job tag
-//   status_cb           out  8              CB index
-//   status_crc_ok       out  1              CB CRC passed
-//   status_skipped      out  1              CB was skipped
-//   status_iterations   out  5              iterations used
-//   status_last_cb      out  1              last CB of the job
-//   status_tb_crc_ok    out  1              TB CRC passed (last CB only)
+//   Port                  Dir  Width          Use
+//   --------------------- ---  -------------  -----------------------------------------
+//   clk, rst_n            in   1              clock, synchronous active-low reset
+//   param_we              in   1              load param_data into slot param_slot
+//   param_slot            in   3              slot index
+//   param_data            in   PARAM_BITS     packed alm_pkg::job_param_t
+//   status_we             in   1              load status_data into status_slot
+//   status_slot           in   3              slot index
+//   status_data           in   16             slot status flags
+//   slot_ready            in   8              per-slot ready level
+//   slot_lap              in   8              per-slot lap bit (tag bit 3)
+//   slot_abort            in   8              per-slot abort level
+//   slot_wb_done          in   8              per-slot write-back done level
+//   coreN_col_valid       in   1              readout column valid of core N (0 or 1)
+//   coreN_col_ready       out  1              readout column ready
+//   coreN_col_job         in   4              job tag
+//   coreN_col_cb          in   8              CB index
+//   coreN_col_column      in   5              systematic column, 0 first
+//   coreN_col_bits        in   P              hard decisions, bit k of CB in lane k mod Zc
+//   coreN_col_last        in   1              last column of the readout
+//   coreN_crc_valid       out  1              CB CRC result of the readout
+//   coreN_crc_pass        out  1              CB CRC remainder was zero
+//   coreN_done_valid      in   1              decision valid
+//   coreN_done_ready      out  1              decision ready
+//   coreN_done_job        in   4              job tag
+//   coreN_done_cb         in   8              CB index
+//   coreN_done_skip       in   1              skipped CB, no columns were sent
+//   coreN_done_commit     in   1              keep the readout (0 = discard)
+//   coreN_done_iterations in   5              iterations used
+//   coreN_done_last_cb    in   1              last CB of the job
+//   order_valid           in   1              dispatch order entry valid
+//   order_ready           out  1              dispatch order entry taken
+//   order_core            in   1              core the token was handed to
+//   order_job             in   4              job tag
+//   order_cb              in   8              CB index
+//   cores                 out  4              DEC_CORES of the build
+//   payload_valid         out  1              payload beat valid
+//   payload_ready         in   1              payload beat ready
+//   payload_job           out  4              job tag
+//   payload_data          out  64             byte k in bits 8k+7:8k, first bit in the MSB
+//   payload_bytes         out  4              valid bytes from byte 0, 1 to 8
+//   payload_last          out  1              last beat of the job
+//   status_valid          out  1              CB status valid
+//   status_ready          in   1              CB status ready
+//   status_job            out  4              job tag
+//   status_cb             out  8              CB index
+//   status_crc_ok         out  1              CB CRC passed
+//   status_skipped        out  1              CB was skipped
+//   status_iterations     out  5              iterations used
+//   status_last_cb        out  1              last CB of the job
+//   status_tb_crc_ok      out  1              TB CRC passed (last CB only)
 //
 // crc_valid is a one-cycle pulse exactly three cycles after the handshake of
 // the readout's last column. The ports of core 1 are left unused, and its
@@ -189,18 +189,18 @@ module alm_crc_deseg_tb
   logic        [BenchCores-1:0] done_ready;
   dec_done_t   [BenchCores-1:0] done;
 
-  assign col_valid        = {core1_col_valid, core0_col_valid};
-  assign col[0].job       = core0_col_job;
-  assign col[0].cb        = core0_col_cb;
-  assign col[0].column    = core0_col_column;
-  assign col[0].bits      = core0_col_bits;
-  assign col[0].last      = core0_col_last;
-  assign col[1].job       = core1_col_job;
-  assign col[1].cb        = core1_col_cb;
-  assign col[1].column    = core1_col_column;
-  assign col[1].bits      = core1_col_bits;
-  assign col[1].last      = core1_col_last;
-  assign done_valid       = {core1_done_valid, core0_done_valid};
+  assign col_valid          = {core1_col_valid, core0_col_valid};
+  assign col[0].job         = core0_col_job;
+  assign col[0].cb          = core0_col_cb;
+  assign col[0].column      = core0_col_column;
+  assign col[0].bits        = core0_col_bits;
+  assign col[0].last        = core0_col_last;
+  assign col[1].job         = core1_col_job;
+  assign col[1].cb          = core1_col_cb;
+  assign col[1].column      = core1_col_column;
+  assign col[1].bits        = core1_col_bits;
+  assign col[1].last        = core1_col_last;
+  assign done_valid         = {core1_done_valid, core0_done_valid};
   assign done[0].job        = core0_done_job;
   assign done[0].cb         = core0_done_cb;
   assign done[0].skip       = core0_done_skip;
@@ -214,14 +214,14 @@ module alm_crc_deseg_tb
   assign done[1].iterations = core1_done_iterations;
   assign done[1].last_cb    = core1_done_last_cb;
 
-  assign core0_col_ready  = col_ready[0];
-  assign core0_crc_valid  = crc_valid[0];
-  assign core0_crc_pass   = crc_pass[0];
-  assign core0_done_ready = done_ready[0];
-  assign core1_col_ready  = col_ready[1];
-  assign core1_crc_valid  = crc_valid[1];
-  assign core1_crc_pass   = crc_pass[1];
-  assign core1_done_ready = done_ready[1];
+  assign core0_col_ready    = col_ready[0];
+  assign core0_crc_valid    = crc_valid[0];
+  assign core0_crc_pass     = crc_pass[0];
+  assign core0_done_ready   = done_ready[0];
+  assign core1_col_ready    = col_ready[1];
+  assign core1_crc_valid    = crc_valid[1];
+  assign core1_crc_pass     = crc_pass[1];
+  assign core1_done_ready   = done_ready[1];
 
   alm_readout_if readout[DEC_CORES] ();
 

@@ -14,6 +14,7 @@ job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv
 job/alm_job_bind.sv
 out/alm_crc_deseg_sva.sv
+out/alm_deseg_order_sva.sv
 out/alm_out_dma_sva.sv
 out/alm_uci_out_sva.sv
 out/alm_uci_segments_sva.sv
@@ -38,4 +39,5 @@ fe/alm_uci_map_sva.sv
 fe/alm_fe_bind.sv
 ldpc/alm_ldpc_seq_sva.sv
 ldpc/alm_ldpc_dp_sva.sv
+ldpc/alm_dec_dispatch_sva.sv
 ldpc/alm_ldpc_bind.sv

@@ -26,7 +26,8 @@ WAIVERS     := rtl/alm_lint_waivers.vlt
 COMMON_SRCS := $(addprefix rtl/,$(shell grep -E '^common/alm_(fifo|skid|seq_div|ram_1rw|ram_1r1w)\.sv' $(COMMON_LIST) 2>/dev/null))
 COMMON_TOPS := $(basename $(notdir $(COMMON_SRCS)))
 HAVE_TOP    := $(wildcard $(TOP_LIST))
-LINT_P      := default 64
+# Top builds as P:DEC_CORES. The one-core build is checked at the small size.
+LINT_BUILDS := 384:2 64:2 64:1
 
 SIM_FILES   = $(addprefix rtl/,$(shell grep -vE '^\s*(//|$$)' $(SIM_LIST)))
 
@@ -46,13 +47,13 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@failed=0; \
 	if [ -n "$(HAVE_TOP)" ]; then \
-	  echo "lint: alm_top at P = $(LINT_P)"; \
-	  for p in $(LINT_P); do \
-	    define=""; [ "$$p" = default ] || define="+define+ALM_P=$$p"; \
+	  echo "lint: alm_top at P:DEC_CORES = $(LINT_BUILDS)"; \
+	  for b in $(LINT_BUILDS); do \
+	    define="+define+ALM_P=$${b%%:*}+ALM_DEC_CORES=$${b##*:}"; \
 	    $(VERILATOR_LINT) --top-module alm_top $$define -F $(TOP_LIST) -v $(SIM_FILES) \
-	      || { echo "FAIL verilator alm_top P=$$p"; failed=1; }; \
+	      || { echo "FAIL verilator alm_top $$b"; failed=1; }; \
 	    $(SLANG_LINT) --top alm_top $$define -F $(TOP_LIST) -v $(SIM_FILES) \
-	      || { echo "FAIL slang alm_top P=$$p"; failed=1; }; \
+	      || { echo "FAIL slang alm_top $$b"; failed=1; }; \
 	  done; \
 	else \
 	  echo "lint: no rtl/alm_top.f yet, linting the common blocks alone"; \
@@ -72,11 +73,11 @@ lint:
 	$(SLANG_LINT) --ignore-unknown-modules -F $(COMMON_LIST) -F $(SVA_LIST) $(SIM_FILES) \
 	  || { echo "FAIL slang checkers"; failed=1; }; \
 	if [ -n "$(HAVE_TOP)" ]; then \
-	  echo "lint: checkers bound into alm_top at P = $(LINT_P) (slang)"; \
-	  for p in $(LINT_P); do \
-	    define=""; [ "$$p" = default ] || define="+define+ALM_P=$$p"; \
+	  echo "lint: checkers bound into alm_top at P:DEC_CORES = $(LINT_BUILDS) (slang)"; \
+	  for b in $(LINT_BUILDS); do \
+	    define="+define+ALM_P=$${b%%:*}+ALM_DEC_CORES=$${b##*:}"; \
 	    $(SLANG_LINT) --top alm_top $$define -F $(TOP_LIST) -F $(SVA_LIST) -v $(SIM_FILES) \
-	      || { echo "FAIL slang checkers in alm_top P=$$p"; failed=1; }; \
+	      || { echo "FAIL slang checkers in alm_top $$b"; failed=1; }; \
 	  done; \
 	fi; \
 	if [ $$failed -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
@@ -90,10 +91,10 @@ lint:
 elab:
 	@failed=0; \
 	if [ -n "$(HAVE_TOP)" ]; then \
-	  for p in $(LINT_P); do \
-	    define=""; [ "$$p" = default ] || define="ALM_P=$$p"; \
-	    echo "elab: alm_top at P = $$p"; \
-	    $(call elab_run,alm_top,$$define,$(TOP_LIST),$(SIM_FILES)) || { echo "FAIL elab alm_top P=$$p"; failed=1; }; \
+	  for b in $(LINT_BUILDS); do \
+	    echo "elab: alm_top at P:DEC_CORES = $$b"; \
+	    $(call elab_run,alm_top,ALM_P=$${b%%:*} ALM_DEC_CORES=$${b##*:},$(TOP_LIST),$(SIM_FILES)) \
+	      || { echo "FAIL elab alm_top $$b"; failed=1; }; \
 	  done; \
 	else \
 	  echo "elab: no rtl/alm_top.f yet, elaborating the common blocks alone"; \

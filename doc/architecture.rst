@@ -823,9 +823,10 @@ zero. The HARQ prefetch unit fills buffer n+1 (clear, then prefetch of a
 retransmission's stored columns) while the rate recovery combines into
 buffer n and buffer n-1 drains to the decoder and to the write-back unit.
 ``alm_harq_mgr`` holds these two units, the decoder's token queue and the
-merge of their status flags, in which prefetch flags go first. A decoder
-column read returns after ``COL_READ_LATENCY`` cycles of ``alm_pkg`` (three),
-which the decoder takes as its own parameter.
+merge of their status flags, in which prefetch flags go first. The pool
+answers a decoder column read after ``COL_READ_LATENCY`` cycles of
+``alm_pkg`` (three). The dispatch registers the data once more, so every
+decoder core is built for four cycles (section 6.1).
 
 The rate recovery runs one address generator per interleaver row. Each row
 starts at its own filler-free offset, skips the filler region and wraps at

@@ -6,8 +6,9 @@ interface alm_cbb_col_if
   import alm_pkg::*;
 ();
 
-  // One column of all lanes, saturated to LLR_W, never refused. rsp_valid
-  // follows req by COL_READ_LATENCY cycles. Only a buffer named by a taken, unreleased
+  // One column of all lanes, saturated to LLR_W, never refused. At the pool
+  // rsp_valid follows req by COL_READ_LATENCY cycles, and at a core behind the
+  // dispatch by CORE_COL_LATENCY. Only a buffer named by a taken, unreleased
   // token may be read, and release_valid comes after its last rsp_valid.
   logic                        req;
   logic [BUF_W-1:0]            req_buffer;

@@ -67,7 +67,9 @@ Decoder dispatch            alm_dec_dispatch                   CB tokens to the 
                                                                port, dispatch order FIFO
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum, one
                             alm_ldpc_dp                        instance per decoder core
-CRC and desegmentation      alm_crc_deseg                      CB and TB CRC, byte packing
+CRC and desegmentation      alm_crc_deseg, alm_crc_check,      CB CRC and queue per core, TB
+                            alm_deseg_order,                   CRC, byte packing in token order
+                            alm_deseg_unpack, alm_deseg_pack
 Output DMA                  alm_out_dma                        payload, records, retirement
 UCI writer                  alm_uci_out, alm_uci_segments,     UCI LLR buffer and bursts, job
                             alm_uci_issue                      reports

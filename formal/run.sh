@@ -27,6 +27,8 @@ jobs=(
   "alm_uci_out_progress"
   "alm_fifo registered"
   "alm_fifo fall_through"
+  "alm_dec_order"
+  "alm_dec_order_cover"
 )
 
 passed=0

@@ -883,7 +883,10 @@ two more (m40 and m41) were drawn from the demultiplexer in their place, one
 control and one datapath. The line of m30 went with the rate recovery's
 one-bit-per-stage row-start divider, and m42 was drawn from the same file in
 its place. The line of m21 went with the single readout of the CRC and
-desegmentation unit, and no fault was drawn in its place. The 37 faults are
+desegmentation unit, and no fault was drawn in its place. Six more (m43 to
+m48) were drawn later for the second decoder core, two from the decoder
+dispatch, one from the core queues and three from the per-core CRC and
+desegmentation unit. Three of the six are control logic. The 43 faults are
 kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
@@ -953,6 +956,30 @@ m36    UCI writer loads the job     proved equivalent in its own harness:
                                     slot is live
 =====  ===========================  ==========================================
 
+The faults drawn for the second decoder core and their results are listed
+in the next table. The line of m45 is built only with one decoder core, so
+m45 runs against the one-core build of the desegmentation bench
+(``crc_deseg_one_core``), and the line of m48 was not changed by the
+per-core desegmentation. Each fault was killed in the first case of its
+test, in a run of ``make mutants`` with these six rows alone: five by an
+assertion of a bound checker, and m46 by the bench's watchdog, which fails a
+case after 5,000 cycles without a handshake.
+
+=====  ====================================  ====================  =========================
+Fault  Change                                Test                  Caught by
+=====  ====================================  ====================  =========================
+m43    hand-off taken on a valid or a ready  dec_dispatch          a_pool_req,
+                                                                   a_order_count
+m44    dispatch reset inverted               dec_dispatch          a_order_never_stalls
+m45    one-core unpacker offered a CB on an  crc_deseg_one_core    a_take_matches
+       order entry or a queued entry alone
+m46    done ready in no readout state but    crc_deseg             watchdog
+       the CRC wait
+m47    a core's fill half never toggled      crc_deseg             a_write_free
+m48    CB CRC length taken off the data      crc_deseg             a_job_bytes
+       bits of a single-CB job too
+=====  ====================================  ====================  =========================
+
 The timing checks of ``uci_map`` and ``top_uci_waits`` were each run once
 against copies of the RTL with a delay planted by hand, in the same way as
 the table's faults but outside it. The UCI map's bench failed when every
@@ -986,9 +1013,10 @@ when the solver reports PASS and the number of assertions in its model
 equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
 undecided result fails. Each harness assumes only on its own inputs, resets
 once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
-except the UCI writer's buffer properties, which k-induction with bitwuzla
-proves. The bounded jobs of the output DMA and the UCI writer use bitwuzla,
-and the write-sharing beat count uses abc bmc3.
+except the UCI writer's buffer properties and the decoder-core token order,
+which k-induction with bitwuzla proves. The bounded jobs of the output DMA
+and the UCI writer use bitwuzla, and the write-sharing beat count uses abc
+bmc3. The decoder-core cover job uses bitwuzla in cover mode.
 
 The proven properties are listed in the next table.
 
@@ -1032,6 +1060,22 @@ alm_uci_out_progress       The UCI writer's input is never blocked for 16   boun
                            for the memory stay within the checker's bound
 alm_fifo (two tasks)       Data leaves in order, nothing lost or            unbounded
                            duplicated, for both output styles
+alm_dec_order              Every CB token handed to a decoder core leaves   unbounded
+                           the unpacker once, in hand-off order, with its
+                           job, CB, core and skip decision, skipped tokens
+                           included; at most six tokens are in flight, so
+                           the order FIFO never fills; the core of the
+                           oldest token is never held up by its queue or
+                           bit buffer, and its entry is offered to the
+                           unpacker as soon as it is queued; a committed
+                           bit-buffer half is written by its own readout
+                           only, is read only while held and is released
+                           once, after its CB was taken
+alm_dec_order_cover        The environment of alm_dec_order reaches six     bounded, depth 18
+                           tokens in flight, a skipped token at the
+                           unpacker, both halves of a core held, and a
+                           core with two queued entries while the other
+                           core holds the oldest token
 =========================  ===============================================  ==========================
 
 The sizes and environment of the new jobs are as follows.
@@ -1107,6 +1151,68 @@ The sizes and environment of the new jobs are as follows.
 * ``alm_axi_wr_mux_beats`` stays at depth 10. At depth 12 bmc needs about
   three minutes, and pdr did not close the property within two minutes.
 
+* ``alm_dec_order`` is built as shipped: two decoder cores, the order FIFO
+  of eight and two entries per core, at P = 384. It contains the decoder
+  dispatch and the whole CRC and desegmentation unit with its readout logic,
+  CB CRC checkers, core queues and unpacker. Only the packer and the bit
+  buffers are replaced, by a free chunk ready and a free read port, because
+  no property depends on the output bytes or the stored bits. The CB buffer
+  pool offers any token, holds it until it is taken and answers column
+  reads at any time. A core takes a token only while idle, reads columns
+  and releases the buffer only while copying, and then sends readouts of
+  its token, each of columns 0 upwards ending at column 21 at the latest and
+  followed by a done that commits or discards it. A token that sent no
+  column may be skipped instead, and a token with its skip flag must be.
+  Slots give any lifting size and any CB of up to 22 columns of it. Every
+  choice of the pool and the cores is free within these rules, so every
+  order of finishing, including a later token finishing first, is covered.
+* The harness numbers the tokens at the hand-off with 16 numbers, which is
+  more than the six that can be in flight, and keeps each token's core, job
+  and CB and, after its core's last done, whether it was skipped. The
+  properties compare the unpacker's CB against that record. The bit-buffer
+  properties use the harness's own record of the half each committed
+  readout wrote, set at the commit and cleared at the unpacker's release.
+* k-induction of depth 4 closes in about 30 s with helper properties, which
+  are proven with the rest: the order FIFO holds one entry for each token
+  not yet taken, in hand-off order, and the popped entry names the oldest
+  token's core; every such token is held by its core or queued by it, a
+  core's tokens in hand-off order with the queued ones first; the queues
+  hold their tokens' fields, and a committed entry's half is held; the
+  halves held equal the committed entries plus the one being unpacked, the
+  newest of them is the one the core did not fill last, and the half being
+  filled is free; the readout state follows the columns sent; and the
+  unpacker never has more bits left than the columns left in its half hold.
+* ``alm_dec_order_cover`` runs the same harness in cover mode to depth 18
+  and fails if a cover is not reached. The four covers are reached at
+  cycles 5 to 16, in about 30 s. An earlier cover of the oldest token's
+  entry waiting one cycle for the unpacker was not reached in 24 cycles, and
+  the offer property is now proven with no wait at all.
+* Reset is applied once at the start, so reset in traffic is checked by the
+  benches only. The proof says nothing about the packer, the CB CRC values
+  or the data in the bit buffers.
+
+The proof was run against copies of the RTL outside the repository, each
+with one fault planted by hand, and failed every time, by a failed base case
+or an induction that did not close. A bounded run of depth 20 (24 for the
+FIFO depth) of the same harness without the helper properties then named
+the first property each fault breaks, as listed in the next table. An order
+FIFO of four is shallower than the six tokens that can be in flight, so it
+fills and holds up the dispatch.
+
+=========================================  ======================  ========
+Planted fault                              First property broken   Cycle
+=========================================  ======================  ========
+dispatch pushes the other core's index     a_oldest_offer          5
+into the order FIFO
+unpacker pops the queue of the other core  a_take_order            7
+a skipped done takes no queue entry        a_oldest_offer          5
+readout ready ignores two held halves      a_no_overwrite          16
+fill half never toggled                    a_no_overwrite          10
+half released at the end of the first      a_release               12
+column instead of the CB
+order FIFO of four instead of eight        a_order_room            13
+=========================================  ======================  ========
+
 Each new property is also written as concurrent SVA in a labelled group at
 the end of the unit's bound checker and runs in every simulation that binds
 it: ownership and rotation in the CB-buffer checker, the fill wait against
@@ -1116,11 +1222,22 @@ checkers, and the full-buffer properties and the bound on blocked cycles not
 spent waiting for the memory in the UCI writer's checker. The progress bounds themselves are checked only formally,
 because the simulated memory has no bounded response time.
 
+The decoder-core order is written as concurrent SVA in pieces: the dispatch
+checker compares the order FIFO with a shadow in hand-off order, the
+core-queue checker checks that the unpacker takes the entry that the popped
+order entry names and each core's entries in order, and the desegmentation
+checker that no held half is written and that reads and releases hit held
+halves. The bound of six tokens in flight, the token count from the
+dispatch's input to the unpacker as one count, and the two properties of the
+oldest token's core span the dispatch and the desegmentation unit. No
+checker holds them, so they are checked only formally.
+
 CB tokens are proven to pass the buffer pool once and in order (fill to
-combine to DRAIN), and requests and responses to pass the AXI sharing blocks
-once. The other token boundaries (front end to CB splitter, CB splitter to
-rate recovery, decoder to CRC and desegmentation, and on to the output DMA)
-are checked only by the order assertions of their checkers in simulation.
+combine to DRAIN), from the decoder dispatch through the cores to the
+unpacker once and in order, and requests and responses to pass the AXI
+sharing blocks once. The other token boundaries (front end to CB splitter,
+CB splitter to rate recovery, and the packer on to the output DMA) are
+checked only by the order assertions of their checkers in simulation.
 
 8. Run time
 ===========

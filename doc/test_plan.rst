@@ -1020,7 +1020,8 @@ under a time limit (``FORMAL_TIMEOUT``, 240 s by default). A job passes only
 when the solver reports PASS and the number of assertions in its model
 equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
 undecided result fails. Each harness assumes only on its own inputs, resets
-once at the start and states the sizes it uses. Unbounded jobs use abc pdr,
+once at the start (the decoder-core order harness in any cycle) and states
+the sizes it uses. Unbounded jobs use abc pdr,
 except the UCI writer's buffer properties and the decoder-core token order,
 which k-induction with bitwuzla proves. The bounded jobs of the output DMA
 and the UCI writer use bitwuzla, and the write-sharing beat count uses abc
@@ -1083,7 +1084,8 @@ alm_dec_order_cover        The environment of alm_dec_order reaches six     boun
                            tokens in flight, a skipped token at the
                            unpacker, both halves of a core held, and a
                            core with two queued entries while the other
-                           core holds the oldest token
+                           core holds the oldest token, and a reset with
+                           tokens in flight
 =========================  ===============================================  ==========================
 
 The sizes and environment of the new jobs are as follows.
@@ -1191,13 +1193,13 @@ The sizes and environment of the new jobs are as follows.
   filled is free; the readout state follows the columns sent; and the
   unpacker never has more bits left than the columns left in its half hold.
 * ``alm_dec_order_cover`` runs the same harness in cover mode to depth 18
-  and fails if a cover is not reached. The four covers are reached at
-  cycles 5 to 16, in about 30 s. An earlier cover of the oldest token's
+  and fails if a cover is not reached. The five covers are reached at
+  cycles 3 to 16, in about 30 s. An earlier cover of the oldest token's
   entry waiting one cycle for the unpacker was not reached in 24 cycles, and
   the offer property is now proven with no wait at all.
-* Reset is applied once at the start, so reset in traffic is checked by the
-  benches only. The proof says nothing about the packer, the CB CRC values
-  or the data in the bit buffers.
+* Reset can come in any cycle, also with tokens in flight, and resets the
+  pool and the cores with the block. The proof says nothing about the
+  packer, the CB CRC values or the data in the bit buffers.
 
 The proof was run against copies of the RTL outside the repository, each
 with one fault planted by hand, and failed every time, by a failed base case

@@ -151,14 +151,14 @@ module alm_dec_order_formal
   );
 
   // ---------------------------------------------------------------------------
-  // Reset once at the start
+  // Reset at the start and in any later cycle
   // ---------------------------------------------------------------------------
 
   logic first = 1'b1;
 
   always_ff @(posedge clk) first <= 1'b0;
 
-  m_reset : assume property (@(posedge clk) rst_n == !first);
+  m_reset : assume property (@(posedge clk) !first || !rst_n);
 
   // ---------------------------------------------------------------------------
   // Pool
@@ -166,7 +166,7 @@ module alm_dec_order_formal
 
   // A token is held until taken, and a slot holds a lifting size and a CB of
   // at most the column limit
-  m_pool_hold   : assume property (@(posedge clk) first
+  m_pool_hold   : assume property (@(posedge clk) first || !rst_n || !$past(rst_n)
                                    || !$past(dec_token.valid && !dec_token.ready)
                                    || (dec_token.valid && dec_token.data == $past(dec_token.data)));
   m_unpack_slot : assume property (@(posedge clk) unpack_fields.zc != '0
@@ -309,7 +309,7 @@ module alm_dec_order_formal
                                    || (phase[c] == Work && !held[c].skip && !await_done[c]));
     m_col_last  : assume property (@(posedge clk) !core_col_valid[c]
                                    || next_column[c] != 5'(HalfWords - 1) || core_col_last[c]);
-    m_col_hold  : assume property (@(posedge clk) first
+    m_col_hold  : assume property (@(posedge clk) first || !rst_n || !$past(rst_n)
                                    || !$past(readout[c].col_valid && !readout[c].col_ready)
                                    || (core_col_valid[c]
                                        && core_col_last[c] == $past(core_col_last[c])));
@@ -319,7 +319,7 @@ module alm_dec_order_formal
                                    || (phase[c] == Work && !core_col_valid[c]
                                        && (await_done[c] || (!columns_sent[c]
                                                              && next_column[c] == '0))));
-    m_done_hold : assume property (@(posedge clk) first
+    m_done_hold : assume property (@(posedge clk) first || !rst_n || !$past(rst_n)
                                    || !$past(readout[c].done_valid && !readout[c].done_ready)
                                    || (core_done_valid[c]
                                        && core_done_commit[c] == $past(core_done_commit[c])));
@@ -468,6 +468,7 @@ module alm_dec_order_formal
   c_later_first  : cover property (@(posedge clk) rst_n && in_flight != '0
                                    && pending[oldest_core] == '0
                                    && pending[!oldest_core] == PendingW'(CORE_ENTRIES));
+  c_reset_busy   : cover property (@(posedge clk) !first && !rst_n && in_flight != '0);
 
   // ---------------------------------------------------------------------------
   // Invariants for the induction

@@ -1280,6 +1280,10 @@ mutants    594       131      5 min
 total      6,278     971      52 min
 =========  ========  =======  ========
 
+The decoder-core order proof and its cover job (section 7) came after this
+run. They add about 60 s of CPU to the formal step (32 s and 26 s in one run
+of ``make formal``, in which all 14 jobs passed).
+
 The whole run took 16 minutes on eight cores, and every step passed. The
 estimate for two cores, about 52 minutes, is inside the 70-minute aim. The
 run before, on the RTL without the overlapped CB boundaries, took

@@ -1281,7 +1281,7 @@ total      6,278     971      52 min
 =========  ========  =======  ========
 
 The decoder-core order proof and its cover job (section 7) came after this
-run. They add about 60 s of CPU to the formal step (32 s and 26 s in one run
+run. They add about 60 s of CPU to the formal step (28 s and 31 s in one run
 of ``make formal``, in which all 14 jobs passed).
 
 The whole run took 16 minutes on eight cores, and every step passed. The

@@ -40,4 +40,5 @@ fe/alm_fe_bind.sv
 ldpc/alm_ldpc_seq_sva.sv
 ldpc/alm_ldpc_dp_sva.sv
 ldpc/alm_dec_dispatch_sva.sv
+ldpc/alm_dec_order_sva.sv
 ldpc/alm_ldpc_bind.sv

@@ -53,3 +53,17 @@ bind alm_dec_dispatch alm_dec_dispatch_sva u_alm_dec_dispatch_sva (
     .order_data     (order.data),
     .order_count    (order_count)
 );
+
+// Token order across the dispatch and the desegmentation, seen from the top
+bind alm_top alm_dec_order_sva u_alm_dec_order_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .handoff      (u_dec_dispatch.handoff),
+    .handoff_entry(u_dec_dispatch.order_entry),
+    .entry_count  (u_crc_deseg.u_order.entry_count),
+    .entry_ready  (u_crc_deseg.entry_ready),
+    .halves_busy  (u_crc_deseg.core_halves_busy),
+    .offer        (u_crc_deseg.cbq_out_valid),
+    .take         (u_crc_deseg.u_order.take),
+    .taken        (u_crc_deseg.u_order.cb)
+);

@@ -12,7 +12,8 @@ Design review record
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by reading the plan against the
 requirements. The extension of the plan for UCI on PUSCH was reviewed in
-the same way before its design work (rows 27 and 28). Each row gives the
+the same way before its design work (rows 27 and 28), and so was the plan
+for a second decoder core (section 4). Each row gives the
 failing case, its severity, the fix now in
 the specification (or the reason for none) and the test or run that covers
 it. A test named "not yet written" does not exist in the repository.
@@ -319,3 +320,77 @@ in the next table, numbered on from the second table.
        found); top_uci_stall_small (no stall at all); uci_map:
        planning_stalls and plan_timing (every record against its planning
        time, symbols of any length)
+
+4. Second decoder core
+======================
+
+The plan for a second decoder core behind the shared front end was reviewed
+in the same way before its design work, with the budgets recomputed from
+the schedule measured on the decoder. Its findings are listed in the next
+table, numbered on from the third table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - A skipped token never commits, so the unpacker hangs. A rate-1/3 CB
+       of job J decodes on core 0 when J is aborted. The next, skipped CB
+       of J goes to core 1, which sends a done only, while the order FIFO
+       already names core 1. The unpacker waits for a committed entry that
+       never comes, and J's record is never written.
+     - serious
+     - A skipped done takes an entry of its core's queue with its status
+       only, and the unpacker gives that status without a bit-buffer read.
+     - top_dec2_two_cb: skipped_cb_beside_older_cb_of_its_job;
+       top_dec2_abort: abort_with_both_cores_busy; crc_deseg (skipped
+       tokens on two cores in random finishing orders); formal:
+       alm_dec_order (skipped tokens included, unbounded); checker
+       alm_dec_order_sva a_take_order
+   * - 30
+     - Two bit-buffer entries per core cannot hold two committed CBs and the
+       next readout. The last CB of a rate-1/3 TB decodes on core 0 while
+       core 1 commits two early-terminating rate-0.9 CBs, takes a third and
+       reads it out with no free entry, which overwrites an entry not yet
+       unpacked.
+     - serious
+     - A core's readout waits on ``col_ready`` while both its entries are
+       full. A core then holds at most three tokens, so the order FIFO of
+       eight never stalls the dispatch.
+     - top_dec2_order: both_entries_full_behind_long_cb; top_dec2_abort:
+       abort_with_queue_entries_full; crc_deseg checker a_write_free;
+       formal: alm_dec_order a_no_overwrite and a_order_room; checker
+       alm_dec_order_sva a_tokens_held and a_oldest_room
+   * - 31
+     - The two-core rate-1/3 figures rested on a time per CB that the
+       budget sections contradicted (3,750 against 4,700 and 4,790 cycles).
+       At 4,790 cycles two cores give about 1.13 Gb/s, below the 1.2 Gb/s
+       target, and the four-layer 256-QAM input at carrier pace would stall.
+     - serious
+     - The times per CB come from the schedule measured on the decoder
+       (446 cycles per iteration at 46 rows, 119 at five), about 3,700 and
+       1,070 cycles, in every budget.
+     - top_throughput and top_four_layer_carrier (``make perf``, both
+       builds); ldpc: the schedule's cycles per iteration against the
+       generated tables
+   * - 32
+     - A proof with an order FIFO of four checks a stall-on-full path that
+       the shipped depth of eight never takes, because two cores hold at
+       most six tokens.
+     - minor
+     - The proof runs at the design's own depths: two cores, the order FIFO
+       of eight and two entries per core.
+     - formal: alm_dec_order (unbounded) and alm_dec_order_cover (six
+       tokens in flight reached)
+   * - 33
+     - Three layers cannot reach 4.0 Gb/s. At 12 LLRs per beat a rate-0.9
+       CB takes 782 beats, a cap of about 3.45 Gb/s.
+     - minor
+     - The two-core target of 4.0 Gb/s applies to two and four layers, and
+       three layers are reported beside it.
+     - top_four_layer_perf (``make perf``)

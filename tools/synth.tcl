@@ -86,9 +86,50 @@ report_check_types -violators                  > $out/design_rules.rpt
 report_checks -path_count 20 -format full      > $out/worst_paths.rpt
 report_checks -path_count 10000000 -format end > $out/endpoints.rpt
 
-# Worst paths into each top-level instance
+# Cells, registers and area of each top-level instance, macros included.
+# Cells outside every instance count under (top).
+proc unit_of {cell} {
+  set name [get_full_name $cell]
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return "(top)"
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+set unit_cells [dict create]
+set unit_registers [dict create]
+set unit_area [dict create]
+foreach cell [get_cells *] {
+  set unit [unit_of $cell]
+  if {![dict exists $unit_cells $unit]} {
+    dict set unit_cells $unit 0
+    dict set unit_registers $unit 0
+    dict set unit_area $unit 0.0
+  }
+  dict incr unit_cells $unit
+  dict set unit_area $unit [expr {[dict get $unit_area $unit] + [get_property $cell area]}]
+}
+foreach cell [all_registers -cells] {
+  dict incr unit_registers [unit_of $cell]
+}
+
+set channel [open $out/units.rpt w]
+foreach unit [dict keys $unit_cells] {
+  puts $channel [format "unit %s cells %d registers %d area %.3f" $unit [dict get $unit_cells $unit] \
+    [dict get $unit_registers $unit] [dict get $unit_area $unit]]
+}
+puts $channel "units [dict size $unit_cells]"
+close $channel
+
+# Worst paths into each top-level instance. A generate-loop instance is named
+# with its index in brackets (g_core[0].u_ldpc), which a query would read as a
+# character class, so every bracket and wildcard of the name is escaped. The
+# report file takes the name with brackets as underscores.
 foreach unit $units {
-  report_checks -to $unit/* -path_count 3 -format full > $out/paths_$unit.rpt
+  set pattern [string map {\[ \\\[ \] \\\] * \\* ? \\?} $unit]/*
+  set report [string map {\[ _ \] _} $unit]
+  report_checks -to $pattern -path_count 3 -format full > $out/paths_$report.rpt
 }
 
 # -----------------------------------------------------------------------------

@@ -4,12 +4,14 @@
 # =============================================================================
 """Summarize a gatesyn run of alm_top by top-level instance.
 
-Reads results.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt,
+Reads results.rpt, units.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt,
 port_paths.rpt, port_timing.rpt and the run's log from the synthesis folder.
-Exits non-zero if a report is missing or a line cannot be read, if any
-endpoint misses the clock, if an array over 4,096 bits was built from
-registers outside the RAM wrappers, and if any path runs from an input port to
-an output port without a register.
+An instance in a generate loop is a unit of its own under its netlist name
+(g_core[0].u_ldpc). Exits non-zero if a report is missing or a line cannot be
+read, if a listed unit has no cell in the netlist, if any endpoint misses the
+clock, if an array over 4,096 bits was built from registers outside the RAM
+wrappers, and if any path runs from an input port to an output port without a
+register.
 """
 
 import argparse
@@ -27,6 +29,8 @@ PATH_START = re.compile(r"^Startpoint (\S+),")
 PATH_CELL = re.compile(r"^\s+[\d.]+\s+[\d.]+ [v^]\s+\d+\s+[\d.]+\s+[\d.]+\s+\S+ -> \S+ \((\S+)\)")
 ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of ([\d.]+) ps is (met with|missed by) ([\d.]+) ps")
 MEMORY_LINE = re.compile(r"^\S+ (\S+): (\d+) x (\d+) = (\d+) bits")
+UNIT_LINE = re.compile(r"^unit (\S+) cells (\d+) registers (\d+) area ([\d.]+)$")
+UNIT_TOTAL = re.compile(r"^units (\d+)$")
 PORT_PATH = re.compile(r"^path (\S+) -> (\S+)$")
 PORT_TOTAL = re.compile(r"^inputs (\d+) paths (\d+)$")
 PORT_TIMED = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
@@ -47,6 +51,11 @@ def unit_of(name):
     return name.split("/", 1)[0] if "/" in name else "(ports)"
 
 
+def report_name(unit):
+    """Report file of a unit, as synth.tcl names it (g_core[0].u_ldpc gives g_core_0_.u_ldpc)."""
+    return f"paths_{unit.replace('[', '_').replace(']', '_')}.rpt"
+
+
 # -----------------------------------------------------------------------------
 # Readers
 # -----------------------------------------------------------------------------
@@ -61,6 +70,26 @@ def read_results(folder):
     if missing:
         raise ReportError(f"results.rpt lacks {', '.join(sorted(missing))}")
     return results
+
+
+def read_units(folder):
+    """Return cells, registers and area of each top-level instance."""
+    units = {}
+    total = None
+    for line in read_lines(folder / "units.rpt"):
+        if total is not None:
+            raise ReportError(f"units.rpt: line after the total '{line}'")
+        match = UNIT_LINE.match(line)
+        if match:
+            units[match.group(1)] = (int(match.group(2)), int(match.group(3)), float(match.group(4)))
+            continue
+        match = UNIT_TOTAL.match(line)
+        if not match:
+            raise ReportError(f"units.rpt: cannot read '{line}'")
+        total = int(match.group(1))
+    if total is None or total != len(units) or not units:
+        raise ReportError(f"units.rpt: {len(units)} units listed, total says {total}")
+    return units
 
 
 def read_endpoints(folder):
@@ -179,12 +208,13 @@ def main():
         results = read_results(args.folder)
         period, estimate = read_estimate(args.folder)
         endpoints = read_endpoints(args.folder)
+        sizes = read_units(args.folder)
         large = read_large_memories(args.folder)
         inputs, port_paths, port_timed = read_port_paths(args.folder)
         paths = {}
         for unit in args.units:
             if unit in endpoints:
-                paths[unit] = read_worst_path(args.folder / f"paths_{unit}.rpt")
+                paths[unit] = read_worst_path(args.folder / report_name(unit))
     except ReportError as error:
         print(f"error: {error}")
         print("FAIL synthesis summary")
@@ -199,19 +229,31 @@ def main():
     print(f"slack by layout estimate{estimate:10.1f} ps")
     print()
 
-    print(f"{'unit':16s} {'endpoints':>9s} {'failing':>7s} {'slack ps':>9s} {'cells':>6s}  worst path")
-    for unit in list(args.units) + sorted(set(endpoints) - set(args.units)):
+    rows = list(args.units) + sorted((set(endpoints) | set(sizes)) - set(args.units))
+    width = max(16, *(len(unit) for unit in rows))
+    print(f"{'unit':{width}s} {'cells':>8s} {'registers':>9s} {'area um2':>10s} {'endpoints':>9s} "
+          f"{'failing':>7s} {'slack ps':>9s} {'levels':>6s}  worst path")
+    for unit in rows:
+        if unit in sizes:
+            cells, registers, area = sizes[unit]
+            size = f"{cells:8d} {registers:9d} {area:10.1f}"
+        else:
+            size = f"{'-':>8s} {'-':>9s} {'-':>10s}"
         if unit not in endpoints:
-            print(f"{unit:16s} {'-':>9s} {'-':>7s} {'-':>9s} {'-':>6s}  no timed endpoint")
+            note = "no cell" if unit not in sizes else "no timed endpoint"
+            print(f"{unit:{width}s} {size} {'-':>9s} {'-':>7s} {'-':>9s} {'-':>6s}  {note}")
             continue
         figures = endpoints[unit]
         slack, start, end = figures["worst"]
         levels = paths[unit][3] if unit in paths else "-"
-        print(f"{unit:16s} {figures['count']:9d} {figures['failing']:7d} {slack:9.1f} {levels!s:>6s}  "
-              f"{start} -> {end}")
+        print(f"{unit:{width}s} {size} {figures['count']:9d} {figures['failing']:7d} {slack:9.1f} "
+              f"{levels!s:>6s}  {start} -> {end}")
 
     failing = sum(figures["failing"] for figures in endpoints.values())
+    absent = [unit for unit in args.units if unit not in sizes]
     print()
+    if absent:
+        print(f"FAIL units: {len(absent)} listed units have no cell in the netlist: {' '.join(absent)}")
     if large:
         print(f"FAIL memories: {len(large)} arrays over {MACRO_LIMIT_BITS} bits built from registers")
         for name, words, width in large:
@@ -230,7 +272,7 @@ def main():
             print(f"  {start} -> {end}")
     else:
         print(f"PASS port paths: none from the {inputs} input bits to an output port")
-    return 1 if large or failing or through else 0
+    return 1 if large or failing or through or absent else 0
 
 
 if __name__ == "__main__":

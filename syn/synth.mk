@@ -29,5 +29,32 @@ SYNTH_FILELIST        =  rtl/alm_top.f
 SYNTH_SDC             =  syn/alm_top.sdc
 SYNTH_DIR             =  $(BUILD)/synth
 
-# Top-level instances, for the worst path of each unit
-SYNTH_UNITS           =  $(shell awk '$$NF == "\050" && $$(NF-1) ~ /^u_/ {print $$(NF-1)}' $(ROOT)/rtl/alm_top.sv)
+# Top-level instances, for the worst path of each unit. An instance in a
+# generate loop is listed once for each index, under its netlist name
+# (g_core[0].u_ldpc), with the loop bound taken from the package default. A
+# bound that is not found gives the index ?, which matches no cell, so the unit
+# shows in the summary without a timed endpoint.
+SYNTH_UNITS           =  $(shell awk ' \
+  /localparam int [A-Z_0-9]+ *= *[0-9]+;/ { \
+    sub(/;.*/, "", $$5); \
+    bound[$$3] = $$5; \
+  } \
+  /^ *for .*genvar .* begin *: *g_[a-z_0-9]+ *$$/ { \
+    match($$0, /^ */); \
+    depth = RLENGTH; \
+    scope = $$NF; \
+    count = "?"; \
+    if (match($$0, /< *[A-Za-z_0-9]+ *;/)) { \
+      limit = substr($$0, RSTART + 1, RLENGTH - 2); \
+      gsub(/ /, "", limit); \
+      if (limit ~ /^[0-9]+$$/) count = limit; \
+      else if (limit in bound) count = bound[limit]; \
+    } \
+    next; \
+  } \
+  scope != "" && $$1 == "end" && index($$0, "end") == depth + 1 { scope = ""; next } \
+  $$NF == "\050" && $$(NF-1) ~ /^u_/ { \
+    if (scope == "") { print $$(NF-1); next } \
+    if (count == "?") { print scope "[?]." $$(NF-1); next } \
+    for (i = 0; i < count; i++) print scope "[" i "]." $$(NF-1); \
+  }' $(ROOT)/rtl/common/alm_pkg.sv $(ROOT)/rtl/alm_top.sv)

@@ -23,7 +23,7 @@ module alm_pnr_ldpc
   `ALM_PNR_READOUT_DECODER_WIRES(readout)
 
   alm_ldpc #(
-      .DEC_COL_LATENCY(COL_READ_LATENCY)
+      .DEC_COL_LATENCY(CORE_COL_LATENCY)
   ) u_ldpc (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -8,7 +8,7 @@ module alm_pnr_ldpc_seq
   import alm_pkg::*;
   import alm_ldpc_pkg::*;
 #(
-    parameter int DEC_COL_LATENCY = COL_READ_LATENCY
+    parameter int DEC_COL_LATENCY = CORE_COL_LATENCY
 ) (
     input logic clk,
     input logic rst_n,

@@ -86,22 +86,50 @@ report_check_types -violators                  > $out/design_rules.rpt
 report_checks -path_count 20 -format full      > $out/worst_paths.rpt
 report_checks -path_count 10000000 -format end > $out/endpoints.rpt
 
-# Cells, registers and area of each top-level instance, macros included.
-# Cells outside every instance count under (top).
-proc unit_of {cell} {
-  set name [get_full_name $cell]
+# Cells, registers and area of each top-level instance, macros included. In
+# the flat netlist only registers and macros carry their instance path, so a
+# made-up cell (_12_) goes to the unit whose register or macro inputs it
+# drives, to (shared) where it drives those of two units, and to (top) where it
+# drives none, such as logic before an output port alone.
+proc unit_of {name} {
   set slash [string first / $name]
   if {$slash < 0} {
-    return "(top)"
+    return ""
   }
   return [string range $name 0 [expr {$slash - 1}]]
 }
 
+set named [dict create]
 set unit_cells [dict create]
 set unit_registers [dict create]
 set unit_area [dict create]
+set owner [dict create]
 foreach cell [get_cells *] {
-  set unit [unit_of $cell]
+  set name [get_full_name $cell]
+  set unit [unit_of $name]
+  if {$unit ne ""} {
+    dict lappend named $unit $cell
+    dict set owner $name $unit
+  }
+}
+foreach unit [dict keys $named] {
+  set inputs [get_pins -of_objects [dict get $named $unit] -filter "direction == input"]
+  foreach cell [get_fanin -to $inputs -only_cells] {
+    set name [get_full_name $cell]
+    if {![dict exists $owner $name]} {
+      dict set owner $name $unit
+    } elseif {[dict get $owner $name] ne $unit && [unit_of $name] eq ""} {
+      dict set owner $name (shared)
+    }
+  }
+}
+
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set unit (top)
+  if {[dict exists $owner $name]} {
+    set unit [dict get $owner $name]
+  }
   if {![dict exists $unit_cells $unit]} {
     dict set unit_cells $unit 0
     dict set unit_registers $unit 0
@@ -111,7 +139,12 @@ foreach cell [get_cells *] {
   dict set unit_area $unit [expr {[dict get $unit_area $unit] + [get_property $cell area]}]
 }
 foreach cell [all_registers -cells] {
-  dict incr unit_registers [unit_of $cell]
+  set name [get_full_name $cell]
+  set unit (top)
+  if {[dict exists $owner $name]} {
+    set unit [dict get $owner $name]
+  }
+  dict incr unit_registers $unit
 }
 
 set channel [open $out/units.rpt w]

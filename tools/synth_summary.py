@@ -209,6 +209,10 @@ def main():
         period, estimate = read_estimate(args.folder)
         endpoints = read_endpoints(args.folder)
         sizes = read_units(args.folder)
+        for index, figure in enumerate(("cells", "registers")):
+            total = sum(size[index] for size in sizes.values())
+            if total != int(results[figure]):
+                raise ReportError(f"units.rpt: {total} {figure} by unit, results.rpt gives {results[figure]}")
         large = read_large_memories(args.folder)
         inputs, port_paths, port_timed = read_port_paths(args.folder)
         paths = {}

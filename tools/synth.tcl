@@ -138,7 +138,12 @@ foreach cell [get_cells *] {
   dict incr unit_cells $unit
   dict set unit_area $unit [expr {[dict get $unit_area $unit] + [get_property $cell area]}]
 }
+# all_registers also returns the RAM macros, which the design totals do not
+# count as registers
 foreach cell [all_registers -cells] {
+  if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
+    continue
+  }
   set name [get_full_name $cell]
   set unit (top)
   if {[dict exists $owner $name]} {

@@ -19,6 +19,7 @@ from alm_model.vectors import check_uci_llrs
 
 from .axi import AxiMemory, RegisterMaster, StreamSource
 from .clock_reset import start_clock
+from .cores import check_config_cores
 from .seeds import rng
 from .watchdog import Watchdog
 
@@ -276,6 +277,7 @@ class Block:
         assert await regs.read_ok(ID) == ID_VALUE
         config = await regs.read_ok(CONFIG)
         assert config & 0x3FF == self.p, f"CONFIG.P {config & 0x3FF}, build expects {self.p}"
+        check_config_cores(config)
         await regs.write_ok(RING_BASE_LO, self.layout.ring_base & RING_ALIGN_MASK)
         await regs.write_ok(RING_BASE_HI, self.layout.ring_base >> 32)
         await regs.write_ok(RING_SIZE, self.ring_size)

@@ -9,6 +9,7 @@ from alm_model import record
 from alm_model.params import DESC_BYTES, Descriptor
 from tb.axi import AxiMemory, RegisterMaster, StreamSource
 from tb.clock_reset import reset, start_clock
+from tb.cores import build_cores, config_cores
 from tb.watchdog import Watchdog
 
 # =============================================================================
@@ -282,6 +283,8 @@ async def reset_values_and_fields(dut):
     config = await regs.read_ok(CONFIG)
     assert config >> 12 & 0xF == 8 and config >> 16 & 0xFF == 64 and config & 0x3FF in (64, 384), \
         f"CONFIG {config:#x}"
+    assert config_cores(config) == build_cores(), \
+        f"CONFIG.DEC_CORES {config_cores(config)}, the build has {build_cores()} cores"
 
     # read-write fields keep exactly their bits
     for offset, mask in RW_FIELDS:

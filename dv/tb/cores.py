@@ -1,0 +1,247 @@
+# =============================================================================
+# cores.py : decoder-core count and per-core readout monitor
+# =============================================================================
+
+import os
+import re
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+# Build default of DEC_CORES (Block architecture, section 16)
+DEFAULT_CORES = 2
+CONFIG_CORES_SHIFT = 24
+CONFIG_CORES_MASK = 0xF
+
+# Field widths of the package's job tag, CB index and iteration count
+SEQ_W = 4
+CB_W = 8
+ITER_W = 5
+
+# Names the top may give its per-core readout interfaces, as an array or one
+# instance per core, and its one-core instance
+READOUT_ARRAYS = ("readout", "core_readout", "dec_readout", "readouts")
+SINGLE_READOUT = "readout"
+TOKEN_ARRAYS = ("core_token", "dec_token", "dec_tokens", "core_tokens")
+
+
+def build_cores(defines=None):
+    """DEC_CORES of the build under test, from the ALM_DEC_CORES define."""
+    defines = os.environ.get("ALM_DEFINES", "") if defines is None else defines
+    found = re.search(r"\bALM_DEC_CORES=(\d+)", defines)
+    return int(found.group(1)) if found else DEFAULT_CORES
+
+
+def config_cores(config):
+    return config >> CONFIG_CORES_SHIFT & CONFIG_CORES_MASK
+
+
+def check_config_cores(config):
+    """CONFIG.DEC_CORES against the build's core count."""
+    cores = build_cores()
+    seen = config_cores(config)
+    assert seen == cores, f"CONFIG.DEC_CORES {seen}, the build has {cores} cores (CONFIG {config:#x})"
+
+
+def _token_fields(value):
+    """(job, cb, skip) of a packed CB token."""
+    return (value >> (4 + CB_W) & (1 << SEQ_W) - 1, value >> 4 & (1 << CB_W) - 1, value >> 1 & 1)
+
+
+def _done_fields(value):
+    """(job, cb, skip, commit) of a packed decoder done."""
+    return (value >> (ITER_W + 3 + CB_W) & (1 << SEQ_W) - 1,
+            value >> (ITER_W + 3) & (1 << CB_W) - 1,
+            value >> (ITER_W + 2) & 1,
+            value >> (ITER_W + 1) & 1)
+
+
+def _status_key(value):
+    """(job, cb) of a packed CB status."""
+    return (value >> (CB_W + ITER_W + 4) & (1 << SEQ_W) - 1,
+            value >> (ITER_W + 4) & (1 << CB_W) - 1)
+
+
+def _has(handle, name):
+    try:
+        getattr(handle, name)
+        return True
+    except AttributeError:
+        return False
+
+
+def _array(dut, names, member):
+    for name in names:
+        if not _has(dut, name):
+            continue
+        handle = getattr(dut, name)
+        cores = [handle[index] for index in range(CONFIG_CORES_MASK + 1) if _exists(handle, index)]
+        if len(cores) > 1 and all(_has(core, member) for core in cores):
+            return cores
+    return []
+
+
+def find_tokens(dut):
+    """The per-core token streams of a top with more than one core."""
+    return _array(dut, TOKEN_ARRAYS, "valid")
+
+
+def find_readouts(dut):
+    """The per-core readout interfaces, or the single one of a one-core top."""
+    cores = _array(dut, READOUT_ARRAYS, "done_valid")
+    if cores:
+        return cores
+    for index in range(2):
+        name = f"readout_{index}"
+        if not _has(dut, name):
+            break
+    else:
+        return [getattr(dut, f"readout_{index}") for index in range(2)]
+    if _has(dut, SINGLE_READOUT) and _has(getattr(dut, SINGLE_READOUT), "done_valid"):
+        return [getattr(dut, SINGLE_READOUT)]
+    return []
+
+
+def _exists(handle, index):
+    try:
+        handle[index]
+        return True
+    except (IndexError, KeyError, TypeError):
+        return False
+
+
+class CoreMonitor:
+    """Readout columns, waits and dones of every decoder core, seen at its interface.
+
+    A final done (commit or skip) ends a token on its core, and the CB status
+    stream after the unpacker gives the token order, so the order in which
+    tokens ended on the cores can be compared with token order afterwards.
+    """
+
+    def __init__(self, dut, log=None):
+        self.dut = dut
+        self.log = log
+        self.readouts = find_readouts(dut)
+        self.tokens = find_tokens(dut) if len(self.readouts) > 1 else []
+        self.cores = len(self.readouts)
+        self.cycle = 0
+        self.dispatched = []
+        self.columns = [0] * self.cores
+        self.waits = [0] * self.cores
+        self.same_cycle = 0
+        self.dones = []
+        self.statuses = []
+        self.holding = [0] * self.cores
+        self.task = None
+
+    @property
+    def per_core(self):
+        """True when the top shows more than one core's readout."""
+        return self.cores > 1
+
+    def start(self):
+        if self.readouts:
+            self.task = cocotb.start_soon(self._run())
+        return self
+
+    def restart(self):
+        self.columns = [0] * self.cores
+        self.waits = [0] * self.cores
+        self.same_cycle = 0
+        self.dones.clear()
+        self.statuses.clear()
+        self.dispatched.clear()
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle = self.log.cycle if self.log is not None else self.cycle + 1
+            if not int(dut.rst_n.value):
+                continue
+            moving = 0
+            for core, token in enumerate(self.tokens):
+                if int(token.valid.value) and int(token.ready.value):
+                    self.dispatched.append((self.cycle, core) + _token_fields(int(token.data.value)))
+            for core, readout in enumerate(self.readouts):
+                if int(readout.col_valid.value):
+                    if int(readout.col_ready.value):
+                        self.columns[core] += 1
+                        moving += 1
+                    else:
+                        self.waits[core] += 1
+                if int(readout.done_valid.value) and int(readout.done_ready.value):
+                    job, cb, skip, commit = _done_fields(int(readout.done.value))
+                    if skip or commit:
+                        self.dones.append((self.cycle, core, job, cb, skip))
+            if moving > 1:
+                self.same_cycle += 1
+            if int(dut.cb_status.valid.value) and int(dut.cb_status.ready.value):
+                self.statuses.append((self.cycle, _status_key(int(dut.cb_status.data.value))))
+
+    def matched(self):
+        """Final dones in token order, as (done cycle, core, job, cb, skip)."""
+        pending = list(self.dones)
+        out = []
+        for _, key in self.statuses:
+            for n, done in enumerate(pending):
+                if done[2:4] == key:
+                    out.append(pending.pop(n))
+                    break
+        return out
+
+    def out_of_order(self):
+        """Tokens whose core ended them before an older token ended on another core."""
+        ordered = self.matched()
+        found = []
+        latest = None
+        for done in ordered:
+            if latest is not None and done[0] < latest[0] and done[1] != latest[1]:
+                found.append((latest, done))
+            if latest is None or done[0] > latest[0]:
+                latest = done
+        return found
+
+    def skipped_beside_older(self, same_job=True):
+        """Skipped tokens ended on one core while an older token was still held by another
+        core, of the same job unless same_job is False."""
+        ordered = self.matched()
+        found = []
+        for n, done in enumerate(ordered):
+            if not done[4]:
+                continue
+            for older in ordered[:n]:
+                if older[1] != done[1] and (older[2] == done[2] or not same_job) \
+                        and older[0] > done[0]:
+                    found.append((older, done))
+                    break
+        return found
+
+    def held_at(self, cycle):
+        """Cores holding a token at a cycle: dispatched by then and not yet ended.
+
+        Needs the per-core token streams; returns None without them.
+        """
+        if not self.tokens:
+            return None
+        held = set()
+        ended = list(self.dones)
+        for start, core, job, cb, _ in self.dispatched:
+            if start > cycle:
+                continue
+            end = next((n for n, done in enumerate(ended)
+                        if done[1] == core and done[2:4] == (job, cb) and done[0] >= start), None)
+            if end is None or ended[end][0] > cycle:
+                held.add(core)
+            if end is not None:
+                ended.pop(end)
+        return held
+
+    def summary(self):
+        return (f"{self.cores} core readouts seen, columns {self.columns}, readout waits "
+                f"{self.waits}, cycles with columns on two cores {self.same_cycle}, "
+                f"{len(self.dones)} final dones, {len(self.out_of_order())} out of token order")
+
+
+__all__ = ["CoreMonitor", "build_cores", "check_config_cores", "config_cores"]

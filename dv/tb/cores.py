@@ -76,7 +76,7 @@ def _array(dut, names, member):
             continue
         handle = getattr(dut, name)
         cores = [handle[index] for index in range(CONFIG_CORES_MASK + 1) if _exists(handle, index)]
-        if len(cores) > 1 and all(_has(core, member) for core in cores):
+        if cores and all(_has(core, member) for core in cores):
             return cores
     return []
 

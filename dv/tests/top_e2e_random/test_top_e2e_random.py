@@ -10,11 +10,28 @@ import cocotb
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import derive
 from alm_model.scenario import tb_job
+from tb.cores import CoreMonitor, build_cores
 from tb.driver import Block
 from tb.seeds import rng
 
 P = int((re.findall(r"ALM_P=(\d+)", os.environ.get("ALM_DEFINES", "")) or ["384"])[0])
 JOBS = 30
+
+
+def decoder_mix(draw):
+    """Rate, noise and decoder settings of one job.
+
+    A slow job (low rate, no early termination, many iterations) or a quick
+    one (high rate, noiseless, early termination) is drawn now and then, so
+    that a later CB often ends on one core before an earlier CB on the other.
+    """
+    roll = draw.random()
+    if roll < 0.2:
+        return draw.uniform(0.15, 0.35), draw.uniform(-1.0, 22.0), draw.randint(6, 10), 0
+    if roll < 0.45:
+        return draw.uniform(0.7, 0.9), None, 8, 1
+    snr = None if draw.random() < 0.3 else draw.uniform(-1.0, 22.0)
+    return draw.uniform(0.15, 0.9), snr, draw.randint(1, 10), draw.randint(0, 1)
 
 
 def random_job(draw, number):
@@ -34,12 +51,11 @@ def random_job(draw, number):
             continue
         mod = draw.randint(1, 4)
         layers = draw.randint(1, 4)
-        rate = draw.uniform(0.15, 0.9)
+        rate, snr, iter_max, et_en = decoder_mix(draw)
         n_re = max(1, round((tbs + 16) / rate / (2 * mod * layers)))
         rv = draw.randint(0, 3)
         job = tb_job(tbs, bg2=int(bg2), zc=zc, mod=mod, layers=layers, rv=rv, n_re=n_re,
-                     snr_db=None if draw.random() < 0.3 else draw.uniform(-1.0, 22.0),
-                     iter_max=draw.randint(1, 10), et_en=draw.randint(0, 1),
+                     snr_db=snr, iter_max=iter_max, et_en=et_en,
                      ctx=number % 64, seed=draw.getrandbits(20), rnti=draw.getrandbits(16),
                      n_id=draw.getrandbits(10))
         if not derive(job.desc, p=P).param_err:
@@ -57,6 +73,7 @@ async def random_first_transmissions(dut):
     block.memory.backpressure(draw.uniform(0.0, 0.5), salt=draw.getrandbits(16))
     block.stream.stall(draw.uniform(0.0, 0.5), salt=draw.getrandbits(16))
     await block.configure()
+    monitor = CoreMonitor(dut).start()
     jobs = []
     for batch in range(3):
         await block.set_llr(draw.randint(1, 127), draw.randint(0, 15))
@@ -67,4 +84,7 @@ async def random_first_transmissions(dut):
     dut._log.info("graphs and lifting sizes: %s", sizes)
     passed = sum(bool(job.result.tb_crc_ok) for job in jobs)
     dut._log.info("model: %d of %d random TBs pass their TB CRC", passed, len(jobs))
+    dut._log.info(monitor.summary())
+    if build_cores() > 1 and monitor.per_core:
+        assert monitor.out_of_order(), "no CB ended on one core before an older CB on the other"
     await block.check_idle()

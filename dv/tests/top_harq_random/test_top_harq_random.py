@@ -8,6 +8,7 @@ from alm_model import record, vectors
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import Descriptor, derive
 from alm_model.scenario import Job
+from tb.cores import CoreMonitor, build_cores
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
 from tb.seeds import rng
@@ -21,6 +22,22 @@ RV_ORDERS = ((0, 2, 3, 1), (0, 3, 0, 2), (0, 1, 2, 3), (2, 0, 3, 1), (0, 0, 2, 2
 # =============================================================================
 # Traffic
 # =============================================================================
+
+
+def decoder_mix(draw):
+    """ITER_MAX and ET_EN of one transmission: slow, quick or plain.
+
+    Slow jobs run every iteration and quick ones stop early, so that with the
+    process's rate and noise a later CB often ends on one core before an
+    earlier CB on the other.
+    """
+    roll = draw.random()
+    if roll < 0.25:
+        return draw.randint(6, 8), 0
+    if roll < 0.5:
+        return 8, 1
+    return draw.randint(2, 8), draw.randint(0, 1)
+
 
 class Process:
     """One HARQ process on one context: a TB, its RV order and its NDI."""
@@ -85,10 +102,11 @@ class Process:
         n_re = vectors.n_re_for_rate(self.tb, self.rate, self.mod, self.layers)
         if self.rejected(n_re, mod, layers):
             mod, layers = self.mod, self.layers
+        iter_max, et_en = decoder_mix(draw)
         tx = vectors.transmit(self.tb, n_re, mod, layers, rv, rnti=self.rnti, n_id=self.n_id,
                               snr_db=self.snr, seed=draw.getrandbits(24),
                               tbs_lbrm=self.tbs_lbrm, ndi=self.ndi, new_ctx=int(self.new_ctx),
-                              iter_max=draw.randint(2, 8), et_en=draw.randint(0, 1), ctx=self.ctx)
+                              iter_max=iter_max, et_en=et_en, ctx=self.ctx)
         self.step += 1
         self.new_ctx = False
         self.sent += 1
@@ -125,6 +143,7 @@ async def random_harq_traffic(dut):
                   write_latency=draw.randint(1, 250))
     await block.start(6_000_000)
     capture = HarqCapture(dut).start()
+    monitor = CoreMonitor(dut).start()
     block.memory.backpressure(draw.uniform(0.1, 0.5), salt=draw.getrandbits(16))
     block.stream.stall(draw.uniform(0.0, 0.4), salt=draw.getrandbits(16))
     await block.configure()
@@ -147,4 +166,7 @@ async def random_harq_traffic(dut):
     assert retx >= len(jobs) // 3, f"only {retx} retransmissions"
     assert 0 < lbrm < len(jobs), "limited buffer must be both on and off"
     assert count["HARQ_LOST"] > 0, "no retransmission lost its context"
+    dut._log.info(monitor.summary())
+    if build_cores() > 1 and monitor.per_core:
+        assert monitor.out_of_order(), "no CB ended on one core before an older CB on the other"
     await block.check_idle()

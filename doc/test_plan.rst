@@ -96,7 +96,10 @@ top_e2e_random              top level at P = 64, and at 96 under ``make perf``
                             (``top_e2e_random_p96``):
                             random TB shapes, one to four layers, noise, decoder
                             settings, ring sizes, memory latency and backpressure,
-                            on fixed seeds
+                            on fixed seeds, with slow jobs (low rate, every
+                            iteration run) and quick ones (high rate, noiseless,
+                            early termination) mixed in, so that CBs end on the
+                            two cores out of token order
 top_four_layer              top level at P = 64 on three and four layers: noiseless
                             TBs at every modulation and RV, noisy TBs, all four RVs
                             combined with the layer count and the modulation
@@ -209,7 +212,10 @@ top_harq_random             top level at P = 64: random HARQ traffic on 18 conte
                             between transmissions, random RV orders, NDI toggles,
                             NEW_CTX reuse, limited buffer on and off, eight jobs in
                             flight and random memory latency and backpressure, each
-                            job's soft-buffer write-back compared with the model
+                            job's soft-buffer write-back compared with the model,
+                            with a quarter of the jobs running every iteration and
+                            a quarter stopping early, so that CBs end on the two
+                            cores out of token order
 top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
                             graphs that fail their TB CRC at RV0 and pass after
                             combining, over all four RVs with a modulation change
@@ -230,6 +236,38 @@ top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 o
 top_throughput              decoded payload rate at Zc = 384 against the targets
 top_latency                 last input beat to last record at Zc = 384, at carrier
                             pace against the target and at full rate
+top_dec2_order              top level at P = 64: a noisy CB with early termination
+                            ahead of noiseless CBs, the last CB of a rate-1/3 TB
+                            with early termination ahead of six rate-0.9 TBs, so
+                            that the other core fills both queue entries and its
+                            readout waits (review finding 22), and 24 pairs of CBs
+                            with the first one's rows growing, until both cores
+                            read out in one cycle, every job bit-exact to the model
+top_dec2_abort              top level at P = 64: ABORT of the job behind a long CB,
+                            of the long CB's own job while the next decodes on the
+                            other core, of a job whose skipped token goes to the
+                            idle core while the other decodes an older job's CB,
+                            and of all jobs, judged by the rules of top_abort,
+                            each followed by a job that must decode exactly
+top_dec2_abort_cbs          top level at P = 288: ABORT of a two-CB job at Zc = 208
+                            after its first CB has gone to a core and before its
+                            second has (review finding 21), alone and with ALL,
+                            judged by the rules of top_abort, with later jobs exact
+top_dec2_errors             top level at P = 64: SLVERR and DECERR on a HARQ
+                            prefetch, on a write-back burst and on a payload burst
+                            while two long CBs occupy both cores, with records,
+                            queued retransmissions and every soft-buffer region
+                            checked against the model
+top_dec2_reset              top level at P = 64: reset while one core holds a long
+                            CB and the other's readout waits on full queue entries,
+                            a read of ID or LLR_CLIP offered in the first cycle
+                            after reset, then jobs that decode as new data
+top_one_core_e2e,           the one-core build (``ALM_DEC_CORES=1``) at P = 64,
+top_one_core_harq,          running the tests of top_e2e_small, top_harq_combine,
+top_one_core_abort,         top_abort, top_four_layer, top_regs and top_dec2_order,
+top_one_core_four_layer,    with CONFIG.DEC_CORES read as 1
+top_one_core_regs,
+top_one_core_order
 top_uci_noiseless           top level at P = 64, three seeds: noiseless TBs with UCI
                             at every modulation on one to four layers, HARQ-ACK of
                             more than two bits with CSI1 and CSI2, one- and two-bit
@@ -404,7 +442,7 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb,
                                                    top_abort_four_cb
-Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
+Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small, top_dec2_reset
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
@@ -424,6 +462,19 @@ Largest E and Ncb at Zc = 384                      top_full_size_buffers (perf)
 ABORT of an index held by two jobs                 top_abort_same_index
 Status clear in the cycle the bit is set           top_w1c_race
 Parity met but CRC failed with early termination   top_et_bad_crc
+A later CB ending first on the other core          top_dec2_order, top_e2e_random,
+                                                   top_harq_random
+Both queue entries of a core full behind a long    top_dec2_order, top_dec2_reset
+CB, its readout waiting (review finding 22)
+Both cores reading out in one cycle                top_dec2_order
+Skipped CB on one core beside an older CB of its   top_dec2_abort_cbs
+job on the other (review finding 21)
+Skipped CB on one core beside an older job's CB    top_dec2_abort
+HARQ and payload errors with both cores busy       top_dec2_errors
+One-core build                                     top_one_core_e2e, top_one_core_harq,
+                                                   top_one_core_abort,
+                                                   top_one_core_four_layer,
+                                                   top_one_core_regs, top_one_core_order
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl

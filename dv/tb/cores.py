@@ -238,6 +238,16 @@ class CoreMonitor:
                 ended.pop(end)
         return held
 
+    async def both_busy(self, limit=20_000):
+        """Wait until two cores hold tokens; False without the token streams or at the limit."""
+        if len(self.tokens) < 2:
+            return False
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            if len(self.held_at(self.cycle)) > 1:
+                return True
+        return False
+
     def summary(self):
         return (f"{self.cores} core readouts seen, columns {self.columns}, readout waits "
                 f"{self.waits}, cycles with columns on two cores {self.same_cycle}, "

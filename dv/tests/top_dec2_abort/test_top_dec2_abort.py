@@ -28,7 +28,9 @@ FAST = [
 # Abort target and the port event it follows: the victim is the job behind the
 # long one. "older" aborts the long job while the victim decodes beside it,
 # and "skipped" marks the victim while its packet streams, so its skipped
-# token goes to the idle core while the other decodes the long CB.
+# token goes to the idle core while the other decodes the long CB. Where the
+# top shows the per-core token streams, the other aborts wait until both
+# cores hold CBs.
 MODES = ("victim", "older", "skipped", "all", "victim", "older", "skipped", "all")
 
 
@@ -75,6 +77,10 @@ async def trial(harness, monitor, contexts, draw, seed, mode):
     if mode == "skipped":
         await wait_event(harness, victim, "start")
         await harness.wait_cycles(draw.randrange(0, len(victim.beats) // 2))
+    elif monitor.tokens:
+        await wait_event(harness, victim, "tlast")
+        assert await monitor.both_busy(), "the two cores never held CBs at once"
+        await harness.wait_cycles(draw.randrange(0, 200))
     else:
         await wait_event(harness, victim, "tlast")
         await harness.wait_cycles(draw.randrange(30, 400))
@@ -126,7 +132,7 @@ async def abort_with_both_cores_busy(dut):
         skipped = monitor.skipped_beside_older(same_job=False)
         assert skipped, "no skipped token ended while the other core held an older token"
         if monitor.tokens:
-            assert both >= 4, f"both cores held CBs at only {both} of {len(MODES)} aborts"
+            assert both >= 6, f"both cores held CBs at only {both} of {len(MODES)} aborts"
     elif build_cores() > 1:
         dut._log.warning("two-core build without per-core readouts in the top; the scenario "
                          "checks are not run")

@@ -75,7 +75,11 @@ def _array(dut, names, member):
         if not _has(dut, name):
             continue
         handle = getattr(dut, name)
-        cores = [handle[index] for index in range(CONFIG_CORES_MASK + 1) if _exists(handle, index)]
+        try:
+            count = len(handle)
+        except TypeError:
+            continue
+        cores = [handle[index] for index in range(count) if _exists(handle, index)]
         if cores and all(_has(core, member) for core in cores):
             return cores
     return []

@@ -97,14 +97,17 @@ def scenario_reached(monitor, harness, cycles, what):
         harness.dut._log.warning("no per-core token streams in the top; not judged whether "
                                  "both cores were busy at the %s", what)
         return
+    harness.dut._log.info("%s at cycles %s, cores holding CBs %s", what, cycles,
+                          [monitor.held_at(cycle) for cycle in cycles])
     assert any(len(monitor.held_at(cycle)) > 1 for cycle in cycles), \
         f"both cores were never busy at the {what}"
 
 
 @cocotb.test()
 async def prefetch_error_with_both_cores_busy(dut):
-    """A failed prefetch behind two long CBs combines as new data; other contexts keep
-    their buffers, and the context stays readable."""
+    """A failed prefetch four CBs behind a long one, so that it takes the CB buffer of the
+    second long CB as that one goes to the other core, combines as new data; other
+    contexts keep their buffers, and the context stays readable."""
     harness, monitor = await start(dut, 31)
     for round_, response in enumerate(RESPONSES):
         seed = 500 + 50 * round_
@@ -116,12 +119,12 @@ async def prefetch_error_with_both_cores_busy(dut):
         jobs = [long_job(LONG[0], ctx + 2, seed + 2), long_job(LONG[1], ctx + 3, seed + 3)]
         retx = again(first, rv=2)
         side_retx = again(side, rv=1)
-        for job in jobs:
+        tail = [transmission(SHAPES[3], ctx + 4 + n, seed + 4 + n) for n in range(2)]
+        for job in jobs + [side_retx, tail[0]]:
             harness.place(job)
         harness.place(retx, {"read_errors": (0,)})
-        harness.place(side_retx)
-        tail = [harness.place(transmission(SHAPES[3], ctx + 4 + n, seed + 4 + n)) for n in range(2)]
-        jobs += [retx, side_retx] + tail
+        harness.place(tail[1])
+        jobs += [side_retx, tail[0], retx, tail[1]]
         params = retx.result.params
         low = cb_address(params, 0)
         harness.memory.fail_reads(low, low + params.cb_stride, response)

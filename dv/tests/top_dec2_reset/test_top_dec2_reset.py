@@ -12,9 +12,9 @@ from tb.driver import COMPLETED_COUNT, CONFIG, ID, ID_VALUE, LLR_CLIP, Block
 
 P = 64
 
-# tbs, bg2, zc, mod, layers, rate, snr_db; the model takes 7 to 12 iterations
+# tbs, bg2, zc, mod, layers, rate, snr_db; the model takes 9 to 15 iterations
 LONG = [
-    (1000, 0, 64, 2, 2, 1 / 3, 4.5),
+    (1000, 0, 64, 2, 2, 1 / 3, 4.0),
     (600,  1, 64, 2, 1, 1 / 3, 4.0),
 ]
 
@@ -29,18 +29,21 @@ FAST = [
 SCENARIO_LIMIT = 40_000
 
 
+def long_job(number, seed):
+    tbs, bg2, zc, mod, layers, rate, snr = LONG[number]
+    return tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, snr_db=snr,
+                  iter_max=16, et_en=1, ctx=number, seed=seed + number, rnti=0x5100 + number)
+
+
 def traffic(seed):
-    """Two long CBs ahead of six fast ones, so one core holds a long CB while the other
-    fills its queue entries."""
-    jobs = []
-    for n, (tbs, bg2, zc, mod, layers, rate, snr) in enumerate(LONG):
-        jobs.append(tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, snr_db=snr,
-                           iter_max=16, et_en=1, ctx=n, seed=seed + n, rnti=0x5100 + n))
+    """A long CB ahead of six fast ones and another long one, so one core holds a long CB
+    while the other fills its queue entries."""
+    jobs = [long_job(0, seed)]
     for n in range(6):
         tbs, bg2, zc, mod, layers = FAST[n % len(FAST)]
         jobs.append(tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=0.9, iter_max=8,
                            et_en=1, ctx=8 + n, seed=seed + 10 + n, rnti=0x5200 + n))
-    return jobs
+    return jobs + [long_job(1, seed)]
 
 
 async def wait_for_scenario(dut, block, monitor):
@@ -91,7 +94,7 @@ async def reset_in_traffic(dut, seed, first_read):
 async def after_reset(dut, block, busy, writes_before, seed):
     assert await block.regs.read_ok(COMPLETED_COUNT) == 0, "COMPLETED_COUNT survived the reset"
     await block.configure()
-    after = traffic(seed)[1:4] + traffic(seed + 50)[:1]
+    after = traffic(seed)[:3] + traffic(seed + 50)[-1:]
     for number, job in enumerate(after):
         job.desc.ctx = 20 + number
         job.desc.new_ctx = 0

@@ -128,6 +128,7 @@ class CoreMonitor:
         self.readouts = find_readouts(dut)
         self.tokens = find_tokens(dut) if len(self.readouts) > 1 else []
         self.cores = len(self.readouts)
+        self._check_layouts()
         self.cycle = 0
         self.dispatched = []
         self.columns = [0] * self.cores
@@ -137,6 +138,18 @@ class CoreMonitor:
         self.statuses = []
         self.holding = [0] * self.cores
         self.task = None
+
+    def _check_layouts(self):
+        """The packed fields are decoded by the package's widths, so a changed layout fails."""
+        widths = [(f"core {core} done", len(readout.done), SEQ_W + CB_W + ITER_W + 3)
+                  for core, readout in enumerate(self.readouts)]
+        widths += [(f"core {core} token", len(token.data), SEQ_W + CB_W + 4)
+                   for core, token in enumerate(self.tokens)]
+        if self.readouts:
+            widths.append(("CB status", len(self.dut.cb_status.data), SEQ_W + CB_W + ITER_W + 4))
+        wrong = [f"{name} is {seen} bits, {want} expected" for name, seen, want in widths
+                 if seen != want]
+        assert not wrong, "decoder-core monitor: " + "; ".join(wrong)
 
     @property
     def per_core(self):

@@ -247,8 +247,10 @@ top_dec2_abort              top level at P = 64: ABORT of the job behind a long 
                             of the long CB's own job while the next decodes on the
                             other core, of a job whose skipped token goes to the
                             idle core while the other decodes an older job's CB,
-                            and of all jobs, judged by the rules of top_abort,
-                            each followed by a job that must decode exactly
+                            and of all jobs, and ABORT of one index and of all
+                            while one core's queue entries are full and its
+                            readout waits, judged by the rules of top_abort,
+                            with later jobs exact
 top_dec2_abort_cbs          top level at P = 288: ABORT of a two-CB job at Zc = 208
                             after its first CB has gone to a core and before its
                             second has (review finding 21), alone and with ALL,
@@ -470,6 +472,7 @@ Both cores reading out in one cycle                top_dec2_order
 Skipped CB on one core beside an older CB of its   top_dec2_abort_cbs
 job on the other (review finding 21)
 Skipped CB on one core beside an older job's CB    top_dec2_abort
+Skipped CBs behind full queue entries              top_dec2_abort
 HARQ and payload errors with both cores busy       top_dec2_errors
 One-core build                                     top_one_core_e2e, top_one_core_harq,
                                                    top_one_core_abort,

@@ -136,3 +136,58 @@ async def abort_with_both_cores_busy(dut):
     elif build_cores() > 1:
         dut._log.warning("two-core build without per-core readouts in the top; the scenario "
                          "checks are not run")
+
+
+async def entries_full(harness, monitor, jobs, limit=40_000):
+    """Wait until a readout waits on full queue entries, or, on a top without per-core
+    readouts, until the fourth job's packet has been taken."""
+    if build_cores() > 1 and monitor.per_core:
+        start = list(monitor.waits)
+        for _ in range(limit):
+            if monitor.waits != start:
+                return True
+            await harness.wait_cycles(1)
+        raise AssertionError(f"no readout waited on full entries: {monitor.summary()}")
+    await wait_event(harness, jobs[3], "tlast")
+    await harness.wait_cycles(300)
+    return False
+
+
+@cocotb.test()
+async def abort_with_queue_entries_full(dut):
+    """ABORT while one core decodes a long CB and the other's two queue entries are full and
+    its next readout waits, so the skipped dones behind it need entries too: one index,
+    then all jobs."""
+    harness = Harness(dut, P, ring_size=10, read_latency=40, write_latency=50)
+    await harness.start(3_000_000, salt=19)
+    monitor = CoreMonitor(dut, harness.log).start()
+    contexts = Contexts()
+    block = harness.block
+    for number, everything in enumerate((False, True, False)):
+        seed = 6800 + 40 * number
+        first = long_job(LONG[number % len(LONG)], contexts.take(), seed)
+        jobs = [first] + [fast_job(FAST[n % len(FAST)], contexts.take(), seed + 1 + n)
+                          for n in range(7)]
+        base = block.retired
+        for job in jobs:
+            harness.place(job)
+        await harness.post()
+        for job in jobs:
+            await block.send(job)
+        full = await entries_full(harness, monitor, jobs)
+        if everything:
+            targets = list(jobs)
+            mark = await harness.abort(ABORT_ALL)
+        else:
+            targets = [jobs[5]]
+            mark = await harness.abort(jobs[5].index)
+        await block.wait_completed(base + len(jobs))
+        failures, _, notes = check_batch(harness, jobs, mark, targets, set())
+        failures += harness.check_softbufs()
+        failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
+        for job in jobs:
+            job.extra["retired"] = True
+        cocotb.log.info("abort %s at cycle %d with entries full %s: %s",
+                        "all" if everything else "one", mark, full, "; ".join(notes))
+        assert not failures, f"abort at cycle {mark}:\n" + "\n".join(failures)
+    dut._log.info(monitor.summary())

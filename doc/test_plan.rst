@@ -72,7 +72,21 @@ uci_map                     UCI RE map alone against the model's tags: random UC
 rr                          rate recovery, CB buffers and HARQ manager against the
                             model's circular buffer and soft-buffer memory
 ldpc                        decoder against the bit-exact model, cycles per iteration
-crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing
+dec_dispatch                decoder dispatch against a model of its rules: hand-off
+                            to the lowest-numbered idle core, one copy at a time,
+                            the owner's reads, responses and release, order FIFO
+                            entries, with random decoding times, skipped tokens,
+                            a slow unpacker, full core queues and reset in traffic
+                            (seeds 1 to 3)
+crc_deseg                   CB CRC at every lifting size, TB CRC, payload packing,
+                            and two cores' readouts in random finishing orders
+                            against the model's dispatch order: decoding times of
+                            0 to 1,500 cycles, skipped tokens and jobs aborted part
+                            way, discarded readouts, order entries up to 40 cycles
+                            late, full queues, payload stalls of up to 1,500
+                            cycles, reset in traffic (seeds 1 to 3)
+crc_deseg_one_core          the crc_deseg bench on the one-core build (seeds 1
+                            and 2)
 out_dma                     payload bursts, strobes, 4 KB splits, records of up to
                             160 CBs, errors, records and retirements held for late
                             UCI reports, UCI_WR_ERR from the report
@@ -397,7 +411,9 @@ slot table shows, with the projections of the design's package. The
 ``job_ctrl`` wrapper brings out the 14 parameter read ports of job control
 and the two read ports of the UCI store instead, each with its own slot index,
 and the test compares every field with the model's value for the job in that
-slot. The registered ports are sampled
+slot. Of the decoder and CB CRC ports, which job control has once per decoder
+core, the wrapper brings out those of core 0; every other core's port reads
+the same slot, and the wrapper asserts that it gives the same fields. The registered ports are sampled
 one cycle after their index.
 
 The shared AXI ports issue one fixed ID each, and their assertions fail the
@@ -928,7 +944,9 @@ with the demultiplexer's two-cycle path for punctured CSI part 2 beats, and
 two more (m40 and m41) were drawn from the demultiplexer in their place, one
 control and one datapath. The line of m30 went with the rate recovery's
 one-bit-per-stage row-start divider, and m42 was drawn from the same file in
-its place. The 38 faults are kept in
+its place. The line of m21 went with the single readout of the CRC and
+desegmentation unit, and no fault was drawn in its place. The 37 faults are
+kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
@@ -971,6 +989,9 @@ m14    classification request       killed by job_ctrl
        held high through reset      (reset_after_setup_forgets_the_context)
 m15    CRC length 17 in the         killed by job_ctrl
        segmentation decision        (segmentation_boundary, TBS 3824 on graph 2)
+m21    readout ready never high     removed from the table: the readout's
+                                    ready is now one of an array, one per
+                                    decoder core
 m23    crc_ok_q set by reset        waived: never read before a CRC result
                                     under the readout protocol
 m24    wider cast of the packer's   proved equivalent by eqy on the packer
@@ -1229,8 +1250,9 @@ Testbench               Channels                                       Limit    
 axi_rd_mux              AR and R of both requesters and of the memory  2,000     165
 axi_wr_mux              AW, W and B of the three requesters and of     2,000     22
                         the memory
-crc_deseg               columns, CRC results, decisions, payload,      5,000     419
-                        status
+crc_deseg               columns, CRC results and decisions of every    5,000     1,478
+                        core, order entries, payload, status
+dec_dispatch            pool tokens, order entries                     3,000     339
 descrambler             input, tags and output                         2,000     29
 fe                      AXI4-Stream input, CB beats, UCI beats, flags  2,000     54
 fifo, skid              input and output                               1,000     21

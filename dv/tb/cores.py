@@ -151,10 +151,19 @@ class CoreMonitor:
                  if seen != want]
         assert not wrong, "decoder-core monitor: " + "; ".join(wrong)
 
-    @property
-    def per_core(self):
-        """True when the top shows more than one core's readout."""
-        return self.cores > 1
+    def scenarios(self):
+        """True on a build of more than one core, where the scenario checks apply.
+
+        Such a top must show every core's readout and token stream, because
+        otherwise the checks cannot run.
+        """
+        cores = build_cores()
+        if cores < 2:
+            return False
+        assert self.cores == cores and len(self.tokens) == cores, \
+            (f"the build has {cores} decoder cores, but the top shows {self.cores} readouts and "
+             f"{len(self.tokens)} token streams")
+        return True
 
     def start(self):
         if self.readouts:

@@ -5,7 +5,7 @@
 import cocotb
 
 from alm_model.scenario import tb_job
-from tb.cores import CoreMonitor, build_cores
+from tb.cores import CoreMonitor
 from tb.recovery import ABORT_ALL, Harness
 from tb.seeds import rng
 from top_abort.test_top_abort import Contexts, check_batch
@@ -28,9 +28,8 @@ FAST = [
 # Abort target and the port event it follows: the victim is the job behind the
 # long one. "older" aborts the long job while the victim decodes beside it,
 # and "skipped" marks the victim while its packet streams, so its skipped
-# token goes to the idle core while the other decodes the long CB. Where the
-# top shows the per-core token streams, the other aborts wait until both
-# cores hold CBs.
+# token goes to the idle core while the other decodes the long CB. On a
+# two-core build the other aborts wait until both cores hold CBs.
 MODES = ("victim", "older", "skipped", "all", "victim", "older", "skipped", "all")
 
 
@@ -128,20 +127,16 @@ async def abort_with_both_cores_busy(dut):
         held = await trial(harness, monitor, contexts, draw, 6000 + 40 * number, mode)
         both += held is not None and len(held) > 1
     dut._log.info(monitor.summary())
-    if build_cores() > 1 and monitor.per_core:
+    if monitor.scenarios():
         skipped = monitor.skipped_beside_older(same_job=False)
         assert skipped, "no skipped token ended while the other core held an older token"
-        if monitor.tokens:
-            assert both >= 6, f"both cores held CBs at only {both} of {len(MODES)} aborts"
-    elif build_cores() > 1:
-        dut._log.warning("two-core build without per-core readouts in the top; the scenario "
-                         "checks are not run")
+        assert both >= 6, f"both cores held CBs at only {both} of {len(MODES)} aborts"
 
 
 async def entries_full(harness, monitor, jobs, limit=40_000):
-    """Wait until a readout waits on full queue entries, or, on a top without per-core
-    readouts, until the fourth job's packet has been taken."""
-    if build_cores() > 1 and monitor.per_core:
+    """Wait until a readout waits on full queue entries, or, on a one-core build, until
+    the fourth job's packet has been taken."""
+    if monitor.scenarios():
         start = list(monitor.waits)
         for _ in range(limit):
             if monitor.waits != start:

@@ -5,7 +5,7 @@
 import cocotb
 
 from alm_model.scenario import tb_job
-from tb.cores import CoreMonitor, build_cores
+from tb.cores import CoreMonitor
 from tb.recovery import ABORT_ALL, Harness
 from tb.seeds import rng
 from top_abort.test_top_abort import Contexts, check_batch
@@ -114,10 +114,7 @@ async def skipped_cb_beside_older_cb_of_its_job(dut):
     for number in range(TRIALS):
         await trial(harness, monitor, contexts, draw, 8000 + 30 * number, number % 3 == 2)
     dut._log.info(monitor.summary())
-    if build_cores() > 1 and monitor.per_core:
+    if monitor.scenarios():
         found = monitor.skipped_beside_older(same_job=True)
         dut._log.info("skipped tokens beside an older CB of their job: %s", found)
         assert found, "no skipped CB ended while an older CB of its job was on the other core"
-    elif build_cores() > 1:
-        dut._log.warning("two-core build without per-core readouts in the top; the scenario "
-                         "check is not run")

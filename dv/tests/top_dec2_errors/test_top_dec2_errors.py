@@ -9,7 +9,7 @@ from alm_model import record
 from alm_model.ratematch import cb_address
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
-from tb.cores import CoreMonitor, build_cores
+from tb.cores import CoreMonitor
 from tb.driver import PAYLOAD_GUARD
 from tb.recovery import Harness
 
@@ -90,12 +90,8 @@ def hits(harness, kind, start, end):
 
 
 def scenario_reached(monitor, harness, cycles, what):
-    """On a two-core top, both cores must hold CBs at one of the given port cycles."""
-    if build_cores() < 2:
-        return
-    if not monitor.tokens:
-        harness.dut._log.warning("no per-core token streams in the top; not judged whether "
-                                 "both cores were busy at the %s", what)
+    """On a two-core build, both cores must hold CBs at one of the given port cycles."""
+    if not monitor.scenarios():
         return
     harness.dut._log.info("%s at cycles %s, cores holding CBs %s", what, cycles,
                           [monitor.held_at(cycle) for cycle in cycles])

@@ -51,14 +51,6 @@ async def start(dut, salt, stall=0.0):
     return block, monitor
 
 
-def judged(monitor):
-    """Scenario checks apply where the top shows one readout per core of a two-core build."""
-    if build_cores() > 1 and not monitor.per_core:
-        cocotb.log.warning("two-core build without per-core readouts in the top; "
-                           "the scenario checks are not run")
-    return build_cores() > 1 and monitor.per_core
-
-
 # =============================================================================
 # Tests
 # =============================================================================
@@ -78,7 +70,7 @@ async def noisy_cb_then_noiseless_cbs(dut):
         dut._log.info("round %d: model iterations %s", round_, [j.result.iterations for j in jobs])
         assert jobs[0].result.iterations[0] >= 5, "model: the noisy CB stopped too soon"
     dut._log.info(monitor.summary())
-    if judged(monitor):
+    if monitor.scenarios():
         assert monitor.out_of_order(), "no token ended before an older token on the other core"
     await block.check_idle()
 
@@ -98,7 +90,7 @@ async def both_entries_full_behind_long_cb(dut):
         await block.run(jobs, ahead=8)
         dut._log.info("round %d: model iterations %s; %s", round_,
                       [j.result.iterations for j in jobs], monitor.summary())
-        if judged(monitor):
+        if monitor.scenarios():
             long_done = monitor.matched()[0]
             early = [done for done in monitor.matched()[1:]
                      if done[0] < long_done[0] and done[1] != long_done[1]]
@@ -127,6 +119,6 @@ async def both_cores_read_out_in_one_cycle(dut):
         dut._log.info("rate %.3f, %d rows: %d cycles with columns on two cores", rate,
                       first.result.params.rows, monitor.same_cycle - before)
     dut._log.info(monitor.summary())
-    if judged(monitor):
+    if monitor.scenarios():
         assert monitor.same_cycle, "the two cores never read out in the same cycle"
     await block.check_idle()

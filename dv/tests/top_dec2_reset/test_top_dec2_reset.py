@@ -47,23 +47,20 @@ def traffic(seed):
 
 
 async def wait_for_scenario(dut, block, monitor):
-    """Both cores hold CBs and a readout waits on col_ready, where the top shows the cores.
+    """Both cores hold CBs and a readout waits on col_ready.
 
-    Otherwise the reset comes once some input has been taken and the first
-    long CB has been decoding for a while.
+    On a one-core build the reset comes once some input has been taken and
+    the first long CB has been decoding for a while.
     """
-    if build_cores() > 1 and monitor.per_core:
+    if monitor.scenarios():
         for _ in range(SCENARIO_LIMIT):
             await RisingEdge(dut.clk)
             waiting = any(monitor.waits)
-            busy = monitor.held_at(monitor.cycle) if monitor.tokens else None
-            if waiting and (busy is None or len(busy) > 1):
+            busy = monitor.held_at(monitor.cycle)
+            if waiting and len(busy) > 1:
                 return f"readout waits {monitor.waits}, cores holding CBs {busy}"
         raise AssertionError(f"no readout waited with both cores busy within {SCENARIO_LIMIT} "
                              f"cycles: {monitor.summary()}")
-    if build_cores() > 1:
-        dut._log.warning("two-core build without per-core readouts in the top; the reset is "
-                         "timed by the input alone")
     for _ in range(SCENARIO_LIMIT):
         await RisingEdge(dut.clk)
         if block.monitor.beats > 600:

@@ -10,7 +10,7 @@ import cocotb
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import derive
 from alm_model.scenario import tb_job
-from tb.cores import CoreMonitor, build_cores
+from tb.cores import CoreMonitor
 from tb.driver import Block
 from tb.seeds import rng
 
@@ -85,6 +85,6 @@ async def random_first_transmissions(dut):
     passed = sum(bool(job.result.tb_crc_ok) for job in jobs)
     dut._log.info("model: %d of %d random TBs pass their TB CRC", passed, len(jobs))
     dut._log.info(monitor.summary())
-    if build_cores() > 1 and monitor.per_core:
+    if monitor.scenarios():
         assert monitor.out_of_order(), "no CB ended on one core before an older CB on the other"
     await block.check_idle()

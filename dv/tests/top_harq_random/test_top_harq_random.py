@@ -8,7 +8,7 @@ from alm_model import record, vectors
 from alm_model.basegraph import LIFTING_SIZES
 from alm_model.params import Descriptor, derive
 from alm_model.scenario import Job
-from tb.cores import CoreMonitor, build_cores
+from tb.cores import CoreMonitor
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
 from tb.seeds import rng
@@ -167,6 +167,6 @@ async def random_harq_traffic(dut):
     assert 0 < lbrm < len(jobs), "limited buffer must be both on and off"
     assert count["HARQ_LOST"] > 0, "no retransmission lost its context"
     dut._log.info(monitor.summary())
-    if build_cores() > 1 and monitor.per_core:
+    if monitor.scenarios():
         assert monitor.out_of_order(), "no CB ended on one core before an older CB on the other"
     await block.check_idle()

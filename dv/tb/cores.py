@@ -18,11 +18,9 @@ SEQ_W = 4
 CB_W = 8
 ITER_W = 5
 
-# Names the top may give its per-core readout interfaces, as an array or one
-# instance per core, and its one-core instance
-READOUT_ARRAYS = ("readout", "core_readout", "dec_readout", "readouts")
-SINGLE_READOUT = "readout"
-TOKEN_ARRAYS = ("core_token", "dec_token", "dec_tokens", "core_tokens")
+# Per-core interface arrays of the top
+READOUTS = "readout"
+TOKENS = "core_token"
 
 
 def build_cores(defines=None):
@@ -62,56 +60,29 @@ def _status_key(value):
             value >> (ITER_W + 4) & (1 << CB_W) - 1)
 
 
-def _has(handle, name):
+def _array(dut, name, member):
+    """The elements of an interface array of the top, each holding member."""
     try:
-        getattr(handle, name)
-        return True
-    except AttributeError:
-        return False
-
-
-def _array(dut, names, member):
-    for name in names:
-        if not _has(dut, name):
-            continue
         handle = getattr(dut, name)
-        try:
-            count = len(handle)
-        except TypeError:
-            continue
-        cores = [handle[index] for index in range(count) if _exists(handle, index)]
-        if cores and all(_has(core, member) for core in cores):
-            return cores
-    return []
+        cores = [handle[index] for index in range(len(handle))]
+    except (AttributeError, TypeError, IndexError):
+        return []
+    try:
+        for core in cores:
+            getattr(core, member)
+    except AttributeError:
+        return []
+    return cores
 
 
 def find_tokens(dut):
-    """The per-core token streams of a top with more than one core."""
-    return _array(dut, TOKEN_ARRAYS, "valid")
+    """The per-core token streams."""
+    return _array(dut, TOKENS, "valid")
 
 
 def find_readouts(dut):
-    """The per-core readout interfaces, or the single one of a one-core top."""
-    cores = _array(dut, READOUT_ARRAYS, "done_valid")
-    if cores:
-        return cores
-    for index in range(2):
-        name = f"readout_{index}"
-        if not _has(dut, name):
-            break
-    else:
-        return [getattr(dut, f"readout_{index}") for index in range(2)]
-    if _has(dut, SINGLE_READOUT) and _has(getattr(dut, SINGLE_READOUT), "done_valid"):
-        return [getattr(dut, SINGLE_READOUT)]
-    return []
-
-
-def _exists(handle, index):
-    try:
-        handle[index]
-        return True
-    except (IndexError, KeyError, TypeError):
-        return False
+    """The per-core readout interfaces."""
+    return _array(dut, READOUTS, "done_valid")
 
 
 class CoreMonitor:
@@ -136,7 +107,6 @@ class CoreMonitor:
         self.same_cycle = 0
         self.dones = []
         self.statuses = []
-        self.holding = [0] * self.cores
         self.task = None
 
     def _check_layouts(self):

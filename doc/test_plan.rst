@@ -403,6 +403,19 @@ reads only the other fields.
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
 
+The two-core tests (``top_dec2_*``) and the random tests watch each core's
+token stream and readout in the top (``core_token[c]`` and ``readout[c]``)
+and the CB status after the unpacker, which gives token order. From these
+they tell which cores held CBs at a given cycle, which tokens ended on one
+core before an older token ended on the other, which skipped tokens ended
+beside an older CB, when a readout waited on ``col_ready`` and when both
+cores passed a readout column in one cycle. On a two-core build a test fails
+when its scenario was not reached, or when the top does not show every
+core's interfaces or their packed fields have changed width. Records,
+payloads and soft buffers are judged against the model alone. The
+``top_one_core_*`` folders build the same top with ``ALM_DEC_CORES=1`` and
+run the named tests' own modules (the ``MODULE`` key of ``test.cfg``).
+
 The unit testbench wrappers take their job-slot table and their flat AXI
 ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
 Python tests write and read through the same handles as before. Each wrapper
@@ -1323,6 +1336,33 @@ differ in load as well, so the share of the checks is not measured apart.
 and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
 the perf suite, where its ten seeds took 1,542 s of CPU, 125 to 217 s each
 (``make perf T=top_uci_soak``).
+
+The two-core and one-core folders were added later. They were run together
+with ``top_regs`` by ``make test`` with two jobs on the shared machine, on the
+two-core RTL, and all 19 runs passed in 403 s of wall time and 842 s of CPU. Their CPU
+times are given in the next table, with the random folders after their new
+draws (seeds summed).
+
+=========================  =====  ======
+Folder                     Runs   CPU s
+=========================  =====  ======
+top_dec2_order             1      33
+top_dec2_abort             1      45
+top_dec2_abort_cbs         1      119
+top_dec2_errors            1      51
+top_dec2_reset             1      16
+top_one_core_e2e           1      68
+top_one_core_harq          1      46
+top_one_core_abort         1      120
+top_one_core_four_layer    1      60
+top_one_core_regs          1      5
+top_one_core_order         1      44
+top_e2e_random             4      122
+top_harq_random            3      109
+=========================  =====  ======
+
+``top_dec2_abort_cbs`` runs at P = 288, because no TB below Zc = 208 has two
+CBs.
 
 8.4 Builds
 ----------

@@ -265,10 +265,12 @@ top_dec2_abort              top level at P = 64: ABORT of the job behind a long 
                             while one core's queue entries are full and its
                             readout waits, judged by the rules of top_abort,
                             with later jobs exact
-top_dec2_abort_cbs          top level at P = 288: ABORT of a two-CB job at Zc = 208
-                            after its first CB has gone to a core and before its
-                            second has (review finding 21), alone and with ALL,
-                            judged by the rules of top_abort, with later jobs exact
+top_dec2_two_cb             top level at P = 288 with two-CB jobs at Zc = 208: ABORT
+                            of a job after its first CB has gone to a core and
+                            before its second has (review finding 21), alone and
+                            with ALL, judged by the rules of top_abort, with later
+                            jobs exact, and jobs whose first CB takes more
+                            iterations than the second, so the second ends first
 top_dec2_errors             top level at P = 64: SLVERR and DECERR on a HARQ
                             prefetch, on a write-back burst and on a payload burst
                             while two long CBs occupy both cores, with records,
@@ -494,11 +496,11 @@ ABORT of an index held by two jobs                 top_abort_same_index
 Status clear in the cycle the bit is set           top_w1c_race
 Parity met but CRC failed with early termination   top_et_bad_crc
 A later CB ending first on the other core          top_dec2_order, top_e2e_random,
-                                                   top_harq_random
+                                                   top_harq_random, top_dec2_two_cb
 Both queue entries of a core full behind a long    top_dec2_order, top_dec2_reset
 CB, its readout waiting (review finding 22)
 Both cores reading out in one cycle                top_dec2_order
-Skipped CB on one core beside an older CB of its   top_dec2_abort_cbs
+Skipped CB on one core beside an older CB of its   top_dec2_two_cb
 job on the other (review finding 21)
 Skipped CB on one core beside an older job's CB    top_dec2_abort
 Skipped CBs behind full queue entries              top_dec2_abort
@@ -1348,7 +1350,7 @@ Folder                     Runs   CPU s
 =========================  =====  ======
 top_dec2_order             1      33
 top_dec2_abort             1      45
-top_dec2_abort_cbs         1      119
+top_dec2_two_cb            1      146
 top_dec2_errors            1      51
 top_dec2_reset             1      16
 top_one_core_e2e           1      68
@@ -1361,8 +1363,9 @@ top_e2e_random             4      122
 top_harq_random            3      109
 =========================  =====  ======
 
-``top_dec2_abort_cbs`` runs at P = 288, because no TB below Zc = 208 has two
-CBs.
+``top_dec2_two_cb`` runs at P = 288, because no TB below Zc = 208 has two
+CBs. Its figure comes from a later run alone, after it gained the case of a
+second CB ending first, and the totals above are from the run before.
 
 8.4 Builds
 ----------

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_dec2_abort_cbs.py : ABORT of a two-CB job whose CBs sit on both cores
+# test_top_dec2_two_cb.py : two-CB jobs whose CBs sit on both decoder cores
 # =============================================================================
 
 import cocotb
@@ -29,6 +29,14 @@ FAST = [
 SEEDED = 32 * 1024
 
 TRIALS = 6
+
+# tbs, bg2, snr_db, seed: the model takes 16 and 10, 15 and 11, and 14 and 11
+# iterations on the two CBs
+FIRST_SLOWER = [
+    (8456, 0, 3.8, 9203),
+    (3904, 1, 4.0, 9111),
+    (3904, 1, 4.0, 9108),
+]
 
 
 def two_cb_job(shape, ctx, seed):
@@ -118,3 +126,36 @@ async def skipped_cb_beside_older_cb_of_its_job(dut):
         found = monitor.skipped_beside_older(same_job=True)
         dut._log.info("skipped tokens beside an older CB of their job: %s", found)
         assert found, "no skipped CB ended while an older CB of its job was on the other core"
+
+
+@cocotb.test()
+async def later_cb_of_a_job_ends_first(dut):
+    """Two-CB jobs whose first CB needs more iterations than its second, so the second ends
+    on the other core first and the unpacker waits; payloads, records and soft buffers
+    exact."""
+    harness = Harness(dut, P, seeded=SEEDED, ring_size=8, read_latency=40, write_latency=50)
+    await harness.start(2_000_000, salt=43)
+    monitor = CoreMonitor(dut, harness.log).start()
+    block = harness.block
+    jobs = []
+    for number, (tbs, bg2, snr, seed) in enumerate(FIRST_SLOWER):
+        jobs.append(tb_job(tbs, bg2=bg2, zc=208, mod=2, layers=2, rate=1 / 3, snr_db=snr,
+                           iter_max=16, et_en=1, ctx=40 + number, seed=seed,
+                           name=f"two CBs A={tbs} BG{2 if bg2 else 1}, first CB slower"))
+    jobs.append(fast_job(FAST[0], 50, 9300))
+    await harness.submit(jobs)
+    await block.wait_completed(len(jobs))
+    failures = []
+    for job in jobs:
+        job.extra["retired"] = True
+        failures += [f"job {job.number} ({job.name}): {e}" for e in harness.check_exact(job)]
+    failures += harness.check_softbufs()
+    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
+    assert not failures, "\n".join(failures)
+    iterations = [job.result.iterations for job in jobs[:-1]]
+    dut._log.info("model iterations %s; %s", iterations, monitor.summary())
+    assert all(first > second for first, second in iterations), \
+        f"model: a first CB is not the slower one ({iterations})"
+    if monitor.scenarios():
+        within = [pair for pair in monitor.out_of_order() if pair[0][2] == pair[1][2]]
+        assert len(within) >= 2, f"the second CB ended first in only {len(within)} jobs"

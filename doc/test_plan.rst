@@ -413,8 +413,11 @@ core before an older token ended on the other, which skipped tokens ended
 beside an older CB, when a readout waited on ``col_ready`` and when both
 cores passed a readout column in one cycle. On a two-core build a test fails
 when its scenario was not reached, or when the top does not show every
-core's interfaces or their packed fields have changed width. Records,
-payloads and soft buffers are judged against the model alone. The
+core's interfaces or their packed fields have changed width. The Verilator
+builds of the top (``make coverage``) make only its ports public, so the
+scenario checks run under ``make test`` alone, and each run logs when it
+leaves them out. Records, payloads and soft buffers are judged against the
+model alone, under both simulators. The
 ``top_one_core_*`` folders build the same top with ``ALM_DEC_CORES=1`` and
 run the named tests' own modules (the ``MODULE`` key of ``test.cfg``).
 

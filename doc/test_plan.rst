@@ -1344,31 +1344,33 @@ the perf suite, where its ten seeds took 1,542 s of CPU, 125 to 217 s each
 
 The two-core and one-core folders were added later. They were run together
 with ``top_regs`` by ``make test`` with two jobs on the shared machine, on the
-two-core RTL, and all 19 runs passed in 403 s of wall time and 842 s of CPU. Their CPU
-times are given in the next table, with the random folders after their new
-draws (seeds summed).
+two-core RTL, and all 19 runs passed in 387 s of wall time and 827 s of CPU.
+Their CPU times are given in the next table, with the random folders after
+their new draws (seeds summed).
 
 =========================  =====  ======
 Folder                     Runs   CPU s
 =========================  =====  ======
-top_dec2_order             1      33
-top_dec2_abort             1      45
-top_dec2_two_cb            1      146
-top_dec2_errors            1      51
-top_dec2_reset             1      16
-top_one_core_e2e           1      68
-top_one_core_harq          1      46
-top_one_core_abort         1      120
-top_one_core_four_layer    1      60
+top_dec2_order             1      35
+top_dec2_abort             1      42
+top_dec2_two_cb            1      181
+top_dec2_errors            1      43
+top_dec2_reset             1      18
+top_one_core_e2e           1      50
+top_one_core_harq          1      37
+top_one_core_abort         1      97
+top_one_core_four_layer    1      51
 top_one_core_regs          1      5
-top_one_core_order         1      44
-top_e2e_random             4      122
-top_harq_random            3      109
+top_one_core_order         1      35
+top_e2e_random             4      107
+top_harq_random            3      123
 =========================  =====  ======
 
 ``top_dec2_two_cb`` runs at P = 288, because no TB below Zc = 208 has two
-CBs. Its figure comes from a later run alone, after it gained the case of a
-second CB ending first, and the totals above are from the run before.
+CBs. Under Verilator the four ``top_dec2_*`` folders at P = 64 and
+``top_one_core_order`` passed in 88 s of wall time and 160 s of CPU with two
+jobs (``make test-verilator``), the one-core model's build included and the
+two-core model built before.
 
 8.4 Builds
 ----------

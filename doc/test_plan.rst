@@ -110,7 +110,10 @@ top_e2e_random              top level at P = 64, and at 96 under ``make perf``
                             (``top_e2e_random_p96``):
                             random TB shapes, one to four layers, noise, decoder
                             settings, ring sizes, memory latency and backpressure,
-                            on fixed seeds
+                            on fixed seeds, with slow jobs (low rate, every
+                            iteration run) and quick ones (high rate, noiseless,
+                            early termination) mixed in, so that CBs end on the
+                            two cores out of token order
 top_four_layer              top level at P = 64 on three and four layers: noiseless
                             TBs at every modulation and RV, noisy TBs, all four RVs
                             combined with the layer count and the modulation
@@ -223,7 +226,10 @@ top_harq_random             top level at P = 64: random HARQ traffic on 18 conte
                             between transmissions, random RV orders, NDI toggles,
                             NEW_CTX reuse, limited buffer on and off, eight jobs in
                             flight and random memory latency and backpressure, each
-                            job's soft-buffer write-back compared with the model
+                            job's soft-buffer write-back compared with the model,
+                            with a quarter of the jobs running every iteration and
+                            a quarter stopping early, so that CBs end on the two
+                            cores out of token order
 top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
                             graphs that fail their TB CRC at RV0 and pass after
                             combining, over all four RVs with a modulation change
@@ -244,6 +250,42 @@ top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 o
 top_throughput              decoded payload rate at Zc = 384 against the targets
 top_latency                 last input beat to last record at Zc = 384, at carrier
                             pace against the target and at full rate
+top_dec2_order              top level at P = 64: a noisy CB with early termination
+                            ahead of noiseless CBs, the last CB of a rate-1/3 TB
+                            with early termination ahead of six rate-0.9 TBs, so
+                            that the other core fills both queue entries and its
+                            readout waits (review finding 22), and 24 pairs of CBs
+                            with the first one's rows growing, until both cores
+                            read out in one cycle, every job bit-exact to the model
+top_dec2_abort              top level at P = 64: ABORT of the job behind a long CB,
+                            of the long CB's own job while the next decodes on the
+                            other core, of a job whose skipped token goes to the
+                            idle core while the other decodes an older job's CB,
+                            and of all jobs, and ABORT of one index and of all
+                            while one core's queue entries are full and its
+                            readout waits, judged by the rules of top_abort,
+                            with later jobs exact
+top_dec2_two_cb             top level at P = 288 with two-CB jobs at Zc = 208: ABORT
+                            of a job after its first CB has gone to a core and
+                            before its second has (review finding 21), alone and
+                            with ALL, judged by the rules of top_abort, with later
+                            jobs exact, and jobs whose first CB takes more
+                            iterations than the second, so the second ends first
+top_dec2_errors             top level at P = 64: SLVERR and DECERR on a HARQ
+                            prefetch, on a write-back burst and on a payload burst
+                            while two long CBs occupy both cores, with records,
+                            queued retransmissions and every soft-buffer region
+                            checked against the model
+top_dec2_reset              top level at P = 64: reset while one core holds a long
+                            CB and the other's readout waits on full queue entries,
+                            a read of ID or LLR_CLIP offered in the first cycle
+                            after reset, then jobs that decode as new data
+top_one_core_e2e,           the one-core build (``ALM_DEC_CORES=1``) at P = 64,
+top_one_core_harq,          running the tests of top_e2e_small, top_harq_combine,
+top_one_core_abort,         top_abort, top_four_layer, top_regs and top_dec2_order,
+top_one_core_four_layer,    with CONFIG.DEC_CORES read as 1
+top_one_core_regs,
+top_one_core_order
 top_uci_noiseless           top level at P = 64, three seeds: noiseless TBs with UCI
                             at every modulation on one to four layers, HARQ-ACK of
                             more than two bits with CSI1 and CSI2, one- and two-bit
@@ -409,6 +451,22 @@ reads only the other fields.
 Folders marked ``SUITE = perf`` in their ``test.cfg`` take longer than the
 per-landing budget and run under ``make perf`` instead of ``make test``.
 
+The two-core tests (``top_dec2_*``) and the random tests watch each core's
+token stream and readout in the top (``core_token[c]`` and ``readout[c]``)
+and the CB status after the unpacker, which gives token order. From these
+they tell which cores held CBs at a given cycle, which tokens ended on one
+core before an older token ended on the other, which skipped tokens ended
+beside an older CB, when a readout waited on ``col_ready`` and when both
+cores passed a readout column in one cycle. On a two-core build a test fails
+when its scenario was not reached, or when the top does not show every
+core's interfaces or their packed fields have changed width. The Verilator
+builds of the top (``make coverage``) make only its ports public, so the
+scenario checks run under ``make test`` alone, and each run logs when it
+leaves them out. Records, payloads and soft buffers are judged against the
+model alone, under both simulators. The
+``top_one_core_*`` folders build the same top with ``ALM_DEC_CORES=1`` and
+run the named tests' own modules (the ``MODULE`` key of ``test.cfg``).
+
 The unit testbench wrappers take their job-slot table and their flat AXI
 ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
 Python tests write and read through the same handles as before. Each wrapper
@@ -466,7 +524,7 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb,
                                                    top_abort_four_cb
-Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small
+Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small, top_dec2_reset
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
@@ -486,6 +544,20 @@ Largest E and Ncb at Zc = 384                      top_full_size_buffers (perf)
 ABORT of an index held by two jobs                 top_abort_same_index
 Status clear in the cycle the bit is set           top_w1c_race
 Parity met but CRC failed with early termination   top_et_bad_crc
+A later CB ending first on the other core          top_dec2_order, top_e2e_random,
+                                                   top_harq_random, top_dec2_two_cb
+Both queue entries of a core full behind a long    top_dec2_order, top_dec2_reset
+CB, its readout waiting (review finding 22)
+Both cores reading out in one cycle                top_dec2_order
+Skipped CB on one core beside an older CB of its   top_dec2_two_cb
+job on the other (review finding 21)
+Skipped CB on one core beside an older job's CB    top_dec2_abort
+Skipped CBs behind full queue entries              top_dec2_abort
+HARQ and payload errors with both cores busy       top_dec2_errors
+One-core build                                     top_one_core_e2e, top_one_core_harq,
+                                                   top_one_core_abort,
+                                                   top_one_core_four_layer,
+                                                   top_one_core_regs, top_one_core_order
 TB of exactly 160 CBs decoded                      job_ctrl, top_cb_max (perf)
 Ignored stream fields carrying random data         every top-level test that streams TBs
 Read port on a slot freed and set up again         job_ctrl
@@ -1447,6 +1519,36 @@ differ in load as well, so the share of the checks is not measured apart.
 and the coverage step repeats it under Verilator. ``top_uci_soak`` runs in
 the perf suite, where its ten seeds took 1,542 s of CPU, 125 to 217 s each
 (``make perf T=top_uci_soak``).
+
+The two-core and one-core folders were added later. They were run together
+with ``top_regs`` by ``make test`` with two jobs on the shared machine, on the
+two-core RTL, and all 19 runs passed in 387 s of wall time and 827 s of CPU.
+Their CPU times are given in the next table, with the random folders after
+their new draws (seeds summed).
+
+=========================  =====  ======
+Folder                     Runs   CPU s
+=========================  =====  ======
+top_dec2_order             1      35
+top_dec2_abort             1      42
+top_dec2_two_cb            1      181
+top_dec2_errors            1      43
+top_dec2_reset             1      18
+top_one_core_e2e           1      50
+top_one_core_harq          1      37
+top_one_core_abort         1      97
+top_one_core_four_layer    1      51
+top_one_core_regs          1      5
+top_one_core_order         1      35
+top_e2e_random             4      107
+top_harq_random            3      123
+=========================  =====  ======
+
+``top_dec2_two_cb`` runs at P = 288, because no TB below Zc = 208 has two
+CBs. Under Verilator the four ``top_dec2_*`` folders at P = 64 and
+``top_one_core_order`` passed in 88 s of wall time and 160 s of CPU with two
+jobs (``make test-verilator``), the one-core model's build included and the
+two-core model built before.
 
 8.4 Builds
 ----------

@@ -175,7 +175,6 @@ module alm_uci_segments
   logic [ AXI_DATA_W-1:0] beat_word_q;
   logic [ AXI_DATA_W-1:0] flush_word;
   logic [   SegmentW-1:0] write_class_seg;
-  logic [  LineAddrW-1:0] write_class_line;
   logic [      FillW-1:0] write_class_tail;
 
   always_comb begin
@@ -184,7 +183,6 @@ module alm_uci_segments
     beat_word_q      = '0;
     flush_word       = '0;
     write_class_seg  = '0;
-    write_class_line = '0;
     write_class_tail = '0;
     for (int c = 0; c < Classes; c++) begin
       if (beat_onehot[c]) begin
@@ -197,7 +195,6 @@ module alm_uci_segments
       end
       if (write_onehot[c]) begin
         write_class_seg  = class_seg[c];
-        write_class_line = class_line[c];
         write_class_tail = class_tail[c];
       end
     end
@@ -499,6 +496,32 @@ module alm_uci_segments
     end
   end
 
+  // First line of each segment. The owner's line is copied while the segment
+  // is empty instead of on its first write, to keep the late write select off
+  // these registers. The owner's line only moves when it writes, so the last
+  // copy is the line of the first write. Nothing reads a segment's line
+  // before the segment is queued.
+  logic [Segments-1:0][LineAddrW-1:0] owner_line;
+
+  always_comb begin
+    for (int s = 0; s < Segments; s++) begin
+      owner_line[s] = seg_line[s];
+      for (int c = 0; c < Classes; c++) begin
+        if (has_segment[c] && (class_seg[c] == SegmentW'(s))) begin
+          owner_line[s] = class_line[c];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Segments; s++) begin
+      if (seg_beats[s] == '0) begin
+        seg_line[s] <= owner_line[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < Segments; s++) begin
       if (allocate && (free_seg == SegmentW'(s))) begin
@@ -507,9 +530,6 @@ module alm_uci_segments
         seg_final[s] <= 1'b0;
       end else if (write && (write_seg == SegmentW'(s))) begin
         seg_beats[s] <= seg_beats[s] + 1'b1;
-        if (seg_beats[s] == '0) begin
-          seg_line[s] <= write_class_line;
-        end
         if (write_queue) begin
           seg_final[s] <= write_final;
           seg_tail[s]  <= write_class_tail;

@@ -176,7 +176,11 @@ holds exactly one burst, so it is queued for writing when it is full, when
 its class ends, or when its next line would start a new 4 KB page. Bursts
 therefore start on line boundaries, and only a class's last line has
 partial strobes. A class whose segment leaves takes a free segment in the
-same cycle. At most three segments fill at once, so a full buffer always
+same cycle. The burst address of a segment is copied from its class's line
+register in every cycle while the segment is empty, rather than on its first
+write, because the line-write decision comes too late in the cycle to load
+it at full size. The class's line register changes only on the class's own
+writes, so the copy holds the line of the first write. At most three segments fill at once, so a full buffer always
 holds a queued segment, whose data is complete, and the class that waits
 for a segment waits only for the read of a burst to start. The queue passes
 an address stage, which raises AW or drops the burst, and a read stage,

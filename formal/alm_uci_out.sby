@@ -1,4 +1,4 @@
-# asserts: 16
+# asserts: 17
 [options]
 mode prove
 depth 6

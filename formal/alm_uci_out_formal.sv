@@ -445,6 +445,37 @@ module alm_uci_out_formal
                                    || !((&dut.u_segments.seg_used) && dut.u_issue.aw_waiting
                                         && dut.u_issue.aw_open && dut.u_issue.pend_room)
                                    || dut.u_issue.aw_commit);
+
+  // A segment with lines keeps the line of its first write as its burst address
+  localparam int LineAddrW = AXI_ADDR_W - $clog2(AXI_DATA_W / 8);
+
+  logic [3:0][LineAddrW-1:0] seg_first_line;
+  logic      [LineAddrW-1:0] writer_line;
+  logic [3:0]                first_line_ok;
+
+  always_comb begin
+    writer_line = '0;
+    for (int c = 0; c < 3; c++) begin
+      if (dut.u_segments.write_onehot[c]) begin
+        writer_line = dut.u_segments.class_line[c];
+      end
+    end
+    for (int s = 0; s < 4; s++) begin
+      first_line_ok[s] = !(filling[s] || queued[s]) || (dut.u_segments.seg_beats[s] == '0)
+                         || (dut.u_segments.seg_line[s] == seg_first_line[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 4; s++) begin
+      if (dut.u_segments.write && (dut.u_segments.write_seg == 2'(s))
+          && (dut.u_segments.seg_beats[s] == '0)) begin
+        seg_first_line[s] <= writer_line;
+      end
+    end
+  end
+
+  a_first_line  : assert property (@(posedge clk) !rst_n || (&first_line_ok));
 `endif
 
 endmodule

@@ -5,16 +5,14 @@
 import os
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from alm_model.scenario import tb_job
 from alm_model.vectors import segmentable_tbs
 from tb.driver import Block
+from tb.perf import (CARRIER_RE_PACE, CLOCK_MHZ, TARGETS, InputTiming, decoder_cores, gbps,
+                     record_cycles)
 
 P = 384
-CLOCK_MHZ = 320
-TARGET_GBPS = 2.0
-TARGET_CYCLES = 8000
 
 # Throughput: TBS of eight CBs of 8,424 data bits each, on base graph 1
 TBS = segmentable_tbs(8 * 8424 - 24)
@@ -31,9 +29,8 @@ LATENCY_CBS = 4
 LATENCY_N_RE = LATENCY_CBS * 25344 // (6 * 4)
 LATENCY_SNR_DB = 9.0
 
-# One carrier of 3,276 subcarriers at 28,000 symbols per second is one RE per
-# 3.5 cycles at 320 MHz, and an RE of four layers is two beats
-CARRIER_BEAT_PACE = 3.5 / 2
+# An RE of four layers is two beats
+CARRIER_BEAT_PACE = CARRIER_RE_PACE / 2
 
 measured = {}
 
@@ -50,10 +47,18 @@ def throughput_jobs(layers):
             for number in range(TB_COUNT)]
 
 
+def target(cores, layers):
+    targets = TARGETS[cores]
+    return targets.rate_090_gbps if layers == 4 else targets.rate_090_three_layers_gbps
+
+
 async def measure_throughput(dut, layers):
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(3_000_000)
     await block.configure()
+    cores = await decoder_cores(block)
+    measured["cores"] = cores
+    timing = InputTiming(dut, block.monitor)
     jobs = throughput_jobs(layers)
     for job in jobs:
         assert job.tb.c == 8
@@ -66,16 +71,29 @@ async def measure_throughput(dut, layers):
     dut._log.info("model: %d of %d CBs pass their CRC", sum(passes), len(passes))
 
     monitor = block.monitor
-    last_record = jobs[-1].desc.record_addr & ~0xFF
-    assert monitor.first_beat is not None and last_record in monitor.responses
-    cycles = monitor.responses[last_record] - monitor.first_beat
-    per_cycle = TBS * len(jobs) / cycles
-    gbps = per_cycle * CLOCK_MHZ / 1000
-    measured[layers] = gbps
-    dut._log.info("throughput (%d layers, 256-QAM, E = %d): %d TBs of %d bits in %d cycles, "
-                  "%.3f bits per cycle, %.3f Gb/s at %d MHz, target %.1f Gb/s", layers,
-                  E_PER_LAYERS[layers], len(jobs), TBS, cycles, per_cycle, gbps, CLOCK_MHZ,
-                  TARGET_GBPS)
+    assert monitor.first_beat is not None
+    records = record_cycles(block, jobs)
+    cycles = records[-1] - monitor.first_beat
+    measured[layers] = gbps(TBS * len(jobs), cycles)
+    beside = f", reported beside {TARGETS[cores].rate_090_gbps:.1f} Gb/s" \
+        if target(cores, layers) != TARGETS[cores].rate_090_gbps else ""
+    dut._log.info("throughput (%d layers, 256-QAM, E = %d, DEC_CORES = %d): %d TBs of %d bits "
+                  "in %d cycles, %.3f bits per cycle, %.3f Gb/s at %d MHz, target %.1f Gb/s%s",
+                  layers, E_PER_LAYERS[layers], cores, len(jobs), TBS, cycles,
+                  TBS * len(jobs) / cycles, measured[layers], CLOCK_MHZ, target(cores, layers),
+                  beside)
+    dut._log.info("input: %d beats from cycle %d to %d, %.3f beats per cycle, %d stall cycles "
+                  "after the first beat; records at %s cycles from the first beat",
+                  timing.beats, timing.first, timing.last, timing.busy(), len(timing.stalls),
+                  [cycle - monitor.first_beat for cycle in records])
+
+
+def judge(layers):
+    assert layers in measured, f"no {layers}-layer measurement"
+    cores = measured["cores"]
+    wanted = target(cores, layers)
+    assert measured[layers] >= wanted, \
+        f"{measured[layers]:.3f} Gb/s with DEC_CORES = {cores}, target {wanted} Gb/s"
 
 
 @cocotb.test()
@@ -86,34 +104,13 @@ async def four_layers_rate_090_bit_exact(dut):
 
 @cocotb.test()
 async def four_layers_rate_090_target(dut):
-    """The four-layer figure against 2.0 Gb/s."""
-    assert 4 in measured, "no four-layer measurement"
-    assert measured[4] >= TARGET_GBPS, f"{measured[4]:.3f} Gb/s, target {TARGET_GBPS} Gb/s"
+    """The four-layer figure against the target of the build's decoder cores."""
+    judge(4)
 
 
 # =============================================================================
 # Latency
 # =============================================================================
-
-
-class LastBeat:
-    """Cycle of the most recent input beat, on the port monitor's count."""
-
-    def __init__(self, dut, monitor):
-        self.dut = dut
-        self.monitor = monitor
-        self.cycle = None
-        self.beats = 0
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.rst_n.value) and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                self.cycle = self.monitor.cycle
-                self.beats += 1
 
 
 @cocotb.test()
@@ -122,8 +119,9 @@ async def four_layers_64qam_latency_at_carrier_pace(dut):
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(1_000_000)
     await block.configure()
+    cores = await decoder_cores(block)
     block.stream.pace(CARRIER_BEAT_PACE)
-    last_beat = LastBeat(dut, block.monitor)
+    timing = InputTiming(dut, block.monitor)
 
     job = tb_job(LATENCY_TBS, bg2=0, zc=384, mod=3, layers=4, n_re=LATENCY_N_RE, iter_max=8,
                  et_en=0, snr_db=LATENCY_SNR_DB, ctx=1, seed=9200, rnti=0x3500, n_id=31)
@@ -137,17 +135,15 @@ async def four_layers_64qam_latency_at_carrier_pace(dut):
     dut._log.info("model: %d of %d CBs pass their CRC", sum(cb.crc_ok for cb in result.cbs),
                   LATENCY_CBS)
 
-    monitor = block.monitor
-    record_addr = job.desc.record_addr & ~0xFF
-    assert last_beat.beats == 2 * LATENCY_N_RE, \
-        f"{last_beat.beats} input beats, expected {2 * LATENCY_N_RE}"
-    assert record_addr in monitor.responses, "no write response seen for the record"
-    input_cycles = last_beat.cycle - monitor.first_beat
-    cycles = monitor.responses[record_addr] - last_beat.cycle
-    dut._log.info("latency (four layers, 64-QAM, rate 1/3, carrier pace): input over %d cycles, "
-                  "last input beat to record response %d cycles, beside the %d-cycle target "
-                  "of the two-layer 16-QAM case, not checked against it",
-                  input_cycles, cycles, TARGET_CYCLES)
+    assert timing.beats == 2 * LATENCY_N_RE, \
+        f"{timing.beats} input beats, expected {2 * LATENCY_N_RE}"
+    input_cycles = timing.last - timing.first
+    cycles = record_cycles(block, [job])[0] - timing.last
+    dut._log.info("latency (four layers, 64-QAM, rate 1/3, carrier pace, DEC_CORES = %d): "
+                  "input over %d cycles, %d stall cycles before the first beat and %d after it, "
+                  "last input beat to record response %d cycles, beside the %d-cycle target of "
+                  "the two-layer 16-QAM case, not checked against it", cores, input_cycles,
+                  timing.lead, len(timing.stalls), cycles, TARGETS[cores].latency_cycles)
 
 
 # =============================================================================
@@ -162,6 +158,5 @@ async def three_layers_rate_090_bit_exact(dut):
 
 @cocotb.test()
 async def three_layers_rate_090_target(dut):
-    """The three-layer figure against 2.0 Gb/s."""
-    assert 3 in measured, "no three-layer measurement"
-    assert measured[3] >= TARGET_GBPS, f"{measured[3]:.3f} Gb/s, target {TARGET_GBPS} Gb/s"
+    """The three-layer figure against 2.0 Gb/s, the target of both builds."""
+    judge(3)

@@ -3,17 +3,13 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from alm_model.scenario import tb_job
 from alm_model.vectors import segmentable_tbs
 from tb.driver import Block
+from tb.perf import CARRIER_RE_PACE, TARGETS, InputTiming, decoder_cores, record_cycles
 
 P = 384
-TARGET_CYCLES = 8000
-
-# One carrier of 3,276 subcarriers at 28,000 symbols per second, at 320 MHz
-CARRIER_PACE = 3.5
 
 # TBS of four CBs of 8,424 data bits each, on base graph 1 at Zc = 384
 TBS = segmentable_tbs(4 * 8424 - 24)
@@ -29,32 +25,14 @@ SNR_DB = 4.0
 measured = {}
 
 
-class LastBeat:
-    """Cycle of the most recent input beat, on the port monitor's count."""
-
-    def __init__(self, dut, monitor):
-        self.dut = dut
-        self.monitor = monitor
-        self.cycle = None
-        self.beats = 0
-        cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.rst_n.value) and int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-                self.cycle = self.monitor.cycle
-                self.beats += 1
-
-
 async def measure(dut, case, pace, seed):
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(1_000_000)
     await block.configure()
+    cores = await decoder_cores(block)
+    measured["cores"] = cores
     block.stream.pace(pace)
-    last_beat = LastBeat(dut, block.monitor)
+    timing = InputTiming(dut, block.monitor)
 
     job = tb_job(TBS, bg2=0, zc=384, mod=2, layers=2, n_re=N_RE, iter_max=ITERATIONS, et_en=0,
                  snr_db=SNR_DB, ctx=1, seed=seed, rnti=0x3100, n_id=29)
@@ -70,30 +48,29 @@ async def measure(dut, case, pace, seed):
     passes = sum(cb.crc_ok for cb in result.cbs)
     dut._log.info("model: %d of %d CBs pass their CRC", passes, CB_COUNT)
 
-    monitor = block.monitor
-    record_addr = job.desc.record_addr & ~0xFF
-    assert last_beat.beats == N_RE, f"{last_beat.beats} input beats, expected {N_RE}"
-    assert record_addr in monitor.responses, "no write response seen for the record"
-    input_cycles = last_beat.cycle - monitor.first_beat
-    cycles = monitor.responses[record_addr] - last_beat.cycle
+    assert timing.beats == N_RE, f"{timing.beats} input beats, expected {N_RE}"
+    input_cycles = timing.last - timing.first
+    cycles = record_cycles(block, [job])[0] - timing.last
     measured[case] = cycles
-    dut._log.info("latency (%s): input over %d cycles, last input beat to record response "
-                  "%d cycles, target %d cycles at carrier pace",
-                  case, input_cycles, cycles, TARGET_CYCLES)
+    dut._log.info("latency (%s, DEC_CORES = %d): input over %d cycles, %d stall cycles before "
+                  "the first beat and %d after it, last input beat to record response %d cycles, "
+                  "target %d cycles at carrier pace", case, cores, input_cycles, timing.lead,
+                  len(timing.stalls), cycles, TARGETS[cores].latency_cycles)
 
 
 @cocotb.test()
 async def carrier_pace_bit_exact(dut):
     """One TB of four CBs at rate 1/3, input at one RE per 3.5 cycles."""
-    await measure(dut, "carrier pace", CARRIER_PACE, 9100)
+    await measure(dut, "carrier pace", CARRIER_RE_PACE, 9100)
 
 
 @cocotb.test()
 async def carrier_pace_target(dut):
-    """The carrier-pace figure against 8,000 cycles."""
+    """The carrier-pace figure against the target of the build's decoder cores."""
     assert "carrier pace" in measured, "no carrier-pace measurement"
-    assert measured["carrier pace"] <= TARGET_CYCLES, \
-        f"{measured['carrier pace']} cycles at carrier pace, target {TARGET_CYCLES} cycles"
+    wanted = TARGETS[measured["cores"]].latency_cycles
+    assert measured["carrier pace"] <= wanted, \
+        f"{measured['carrier pace']} cycles at carrier pace, target {wanted} cycles"
 
 
 @cocotb.test()
@@ -101,4 +78,4 @@ async def full_rate_bit_exact(dut):
     """The same TB with input at one beat per cycle, reported only."""
     await measure(dut, "full rate", 1.0, 9100)
     dut._log.info("full-rate figure %d cycles beside the %d-cycle target, not checked against it",
-                  measured["full rate"], TARGET_CYCLES)
+                  measured["full rate"], TARGETS[measured["cores"]].latency_cycles)

@@ -9,10 +9,9 @@ import cocotb
 from alm_model.scenario import tb_job
 from alm_model.vectors import segmentable_tbs
 from tb.driver import Block
+from tb.perf import CLOCK_MHZ, TARGETS, InputTiming, decoder_cores, gbps, record_cycles
 
 P = 384
-CLOCK_MHZ = 320
-TARGET_GBPS = {"high": 2.0, "low": 0.4}
 
 # TBS of eight CBs of 8,424 data bits each, on base graph 1 at Zc = 384
 TBS = segmentable_tbs(8 * 8424 - 24)
@@ -37,10 +36,18 @@ def throughput_jobs(rate):
             for number in range(TB_COUNT)]
 
 
+def target(cores, rate):
+    targets = TARGETS[cores]
+    return targets.rate_090_gbps if rate == "high" else targets.rate_one_third_gbps
+
+
 async def measure(dut, rate):
     block = Block(dut, P, read_latency=200, write_latency=200)
     await block.start(3_000_000)
     await block.configure()
+    cores = await decoder_cores(block)
+    measured["cores"] = cores
+    timing = InputTiming(dut, block.monitor)
     jobs = throughput_jobs(rate)
     for job in jobs:
         assert job.tb.c == 8
@@ -50,16 +57,27 @@ async def measure(dut, rate):
     dut._log.info("model: %d of %d CBs pass their CRC", sum(passes), len(passes))
 
     monitor = block.monitor
-    last_record = jobs[-1].desc.record_addr & ~0xFF
-    assert monitor.first_beat is not None and last_record in monitor.responses
-    cycles = monitor.responses[last_record] - monitor.first_beat
+    assert monitor.first_beat is not None
+    records = record_cycles(block, jobs)
+    cycles = records[-1] - monitor.first_beat
     bits = TBS * len(jobs)
-    per_cycle = bits / cycles
-    gbps = per_cycle * CLOCK_MHZ / 1000
-    measured[rate] = gbps
-    dut._log.info("throughput (%s rate): %d TBs of %d bits in %d cycles, %.3f bits per cycle, "
-                  "%.3f Gb/s at %d MHz, target %.1f Gb/s",
-                  rate, len(jobs), TBS, cycles, per_cycle, gbps, CLOCK_MHZ, TARGET_GBPS[rate])
+    measured[rate] = gbps(bits, cycles)
+    dut._log.info("throughput (%s rate, DEC_CORES = %d): %d TBs of %d bits in %d cycles, "
+                  "%.3f bits per cycle, %.3f Gb/s at %d MHz, target %.1f Gb/s",
+                  rate, cores, len(jobs), TBS, cycles, bits / cycles, measured[rate], CLOCK_MHZ,
+                  target(cores, rate))
+    dut._log.info("input: %d beats from cycle %d to %d, %.3f beats per cycle, %d stall cycles "
+                  "after the first beat; records at %s cycles from the first beat",
+                  timing.beats, timing.first, timing.last, timing.busy(), len(timing.stalls),
+                  [cycle - monitor.first_beat for cycle in records])
+
+
+def judge(rate):
+    assert rate in measured, f"no {rate}-rate measurement"
+    cores = measured["cores"]
+    wanted = target(cores, rate)
+    assert measured[rate] >= wanted, \
+        f"{measured[rate]:.3f} Gb/s with DEC_CORES = {cores}, target {wanted} Gb/s"
 
 
 @cocotb.test()
@@ -70,10 +88,8 @@ async def rate_090_bit_exact(dut):
 
 @cocotb.test()
 async def rate_090_target(dut):
-    """The rate-0.90 figure against 2.0 Gb/s."""
-    assert "high" in measured, "no rate-0.90 measurement"
-    assert measured["high"] >= TARGET_GBPS["high"], \
-        f"{measured['high']:.3f} Gb/s at rate 0.90, target {TARGET_GBPS['high']} Gb/s"
+    """The rate-0.90 figure against the target of the build's decoder cores."""
+    judge("high")
 
 
 @cocotb.test()
@@ -84,7 +100,5 @@ async def rate_one_third_bit_exact(dut):
 
 @cocotb.test()
 async def rate_one_third_target(dut):
-    """The rate-1/3 figure against 0.4 Gb/s."""
-    assert "low" in measured, "no rate-1/3 measurement"
-    assert measured["low"] >= TARGET_GBPS["low"], \
-        f"{measured['low']:.3f} Gb/s at rate 1/3, target {TARGET_GBPS['low']} Gb/s"
+    """The rate-1/3 figure against the target of the build's decoder cores."""
+    judge("low")

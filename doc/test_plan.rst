@@ -116,8 +116,13 @@ top_cb_max                  top level at P = 384 (perf suite): a four-layer TB o
                             exactly 160 CBs (TBS 1,347,816, K' = Kcb) with two E
                             sizes, decoded with its TB CRC passing
 top_four_layer_perf         top level at P = 384 (perf suite): payload rate on three
-                            and four layers at rate 0.9 against the target, and the
-                            four-layer latency at carrier pace
+                            and four layers at rate 0.9 against the targets of the
+                            build's decoder cores, and the four-layer latency of
+                            four CBs at carrier pace
+top_four_layer_carrier      top level at P = 384 (perf suite): input stall cycles
+                            and latency of a four-layer TB of 16 CBs at rate 1/3
+                            in 64-QAM and in 256-QAM at carrier pace, against the
+                            two-core targets
 top_rejected_ahead          top level at P = 64: seven and ten rejected jobs whose
                             packets come 5,000 cycles after the descriptors, and a
                             rejected packet of 8,000 REs before nine more rejected
@@ -227,9 +232,17 @@ top_lifting_sweep           top level at P = 384 (perf suite): noiseless TBs at 
                             iteration, and with early termination in one or two
 top_scr_offset              top level at P = 64: SCR_OFFSET from 0 to 2^24 - 1 on
                             noiseless and noisy TBs and on retransmissions
-top_throughput              decoded payload rate at Zc = 384 against the targets
-top_latency                 last input beat to last record at Zc = 384, at carrier
-                            pace against the target and at full rate
+top_throughput              top level at P = 384 (perf suite): decoded payload rate
+                            at rate 0.90 and 1/3 on two layers against the targets
+                            of the build's decoder cores
+top_latency                 top level at P = 384 (perf suite): last input beat to
+                            last record, at carrier pace against the target and at
+                            full rate
+<name>_one_core             the folders top_throughput, top_latency,
+                            top_four_layer_perf and top_four_layer_carrier in the
+                            one-core build (``ALM_DEC_CORES=1``), each running the
+                            test module of the folder it is named after, held to
+                            the one-core targets (perf suite)
 top_uci_noiseless           top level at P = 64, three seeds: noiseless TBs with UCI
                             at every modulation on one to four layers, HARQ-ACK of
                             more than two bits with CSI1 and CSI2, one- and two-bit

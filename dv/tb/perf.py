@@ -131,7 +131,7 @@ class WriteBackStarts:
     """Cycle of every HARQ write-back address taken, by address.
 
     A CB's write-back starts when its buffer enters DRAIN, so the first
-    address of each CB marks the CB's hand-off to a decoder core at the port.
+    address of each CB marks when the CB left the rate recovery.
     """
 
     WRITE_BACK_ID = 2

@@ -747,85 +747,155 @@ Cover points           132 of 132 hit      all         make coverage
 5. Measurements
 ===============
 
-The payload rate is measured by ``make perf`` at P = 384 on base graph 1
-with Zc = 384, for four TBs of eight CBs (TBS 67,368) in 256-QAM on two
-layers, with eight fixed iterations, a 200-cycle memory latency on reads and
-writes, and input at one beat per cycle. The SNR of each TB lies near the
-decoding threshold, and payloads and records are compared bit-exact with the
-model. The rate is the payload bits over the cycles from the first input
-beat to the last record's write response, at 320 MHz. The results are given
-in the next table.
+Every measurement of this section runs under ``make perf`` in both builds
+of the block. The default build has two decoder cores, and the folders whose
+names end in ``_one_core`` run the same test modules in the one-core build
+(``ALM_DEC_CORES=1``). Each test reads DEC_CORES from CONFIG bits 27:24,
+fails if it differs from the count that its build defines, and holds its
+figures to the targets of that count. The targets are given in the next
+table, from the requirements and Block architecture, sections 12, 14 and 16.
+A figure marked reported is logged and not judged.
 
-=========  ========  ========  =========  =========
-Code rate  E per CB  Cycles    Rate       Target
-=========  ========  ========  =========  =========
-0.90       9,392     34,182    2.52 Gb/s  2.0 Gb/s
-1/3        25,344    120,235   0.72 Gb/s  0.4 Gb/s
-=========  ========  ========  =========  =========
+======================================  ============  ==================
+Measurement                             One core      Two cores
+======================================  ============  ==================
+Rate 0.90, two and four layers          2.0 Gb/s      4.0 Gb/s
+Rate 0.90, three layers                 2.0 Gb/s      2.0 Gb/s
+Rate 1/3, two layers                    0.4 Gb/s      1.2 Gb/s
+Latency at carrier pace, two layers,    8,000 cycles  8,000 cycles
+16-QAM
+Four layers at carrier pace, 16 CBs     reported      no stall cycle,
+at rate 1/3, 64-QAM and 256-QAM                       8,000 cycles
+======================================  ============  ==================
 
-The run takes about 20 minutes of simulation, which is why it is kept out of
-``make test``.
+Three layers average 12 LLRs per beat, which caps them at about 3.45 Gb/s
+with two cores. Their figure is therefore held to the 2.0 Gb/s of the
+release that added them and reported beside the 4.0 Gb/s target.
 
-The latency is measured by ``make perf`` in the same build, for one TB of
-four CBs (TBS 33,672) in 16-QAM on two layers at rate 1/3 (E = 25,344 per
-CB), with eight fixed iterations, early termination off and a 200-cycle
-memory latency. The SNR is 4.0 dB, near the decoding threshold, where one
-of the four CBs passes its CRC in the model. The payload and record are
-compared bit-exact with the model, including each CB's iteration count. The latency runs from the TB's last input beat to the
-write response of its record. At carrier pace the input carries one RE every
-3.5 cycles, which is the RE rate of one 100 MHz carrier at 30 kHz spacing at
-320 MHz. Only the carrier-pace figure is held to the target. The results are
-given in the next table.
+The payload rate is measured at P = 384 on base graph 1 with Zc = 384, for
+four TBs of eight CBs (TBS 67,368) in 256-QAM on two layers, with eight
+fixed iterations, a 200-cycle memory latency on reads and writes, and input
+at one beat per cycle. The SNR of each TB lies near the decoding threshold,
+and payloads and records are compared bit-exact with the model. The rate is
+the payload bits over the cycles from the first input beat to the last
+record's write response, at 320 MHz. The results are given in the next
+table (``top_throughput`` and ``top_throughput_one_core``).
 
-==============  ============  ===============  ============
-Input pace      Input cycles  Latency          Target
-==============  ============  ===============  ============
-carrier pace    44,349        4,290 cycles     8,000 cycles
-full rate       12,671        5,853 cycles     reported only
-==============  ============  ===============  ============
+=========  ========  ================  ================  ==============
+Code rate  E per CB  One core          Two cores         Targets, one
+                                                         and two cores
+=========  ========  ================  ================  ==============
+0.90       9,392     2.52 Gb/s         4.22 Gb/s         2.0, 4.0 Gb/s
+                     (34,214 cycles)   (20,422 cycles)
+1/3        25,344    0.72 Gb/s         1.37 Gb/s         0.4, 1.2 Gb/s
+                     (120,267 cycles)  (62,811 cycles)
+=========  ========  ================  ================  ==============
 
-At full rate a CB's input takes about 3,170 cycles in 16-QAM, less than the
-3,760 cycles per CB that the decoder took at rate 1/3 in the throughput run.
-By that estimate the front end is one to two CBs ahead when the last beat
-arrives, not three. The full-rate figure of about 15,000 cycles given in
-Architecture, section 12 assumes the full queue of three CBs, which would
-need a longer TB or 256-QAM input. Neither case was run. The latency run
-takes about 10 minutes.
+With two cores the input takes one beat per cycle from the first beat to the
+last at rate 0.90 (3 stall cycles in 18,784 beats), so the front end sets
+the rate, as Block architecture, section 16 expects at 587 beats per CB. The
+rest of the run is the first TB's start and the decoding and writes of the
+last TB after its last beat. At rate 1/3 the records of the two-core run
+come about 14,760 cycles apart, or about 1,845 cycles per CB, which is half
+a core's time per CB, and the input is busy 92 % of the cycles. With one
+core the decoder sets the rate in both cases, and the input is busy 62 % and
+48 % of the cycles. The runs take 11 to 14 minutes each.
 
-Three and four layers are measured by ``make perf`` in the same build
-(``top_four_layer_perf``). The payload rate uses the conditions of the
-two-layer run above, with 256-QAM on three layers at E = 9,384 (782 beats
-per CB) and on four layers at E = 9,408 (588 beats per CB), so that E is a
-multiple of NL * Qm. The four-layer latency is measured as above for four
-CBs at rate 1/3 (E = 25,344) in 64-QAM on four layers, with the input at the
-carrier's RE rate, which is two beats every 3.5 cycles. It is reported
-beside the target, which stays defined by the two-layer 16-QAM case. The
-results are given in the next table.
+The latency is measured for one TB of four CBs (TBS 33,672) in 16-QAM on two
+layers at rate 1/3 (E = 25,344 per CB), with eight fixed iterations, early
+termination off and a 200-cycle memory latency. The SNR is 4.0 dB, near the
+decoding threshold, where one of the four CBs passes its CRC in the model.
+The payload and record are compared bit-exact with the model, including
+each CB's iteration count. The latency runs from the TB's last input beat
+to the write response of its record. At carrier pace the input carries one
+RE every 3.5 cycles, which is the RE rate of one 100 MHz carrier at 30 kHz
+spacing at 320 MHz. Only the carrier-pace figure is held to the target. The
+results are given in the next table (``top_latency`` and
+``top_latency_one_core``).
 
-=================================  ============  =============
-Case                               Result        Target
-=================================  ============  =============
-Rate 0.9, four layers, E = 9,408   2.52 Gb/s     2.0 Gb/s
-Rate 0.9, three layers, E = 9,384  2.51 Gb/s     2.0 Gb/s
-Latency, four layers, 64-QAM       4,298 cycles  reported only
-=================================  ============  =============
+==============  ============  ============  ============  ============
+Input pace      Input cycles  One core      Two cores     Target
+==============  ============  ============  ============  ============
+carrier pace    44,349        4,291 cycles  4,291 cycles  8,000 cycles
+full rate       12,671        5,857 cycles  4,291 cycles  reported
+==============  ============  ============  ============  ============
 
-The four-layer rate run took 34,183 cycles, with 30 of its 32 CBs passing
-their CRC in the model, and the three-layer run took 34,377 cycles, with 28
-of 32 passing. Both are within 1 % of the two-layer run's 34,182 cycles, so
-the decoder, not the input, sets the rate on every layer count. In the
-latency run the input took 14,782 cycles and all four CBs pass. The latency
-is close to the two-layer case's 4,290 cycles and well below the 8,700
-cycles estimated in Architecture, section 14, so the decoder kept pace with
-input of 3,696 cycles per CB. The estimate takes 4,790 decoder cycles per
-CB, where the schedule computed from the generated tables gives 446 cycles
-per iteration at 46 rows of base graph 1 (``rtl/ldpc/ldpc_schedule_cycles.py``,
-checked against the decoder by ``make test T=ldpc``), or 3,569 cycles for
-eight iterations. With the copy-in of 68 columns, the readout and the wait
-for the CRC result, a CB takes about 3,760 cycles, within 2 % of the input
-time of a four-layer 64-QAM CB, so only about 64 cycles queue per CB. The column order hides most of the layer
-pipeline's latency (130 stall cycles per iteration over 316 edges), which
-the estimate counts in full. The run takes 9 to 14 minutes.
+With one core at full rate a CB's input takes about 3,170 cycles in
+16-QAM, less than the 3,760 cycles per CB of the decoder, so the front end
+is one to two CBs ahead when the last beat arrives. With two cores the
+second core takes each CB while the first still decodes, and the full-rate
+figure equals the carrier-pace one. The full-rate figure of about 15,000
+cycles given in Block architecture, section 12 assumes the full queue of
+three CBs, which the one-core 256-QAM case of the four-layer carrier-pace
+run below reaches. The latency runs take 2 to 4 minutes.
+
+Three and four layers are measured in ``top_four_layer_perf`` and
+``top_four_layer_perf_one_core``. The payload rate uses the conditions of
+the two-layer run above, with 256-QAM on three layers at E = 9,384 (782
+beats per CB) and on four layers at E = 9,408 (588 beats per CB), so that E
+is a multiple of NL * Qm. The four-layer latency is measured as above for
+four CBs at rate 1/3 (E = 25,344) in 64-QAM on four layers, with the input
+at the carrier's RE rate, which is two beats every 3.5 cycles. It is
+reported beside the target, which stays defined by the two-layer 16-QAM
+case. The results are given in the next table.
+
+=================================  ============  ============  =============
+Case                               One core      Two cores     Targets, one
+                                                               and two cores
+=================================  ============  ============  =============
+Rate 0.9, four layers, E = 9,408   2.52 Gb/s     4.22 Gb/s     2.0, 4.0 Gb/s
+Rate 0.9, three layers, E = 9,384  2.51 Gb/s     3.23 Gb/s     2.0 Gb/s
+Latency, four layers, 64-QAM       4,299 cycles  4,299 cycles  reported
+=================================  ============  ============  =============
+
+With two cores both rate runs take one input beat per cycle from the first
+beat to the last (3 stall cycles), so the front end sets the rate. The
+three-layer figure is the front end's limit at 782 beats per CB, above the
+2.0 Gb/s it is held to and below the 4.0 Gb/s target of two and four
+layers. With one core the rate runs are within 1 % of the two-layer run's
+cycles, so the decoder sets the rate on every layer count. In the latency
+run the input took 14,782 cycles and all four CBs pass in the model. A CB
+takes the decoder about 3,760 cycles at rate 1/3 (446 cycles per iteration
+at 46 rows of base graph 1, checked by ``make test T=ldpc``, with the
+copy-in, the readout and the wait for the CRC result), within 2 % of the
+3,696 input cycles of a four-layer 64-QAM CB, so even one core keeps pace.
+The run takes 5 to 7 minutes.
+
+A four-layer TB of 16 CBs at the carrier pace is measured in
+``top_four_layer_carrier`` and ``top_four_layer_carrier_one_core``: TBS
+134,760 on base graph 1 at Zc = 384, every CB at E = 25,344 (rate 1/3),
+eight fixed iterations and early termination off, in 64-QAM (N_RE = 16,896,
+33,792 beats) and in 256-QAM (N_RE = 12,672, 25,344 beats), with the input
+at two beats every 3.5 cycles and a 200-cycle memory latency. The packet is
+offered 1,000 cycles after the descriptor has been fetched, so that the job
+is set up before its first beat. An input stall cycle has TVALID high and
+TREADY low, counted from the first beat offered to TLAST. The latency runs
+from the last input beat to the record's write response. The payload and
+record are compared bit-exact with the model. The results are given in the
+next table.
+
+=======  ===============  ===============  ==================
+QAM      One core         Two cores        Two-core target
+=======  ===============  ===============  ==================
+64-QAM   0 stall cycles,  0 stall cycles,  0 stall cycles,
+         4,308 cycles     4,308 cycles     8,000 cycles
+256-QAM  5,550 stall      0 stall cycles,  0 stall cycles,
+         cycles, 12,522   4,300 cycles     8,000 cycles
+         cycles
+=======  ===============  ===============  ==================
+
+A CB's write-back starts when its buffer enters DRAIN, so the first
+write-back address of each CB at the port shows when the CB left the rate
+recovery. A buffer returns to FILL only after a core has copied it, so once
+the three buffers are full that pace is the decoder's. With two cores the
+CBs enter DRAIN exactly one CB's input time apart (3,696 cycles in 64-QAM,
+2,772 in 256-QAM), and the input never stalls. One core keeps pace in
+64-QAM. In 256-QAM the first nine CBs enter DRAIN at the input's pace while
+the buffers fill, and from then on one every 3,687 to 3,692 cycles, the
+core's time per CB. The input then stalls about 918 cycles per CB, 5,550
+cycles in all, and the last record comes 12,522 cycles after the last beat,
+behind the queue of the CB buffers. These one-core figures are reported, as
+Block architecture, section 14 expects of that build. The runs take 8 to 11 minutes.
 
 The largest four-layer TB is decoded by ``make perf`` in
 ``top_four_layer_largest``: TBS 1,277,992 in 152 CBs on base graph 1 at

@@ -1012,6 +1012,12 @@ lowest-numbered idle core, one open copy, requests, releases and read data of
 the owner only, and order entries that leave in hand-off order and never find
 the FIFO full. ``make test T=dec_dispatch`` drives random decode times, skipped
 tokens, a slow unpacker and resets in traffic against a model of these rules.
+A checker bound at the top (``alm_dec_order_sva``) follows every token from
+its hand-off to the unpacker. It asserts that tokens leave in hand-off order
+with their core, job and CB, that at most six are in flight, that the core of
+the oldest token is never held by a full queue or two held halves before that
+token's entry is queued, and that the entry is offered to the unpacker as soon
+as it is.
 
 7. Memories
 ===========

@@ -1448,9 +1448,13 @@ core-queue checker checks that the unpacker takes the entry that the popped
 order entry names and each core's entries in order, and the desegmentation
 checker that no held half is written and that reads and releases hit held
 halves. The bound of six tokens in flight, the token count from the
-dispatch's input to the unpacker as one count, and the two properties of the
-oldest token's core span the dispatch and the desegmentation unit. No
-checker holds them, so they are checked only formally.
+hand-off to the unpacker as one count, and the two properties of the
+oldest token's core span the dispatch and the desegmentation unit, so they
+are in a checker bound at the top (``alm_dec_order_sva``), which keeps the
+handed tokens in order and compares each take with the oldest. With the
+dispatch and core-queue checkers unbound in a copy of the RTL and a wrong
+core pushed into the order FIFO, its order assertion failed in
+``top_et_bad_crc``.
 
 CB tokens are proven to pass the buffer pool once and in order (fill to
 combine to DRAIN), from the decoder dispatch through the cores to the

@@ -231,7 +231,7 @@ bind alm_uci_segments alm_uci_segments_cover u_alm_uci_segments_cover (
     .rst_n   (rst_n),
     .page_end(write_queue && !write_final
               && (seg_beats[write_seg] != SegCountW'(SEGMENT_BEATS - 1))
-              && (write_class_line[PageLineW-1:0] == '1)),
+              && (class_line[write_class][PageLineW-1:0] == '1)),
     .seg_used(seg_used)
 );
 

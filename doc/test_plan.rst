@@ -1476,44 +1476,36 @@ runs that use it, and ``.ci/run`` prints the wall and CPU time of every
 step. Lint, elaboration, the model's checks and the proofs run one after
 another beside the test step, and the other steps run in turn. The figures
 below come from one whole run of ``.ci/run`` from a clean clone with an
-empty home folder on the eight-core machine. A perf run of two jobs
-(``top_uci_throughput``) shared the machine for the first part of the run.
-A step's time on two cores is estimated as its CPU time over two, and the
+empty home folder on the eight-core machine, with nothing else running. A
+step's time on two cores is estimated as its CPU time over two, and the
 total adds the steps' CPU times.
 
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       21        26       0.2 min
-test       3,428     534      29 min
-elab       2         3        0.0 min
-model      35        57       0.3 min
-coverage   1,861     301      16 min
-formal     332       446      3 min
-mutants    594       131      5 min
-total      6,278     971      52 min
+lint       42        50       0.3 min
+test       4,198     552      35 min
+elab       3         4        0.0 min
+model      41        49       0.3 min
+coverage   2,248     349      19 min
+formal     358       425      3 min
+mutants    669       181      6 min
+total      7,564     1,088    63 min
 =========  ========  =======  ========
 
-The decoder-core order proof and its cover job (section 7) came after this
-run. They add about 60 s of CPU to the formal step (28 s and 31 s in one run
-of ``make formal``, in which all 14 jobs passed).
-
-The whole run took 16 minutes on eight cores, and every step passed. The
-estimate for two cores, about 52 minutes, is inside the 70-minute aim. The
-run before, on the RTL without the overlapped CB boundaries, took
-13,314 s of CPU (about 111 minutes on two cores). The test step fell from
-5,921 to 3,428 s of CPU, although it gained ``top_uci_corners``,
-``top_uci_waits`` and ``top_uci_stall_small``, with the kept scrambling
-sequences and the clock toggled outside Python (section 8.6). The coverage
-step fell from 4,927 to 1,861 s with the narrower public signals of the
-top's builds and the coverage seed list (section 4), and the mutant step
-from 1,840 to 594 s, because it takes its unmutated runs from the test step
-and runs a fault's last killing case alone first (section 8.5). The folders
-at P = 288 and P = 320 run in the test step only (section 4), and the
-three-CB recovery runs, the random runs at P = 96, the full-size decoder
-unit run, the UCI measurements (``top_uci_throughput``,
-``top_uci_input_stall`` and ``top_uci_stall_sweep``) and the UCI soak
-(``top_uci_soak``) are in the perf suite.
+The whole run took 18 minutes on eight cores, and every step passed. The
+estimate for two cores, about 63 minutes, is inside the 70-minute aim and
+the 120-minute limit. The run before the second decoder core took 6,278 s
+of CPU. The test step grew from 3,428 to 4,198 s with the two-core and
+one-core folders (about 830 s of CPU at two jobs), and the coverage step
+from 1,861 to 2,248 s with the one-core model and the new folders. Lint
+and elaboration now also build the one-core top, and the formal step runs
+the decoder-core order proof and its cover job. The folders at P = 288 and
+P = 320 run in the test step only (section 4), and the three-CB recovery
+runs, the random runs at P = 96, the full-size decoder unit run, the UCI
+measurements (``top_uci_throughput``, ``top_uci_input_stall`` and
+``top_uci_stall_sweep``), the UCI soak (``top_uci_soak``) and every rate,
+latency and carrier-pace folder of both builds are in the perf suite.
 
 8.2 Hangs
 ---------

@@ -11,7 +11,7 @@ from alm_model import record
 from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import (TrackedMemory, aborted_payload, check_aborted_record,
                                 prefix_payload_errors)
-from alm_model.scenario import SOFTBUF_BASE, SOFTBUF_STRIDE, predict
+from alm_model.scenario import SOFTBUF_BASE, SOFTBUF_STRIDE, predict, tb_job
 
 from .axi import PortLog
 from .driver import (ABORT, CTRL, ENABLE, IRQ_DESC_ERR, IRQ_RECORD_ERR, IRQ_STATUS, PAYLOAD_GUARD,
@@ -35,6 +35,23 @@ MARGIN = 4
 # write-back at once and no other AW holds the address channel (Interface
 # specification, section 6.5)
 WRITEBACK_STOP_CYCLES = 2
+
+
+def transmission(shape, ctx, seed, rnti_base, rv=0, new_ctx=1, n_re=None):
+    """A job of shape (tbs, bg2, zc, mod, layers, rate) on a context, four iterations."""
+    tbs, bg2, zc, mod, layers, rate = shape
+    job = tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, iter_max=4, ctx=ctx,
+                 seed=seed, rnti=rnti_base + ctx, rv=rv, new_ctx=new_ctx, ndi=1, n_re=n_re,
+                 et_en=seed % 2)
+    job.extra["shape"] = (shape, seed, rnti_base)
+    return job
+
+
+def again(job, rv):
+    """A retransmission of job's TB on its context."""
+    shape, seed, rnti_base = job.extra["shape"]
+    return transmission(shape, job.desc.ctx, seed, rnti_base, rv=rv, new_ctx=0,
+                        n_re=job.desc.n_re)
 
 
 class AwRaised:
@@ -369,6 +386,27 @@ class Harness:
         if sent_beats is not None and self.log.beats != sent_beats:
             errors.append(f"{self.log.beats} stream beats taken of {sent_beats} sent")
         return errors + self.check_bus_quiet()
+
+    async def check_jobs(self, jobs, exact=None):
+        """Records, payloads, every soft buffer and the idle state after jobs retired.
+
+        exact(job) may return a job's own list of errors, or None for the exact
+        check against the model.
+        """
+        failures = []
+        for job in jobs:
+            job.extra["retired"] = True
+            check = exact(job) if exact else None
+            errors = self.check_exact(job) if check is None else check
+            failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
+        failures += self.check_softbufs()
+        failures += await self.check_idle(sent_beats=sum(len(j.beats) for j in self.jobs))
+        assert not failures, "\n".join(failures)
+
+    def error_hits(self, kind, start, end):
+        """Injected error responses of one kind at addresses in [start, end)."""
+        return [hit for hit in self.memory.errors.hits
+                if hit[0] == kind and start <= hit[1] < end]
 
     async def abort(self, value):
         """Write ABORT; returns the cycle of its write response."""

@@ -9,13 +9,13 @@ from alm_model import record
 from alm_model.ratematch import cb_address, writeback_length
 from alm_model.params import DESC_BYTES
 from alm_model.recovery import cut_payload_errors
-from alm_model.scenario import tb_job
 from tb.driver import (COMPLETED_COUNT, IRQ_DESC_ERR, IRQ_DONE, IRQ_ENABLE, IRQ_RECORD_ERR,
                        IRQ_STATUS, PAYLOAD_GUARD, RECORD_GUARD, RING_HEAD, ring_address)
 from tb.recovery import (BUSY, CTRL, DESC_ERR, ENABLE, HALTED, RECORD_ERR, RESUME, SKIP, STATUS,
-                         Harness)
+                         Harness, again, transmission)
 
 P = 64
+RNTI_BASE = 0x5000
 RESPONSES = (AxiResp.SLVERR, AxiResp.DECERR)
 
 # tbs, bg2, zc, mod, layers, rate
@@ -28,24 +28,9 @@ SHAPES = [
 ]
 
 
-def transmission(shape, ctx, seed, rv=0, new_ctx=1, n_re=None):
-    tbs, bg2, zc, mod, layers, rate = shape
-    job = tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, iter_max=4, ctx=ctx,
-                 seed=seed, rnti=0x5000 + ctx, rv=rv, new_ctx=new_ctx, ndi=1, n_re=n_re,
-                 et_en=seed % 2)
-    job.extra["shape"] = (shape, seed)
-    return job
-
-
-def again(job, rv):
-    """A retransmission of job's TB on its context."""
-    shape, seed = job.extra["shape"]
-    return transmission(shape, job.desc.ctx, seed, rv=rv, new_ctx=0, n_re=job.desc.n_re)
-
-
 def traffic(seed, contexts):
     """First transmissions on other contexts, to run beside the failing job."""
-    return [transmission(SHAPES[(seed + n) % len(SHAPES)], ctx, seed + n)
+    return [transmission(SHAPES[(seed + n) % len(SHAPES)], ctx, seed + n, RNTI_BASE)
             for n, ctx in enumerate(contexts)]
 
 
@@ -57,29 +42,11 @@ async def start(dut, salt, **options):
     return harness
 
 
-async def finish(harness, jobs, exact=None):
-    """Check records, payloads, every soft buffer and the idle state."""
-    failures = []
-    for job in jobs:
-        job.extra["retired"] = True
-        check = exact(job) if exact else None
-        errors = harness.check_exact(job) if check is None else check
-        failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    assert not failures, "\n".join(failures)
-
-
 async def run(harness, jobs, faults=None):
     block = harness.block
     base = block.retired
     await harness.submit(jobs, faults)
     await block.wait_completed(base + len(jobs))
-
-
-def hits(harness, kind, start, end):
-    return [hit for hit in harness.memory.errors.hits
-            if hit[0] == kind and start <= hit[1] < end]
 
 
 # =============================================================================
@@ -113,7 +80,7 @@ async def halted_at(harness, job, response, before):
         "descriptor read while halted"
     assert await regs.read_ok(COMPLETED_COUNT) == before
     assert await regs.read_ok(RING_HEAD) == job.index
-    failed = hits(harness, "read", ring_address(block.layout, job.index),
+    failed = harness.error_hits("read", ring_address(block.layout, job.index),
                   ring_address(block.layout, job.index + 1))
     assert failed and failed[-1][4] == response
 
@@ -134,7 +101,7 @@ async def descriptor_read_error_then_resume(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 100 + 50 * round_
         before = traffic(seed, [1 + 10 * round_, 2 + 10 * round_])
-        failing = transmission(SHAPES[3], 3 + 10 * round_, seed + 5)
+        failing = transmission(SHAPES[3], 3 + 10 * round_, seed + 5, RNTI_BASE)
         after = traffic(seed + 10, [4 + 10 * round_, 5 + 10 * round_])
         jobs = before + [failing] + after
         for job in jobs:
@@ -155,7 +122,7 @@ async def descriptor_read_error_then_resume(dut):
         status = await harness.regs.read_ok(STATUS)
         assert status & (HALTED | DESC_ERR) == DESC_ERR, f"STATUS {status:#x} after RESUME"
         await harness.regs.write_ok(STATUS, DESC_ERR)
-        await finish(harness, jobs)
+        await harness.check_jobs(jobs)
 
 
 @cocotb.test()
@@ -170,9 +137,9 @@ async def descriptor_read_error_then_skip(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 300 + 50 * round_
         ctx = 20 + 10 * round_
-        first = transmission(SHAPES[0], ctx, seed)
+        first = transmission(SHAPES[0], ctx, seed, RNTI_BASE)
         others = traffic(seed + 1, [ctx + 1, ctx + 2])
-        written_off = transmission(SHAPES[2], ctx, seed + 7)
+        written_off = transmission(SHAPES[2], ctx, seed + 7, RNTI_BASE)
         retx = again(first, rv=2)
         later = traffic(seed + 20, [ctx + 3])
         for job in [first] + others:
@@ -203,7 +170,7 @@ async def descriptor_read_error_then_skip(dut):
         assert not retx.result.status & (record.NEW_DATA | record.HARQ_LOST), \
             "model: the retransmission after a written-off descriptor did not combine"
         await harness.regs.write_ok(STATUS, DESC_ERR)
-        await finish(harness, [first] + others + [retx] + later)
+        await harness.check_jobs([first] + others + [retx] + later)
 
 
 # =============================================================================
@@ -219,7 +186,7 @@ async def prefetch_read_error(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 500 + 50 * round_
         ctx = 40 + 6 * round_
-        first = transmission(SHAPES[round_], ctx, seed)
+        first = transmission(SHAPES[round_], ctx, seed, RNTI_BASE)
         await run(harness, [first] + traffic(seed + 1, [ctx + 1]))
 
         retx = again(first, rv=2)
@@ -238,13 +205,13 @@ async def prefetch_read_error(dut):
             await block.send(job)
         await block.wait_completed(base + len(jobs))
         harness.memory.clear_errors()
-        assert hits(harness, "read", low, low + params.cb_stride), "no prefetch read failed"
+        assert harness.error_hits("read", low, low + params.cb_stride), "no prefetch read failed"
         assert retx.result.status & record.HARQ_RD_ERR
         third = again(first, rv=3)
         await run(harness, [third])
         assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST), \
             "model: a prefetch error made the context unreadable"
-        await finish(harness, [first, retx, third] + jobs[1:])
+        await harness.check_jobs([first, retx, third] + jobs[1:])
 
 
 @cocotb.test()
@@ -259,10 +226,10 @@ async def write_back_error(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 700 + 50 * round_
         ctx = 50 + 6 * round_
-        failing = transmission(SHAPES[round_], ctx, seed)
+        failing = transmission(SHAPES[round_], ctx, seed, RNTI_BASE)
         queued = again(failing, rv=2)
-        second = transmission(SHAPES[2 + round_], ctx + 1, seed + 3)
-        fresh = transmission(SHAPES[4], ctx + 1, seed + 4)
+        second = transmission(SHAPES[2 + round_], ctx + 1, seed + 3, RNTI_BASE)
+        fresh = transmission(SHAPES[4], ctx + 1, seed + 4, RNTI_BASE)
         jobs = [failing] + traffic(seed + 1, [ctx + 2]) + [queued, second, fresh]
         harness.place(failing, {"write_errors": (0,)})
         for job in jobs[1:3]:
@@ -295,7 +262,7 @@ async def write_back_error(dut):
             offset = address - origin
             assert data == image[offset:offset + len(data)], \
                 f"write-back burst at {offset:#x} differs from the model"
-        assert hits(harness, "write", low, low + 16 * 32) and hits(harness, "write", other, other + 32)
+        assert harness.error_hits("write", low, low + 16 * 32) and harness.error_hits("write", other, other + 32)
         assert queued.result.status & record.HARQ_LOST and queued.result.status & record.NEW_DATA
         assert fresh.result.status & record.NEW_DATA and not fresh.result.status & record.HARQ_LOST
 
@@ -304,7 +271,7 @@ async def write_back_error(dut):
         await run(harness, [third, after])
         assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST)
         assert not after.result.status & (record.NEW_DATA | record.HARQ_LOST)
-        await finish(harness, jobs + [third, after])
+        await harness.check_jobs(jobs + [third, after])
 
 
 # =============================================================================
@@ -320,7 +287,7 @@ async def payload_write_error(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 900 + 50 * round_
         ctx = 8 + 3 * round_
-        failing = transmission(SHAPES[3], ctx, seed)
+        failing = transmission(SHAPES[3], ctx, seed, RNTI_BASE)
         # the payload straddles a 4 KB boundary, so it takes two bursts
         failing.extra["out_addr"] = 0x0700_0000 + 0x2000 * round_ + 0x1000 - 64
         jobs = [failing] + traffic(seed + 1, [ctx + 1, ctx + 2])
@@ -336,7 +303,7 @@ async def payload_write_error(dut):
             await block.send(job)
         await block.wait_completed(base + len(jobs))
         harness.memory.clear_errors()
-        assert hits(harness, "write", low, low + 32)
+        assert harness.error_hits("write", low, low + 32)
 
         def exact(job):
             if job is not failing:
@@ -351,7 +318,7 @@ async def payload_write_error(dut):
         retx = again(failing, rv=2)
         await run(harness, [retx])
         assert not retx.result.status & (record.NEW_DATA | record.HARQ_LOST)
-        await finish(harness, jobs + [retx], exact)
+        await harness.check_jobs(jobs + [retx], exact)
 
 
 @cocotb.test()
@@ -363,7 +330,7 @@ async def record_write_error(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 1100 + 50 * round_
         ctx = 14 + 3 * round_
-        failing = transmission(SHAPES[round_ + 1], ctx, seed)
+        failing = transmission(SHAPES[round_ + 1], ctx, seed, RNTI_BASE)
         jobs = [failing] + traffic(seed + 1, [ctx + 1, ctx + 2])
         for job in jobs:
             harness.place(job)
@@ -375,7 +342,7 @@ async def record_write_error(dut):
             await block.send(job)
         await block.wait_completed(base + len(jobs))
         harness.memory.clear_errors()
-        assert hits(harness, "write", record_addr, record_addr + 256)
+        assert harness.error_hits("write", record_addr, record_addr + 256)
 
         status = await regs.read_ok(STATUS)
         assert status & RECORD_ERR and not status & (BUSY | HALTED), f"STATUS {status:#x}"
@@ -402,7 +369,7 @@ async def record_write_error(dut):
         retx = again(failing, rv=2)
         await run(harness, [retx])
         assert not retx.result.status & (record.NEW_DATA | record.HARQ_LOST)
-        await finish(harness, jobs + [retx], exact)
+        await harness.check_jobs(jobs + [retx], exact)
 
 
 # =============================================================================
@@ -418,12 +385,12 @@ async def errors_of_every_class_together(dut):
     block = harness.block
     regs = harness.regs
     ctx = 60
-    first = transmission(SHAPES[3], ctx, 1300)
+    first = transmission(SHAPES[3], ctx, 1300, RNTI_BASE)
     await run(harness, [first])
 
     failing = again(first, rv=1)
     queued = again(first, rv=2)
-    recorded = transmission(SHAPES[0], ctx + 1, 1310)
+    recorded = transmission(SHAPES[0], ctx + 1, 1310, RNTI_BASE)
     others = traffic(1320, [ctx + 2, ctx + 3])
     # RV1 alone, as the prefetch error leaves it, need not decode
     failing.noiseless = False
@@ -473,4 +440,4 @@ async def errors_of_every_class_together(dut):
     third = again(first, rv=3)
     await run(harness, [third])
     assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST)
-    await finish(harness, [first] + jobs + [third], exact)
+    await harness.check_jobs([first] + jobs + [third], exact)

@@ -11,9 +11,10 @@ from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 from tb.cores import CoreMonitor
 from tb.driver import PAYLOAD_GUARD
-from tb.recovery import Harness
+from tb.recovery import Harness, again, transmission
 
 P = 64
+RNTI_BASE = 0x4500
 RESPONSES = (AxiResp.SLVERR, AxiResp.DECERR)
 BURST_BYTES = 16 * 32
 
@@ -41,20 +42,6 @@ def long_job(shape, ctx, seed):
     return job
 
 
-def transmission(shape, ctx, seed, rv=0, new_ctx=1, n_re=None):
-    tbs, bg2, zc, mod, layers, rate = shape
-    job = tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, iter_max=4, ctx=ctx,
-                 seed=seed, rnti=0x4500 + ctx, rv=rv, new_ctx=new_ctx, ndi=1, n_re=n_re,
-                 et_en=seed % 2)
-    job.extra["shape"] = (shape, seed)
-    return job
-
-
-def again(job, rv):
-    shape, seed = job.extra["shape"]
-    return transmission(shape, job.desc.ctx, seed, rv=rv, new_ctx=0, n_re=job.desc.n_re)
-
-
 async def start(dut, salt):
     harness = Harness(dut, P, ring_size=12, read_latency=40, write_latency=50)
     await harness.start(3_000_000, salt=salt)
@@ -71,22 +58,6 @@ async def send(harness, jobs, faults=None):
     await block.wait_completed(base + len(jobs))
     for job in jobs:
         job.extra["retired"] = True
-
-
-async def finish(harness, jobs, exact=None):
-    failures = []
-    for job in jobs:
-        check = exact(job) if exact else None
-        errors = harness.check_exact(job) if check is None else check
-        failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    assert not failures, "\n".join(failures)
-
-
-def hits(harness, kind, start, end):
-    return [hit for hit in harness.memory.errors.hits
-            if hit[0] == kind and start <= hit[1] < end]
 
 
 def scenario_reached(monitor, harness, cycles, what):
@@ -108,14 +79,14 @@ async def prefetch_error_with_both_cores_busy(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 500 + 50 * round_
         ctx = 10 + 8 * round_
-        first = transmission(SHAPES[round_], ctx, seed)
-        side = transmission(SHAPES[2], ctx + 1, seed + 1)
+        first = transmission(SHAPES[round_], ctx, seed, RNTI_BASE)
+        side = transmission(SHAPES[2], ctx + 1, seed + 1, RNTI_BASE)
         await send(harness, [first, side])
 
         jobs = [long_job(LONG[0], ctx + 2, seed + 2), long_job(LONG[1], ctx + 3, seed + 3)]
         retx = again(first, rv=2)
         side_retx = again(side, rv=1)
-        tail = [transmission(SHAPES[3], ctx + 4 + n, seed + 4 + n) for n in range(2)]
+        tail = [transmission(SHAPES[3], ctx + 4 + n, seed + 4 + n, RNTI_BASE) for n in range(2)]
         for job in jobs + [side_retx, tail[0]]:
             harness.place(job)
         harness.place(retx, {"read_errors": (0,)})
@@ -130,7 +101,7 @@ async def prefetch_error_with_both_cores_busy(dut):
             await harness.block.send(job)
         await harness.block.wait_completed(base + len(jobs))
         harness.memory.clear_errors()
-        failed = hits(harness, "read", low, low + params.cb_stride)
+        failed = harness.error_hits("read", low, low + params.cb_stride)
         assert failed, "no prefetch read failed"
         assert retx.result.status & record.HARQ_RD_ERR
         scenario_reached(monitor, harness, [entry[0] for entry in harness.log.ar
@@ -141,7 +112,7 @@ async def prefetch_error_with_both_cores_busy(dut):
         assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST)
         for job in jobs + [first, side, third]:
             job.extra["retired"] = True
-        await finish(harness, [first, side, third] + jobs)
+        await harness.check_jobs([first, side, third] + jobs)
     dut._log.info(monitor.summary())
 
 
@@ -155,10 +126,10 @@ async def write_back_error_with_both_cores_busy(dut):
         seed = 700 + 50 * round_
         ctx = 30 + 8 * round_
         busy = [long_job(LONG[round_], ctx, seed), long_job(LONG[1 - round_], ctx + 1, seed + 1)]
-        failing = transmission(SHAPES[round_], ctx + 2, seed + 2)
+        failing = transmission(SHAPES[round_], ctx + 2, seed + 2, RNTI_BASE)
         queued = again(failing, rv=2)
-        side = transmission(SHAPES[2], ctx + 3, seed + 3)
-        tail = transmission(SHAPES[3], ctx + 4, seed + 4)
+        side = transmission(SHAPES[2], ctx + 3, seed + 3, RNTI_BASE)
+        tail = transmission(SHAPES[3], ctx + 4, seed + 4, RNTI_BASE)
         for job in busy:
             harness.place(job)
         harness.place(failing, {"write_errors": (0,)})
@@ -178,7 +149,7 @@ async def write_back_error_with_both_cores_busy(dut):
         await block.wait_completed(base + len(jobs))
         for job in jobs:
             job.extra["retired"] = True
-        failed = hits(harness, "write", origin + error_offset, origin + error_offset + BURST_BYTES)
+        failed = harness.error_hits("write", origin + error_offset, origin + error_offset + BURST_BYTES)
         assert failed, "no write-back burst failed"
         assert failing.result.status & record.HARQ_WR_ERR
         assert queued.result.status & record.HARQ_LOST and queued.result.status & record.NEW_DATA
@@ -191,7 +162,7 @@ async def write_back_error_with_both_cores_busy(dut):
         await send(harness, [third, side_retx])
         assert not third.result.status & (record.NEW_DATA | record.HARQ_LOST)
         assert not side_retx.result.status & (record.NEW_DATA | record.HARQ_LOST)
-        await finish(harness, jobs + [third, side_retx])
+        await harness.check_jobs(jobs + [third, side_retx])
     dut._log.info(monitor.summary())
 
 
@@ -204,11 +175,11 @@ async def payload_error_with_both_cores_busy(dut):
     for round_, response in enumerate(RESPONSES):
         seed = 900 + 50 * round_
         ctx = 50 + 6 * round_
-        failing = transmission(SHAPES[2], ctx, seed)
+        failing = transmission(SHAPES[2], ctx, seed, RNTI_BASE)
         failing.extra["out_addr"] = 0x0700_0000 + 0x2000 * round_ + 0x1000 - 64
         harness.place(failing, {"out_error": True})
         busy = [harness.place(long_job(LONG[n], ctx + 1 + n, seed + 1 + n)) for n in range(2)]
-        tail = harness.place(transmission(SHAPES[3], ctx + 3, seed + 3))
+        tail = harness.place(transmission(SHAPES[3], ctx + 3, seed + 3, RNTI_BASE))
         jobs = [failing] + busy + [tail]
         error_offset = 64 * round_
         low = failing.desc.out_addr + error_offset
@@ -221,7 +192,7 @@ async def payload_error_with_both_cores_busy(dut):
         harness.memory.clear_errors()
         for job in jobs:
             job.extra["retired"] = True
-        assert hits(harness, "write", low, low + 32), "no payload write failed"
+        assert harness.error_hits("write", low, low + 32), "no payload write failed"
         scenario_reached(monitor, harness, [entry[0] for entry in harness.log.aw
                                             if entry[2] == low - low % 32], "failed payload burst")
 
@@ -238,5 +209,5 @@ async def payload_error_with_both_cores_busy(dut):
         retx = again(failing, rv=2)
         await send(harness, [retx])
         assert not retx.result.status & (record.NEW_DATA | record.HARQ_LOST)
-        await finish(harness, jobs + [retx], exact)
+        await harness.check_jobs(jobs + [retx], exact)
     dut._log.info(monitor.summary())

@@ -51,6 +51,7 @@ package alm_pkg;
   localparam int CLIP_W      = 7;
   localparam int OFFSET_W    = 4;
   localparam int SCR_OFFSET_W = 24;
+  localparam int SB_SHIFT_W   = 2;
   localparam int GROUP_LANES = 32;
   localparam int LANE_GROUPS = (P + GROUP_LANES - 1) / GROUP_LANES;
   localparam int GROUP_W     = (LANE_GROUPS > 1) ? $clog2(LANE_GROUPS) : 1;
@@ -139,6 +140,14 @@ package alm_pkg;
   // Job sequence tag: slot index in the low bits, lap bit on top
   typedef logic [SEQ_W-1:0] job_tag_t;
 
+  // stored soft-buffer width
+  typedef enum logic [1:0] {
+    SB_FMT_8   = 2'd0,
+    SB_FMT_6   = 2'd1,
+    SB_FMT_4   = 2'd2,
+    SB_FMT_BAD = 2'd3
+  } sb_fmt_t;
+
   typedef logic [CRC_W-1:0][CRC_W-1:0] crc_matrix_t;
 
   typedef struct packed {
@@ -164,6 +173,8 @@ package alm_pkg;
     logic [AXI_ADDR_W-1:0] record_addr;
     logic [31:0]           user_tag;
     logic [SCR_OFFSET_W-1:0] scr_offset;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
     // registers sampled at setup
     logic [CLIP_W-1:0]     llr_clip;
     logic [OFFSET_W-1:0]   ms_offset;
@@ -260,6 +271,8 @@ package alm_pkg;
     logic                  harq_lost;
     logic [GROUP_W:0]      groups;
     logic [19:0]           cb_stride;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
   } prefetch_slot_t;
 
   // HARQ write-back
@@ -269,6 +282,8 @@ package alm_pkg;
     logic [COL_W-1:0]      hw_new;
     logic [GROUP_W:0]      groups;
     logic [19:0]           cb_stride;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
   } writeback_slot_t;
 
   // LDPC sequencer
@@ -393,6 +408,8 @@ package alm_pkg;
     fields.harq_lost    = param.harq_lost;
     fields.groups       = param.groups;
     fields.cb_stride    = param.cb_stride;
+    fields.sb_fmt       = param.sb_fmt;
+    fields.sb_shift     = param.sb_shift;
     return fields;
   endfunction
 
@@ -403,6 +420,8 @@ package alm_pkg;
     fields.hw_new       = param.hw_new;
     fields.groups       = param.groups;
     fields.cb_stride    = param.cb_stride;
+    fields.sb_fmt       = param.sb_fmt;
+    fields.sb_shift     = param.sb_shift;
     return fields;
   endfunction
 

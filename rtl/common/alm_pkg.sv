@@ -140,13 +140,13 @@ package alm_pkg;
   // Job sequence tag: slot index in the low bits, lap bit on top
   typedef logic [SEQ_W-1:0] job_tag_t;
 
-  // stored soft-buffer width
-  typedef enum logic [1:0] {
-    SB_FMT_8   = 2'd0,
-    SB_FMT_6   = 2'd1,
-    SB_FMT_4   = 2'd2,
-    SB_FMT_BAD = 2'd3
-  } sb_fmt_t;
+  // stored soft-buffer width, the descriptor's SB_FMT
+  typedef logic [1:0] sb_fmt_t;
+
+  localparam sb_fmt_t SB_FMT_8   = 2'd0;
+  localparam sb_fmt_t SB_FMT_6   = 2'd1;
+  localparam sb_fmt_t SB_FMT_4   = 2'd2;
+  localparam sb_fmt_t SB_FMT_BAD = 2'd3;
 
   typedef logic [CRC_W-1:0][CRC_W-1:0] crc_matrix_t;
 

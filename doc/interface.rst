@@ -242,6 +242,9 @@ Word  Bits     Field         Meaning
 1     31:27    ITER_MAX      iteration limit, 1 to 31
 2     8:0      ZC            lifting size
 2     21:16    HARQ_CTX      HARQ context, 0 to 63
+2     25:24    SB_FMT        stored soft-buffer width, 0 = 8 bits,
+                             1 = 6 bits, 2 = 4 bits (section 6.5)
+2     27:26    SB_SHIFT      shift of the 6- and 4-bit codes, 0 to 3
 3     23:0     TBS_LBRM      limited-buffer TBS, 0 for none
 4     15:0     RNTI          n_RNTI
 4     25:16    N_ID          scrambling identity n_ID
@@ -262,7 +265,9 @@ reserved in release 1.0 and is now the high bit of LAYERS, so a release 1.0
 descriptor keeps its meaning only where its reserved bits are zero. Release
 1.2 doubled the descriptor to 128 bytes, so a ring of 64-byte descriptors
 must be rebuilt, with words 16 to 31 zero where a job carries no UCI. The
-``ID`` register tells the two formats apart.
+``ID`` register tells the two formats apart. SB_FMT and SB_SHIFT were
+reserved before release 1.4, and zero in both keeps the 8-bit soft buffers
+of earlier releases.
 
 4.1 Derived parameters
 ----------------------
@@ -314,7 +319,7 @@ A job is rejected with ``PARAM_ERR`` when any of the following holds:
 MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
 a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; K' < 2 * Zc; B + C * L is
 not a multiple of C; C > 160; N_RE = 0; N_RE_SCH < C (a CB would get no LLRs);
-Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SOFTBUF_ADDR is not 512-byte aligned;
+Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SB_FMT = 3; SOFTBUF_ADDR is not 512-byte aligned;
 OUT_ADDR is not 32-byte aligned; the UCI section is invalid (section 4.3).
 The low eight bits of RECORD_ADDR are ignored, so a record never crosses
 4 KB.
@@ -522,9 +527,12 @@ LLRs 2 and up x. An x LLR is output as zero. The LLRs of a punctured RE
 A job is classed when its descriptor has been read, in job order, against its
 context's entry. It is new data when NEW_CTX is set, the context is invalid,
 or NDI differs from the stored NDI. When NDI is equal but the RNTI, base
-graph, Zc, C or Ncb differ, it is new data and flagged ``HARQ_LOST``.
-Otherwise it is a retransmission. The entry then takes the job's RNTI, NDI,
-geometry and high-water column. For a retransmission hw_old is the stored
+graph, Zc, C, Ncb or stored format differ, it is new data and flagged
+``HARQ_LOST``. The stored format is SB_FMT, together with SB_SHIFT when
+SB_FMT is 1 or 2, so a change of SB_SHIFT alone matters only to a compressed
+format. Otherwise it is a retransmission. The entry then takes the job's
+RNTI, NDI, geometry, format and high-water column. A soft buffer is never
+converted from one format to another. For a retransmission hw_old is the stored
 high-water column and hw_new is the larger of hw_old and the job's own hw_col;
 for new data hw_old is none and hw_new = hw_col.
 
@@ -556,28 +564,80 @@ circular-buffer position p of filler-free position q = (q0 + k) mod ncb_free,
 where p = q when q < fill_start and p = q + F otherwise. Accumulation is exact.
 Each position ends as its stored value plus the sum of its new LLRs, and
 positions that receive nothing keep the stored value. The stored value is
-the soft buffer's byte for columns 2 to hw_old of a retransmission, and zero
-elsewhere. The combined value is saturated to [-127, 127].
+the value read back from the soft buffer (section 6.5) for columns 2 to
+hw_old of a retransmission, and zero elsewhere. The combined value is saturated to [-127, 127].
 
 6.5 Soft buffers
 ----------------
 
-A context's soft buffer holds CB r at ``SOFTBUF_ADDR + r * CB_STRIDE``. Line
-(c, g), for buffer column c and lane group g (lanes 32 g to 32 g + 31), is at
-offset ((c - 2) * G + g) * 32 within it, with G = ceil(Zc / 32), one signed
-byte per lane. Lanes at or above Zc, filler positions and positions at or
-above Ncb in the last column never receive an LLR and are written as zero. CB_STRIDE
-is 66 * G * 32 bytes for graph 1 and 50 * G * 32 for graph 2, rounded up to a
-multiple of 512. A job writes back columns 2 to hw_new of every CB it decodes,
-in address order, in bursts of 16 beats and a shorter last burst. After a
-write-back error response (section 2.2) the CB's later bursts are stopped, and the job's
-later CBs are still written back. A burst of the CB whose AWVALID rises more
-than 2 cycles after the error response is never issued, and bursts raised
-before that complete normally and write only the failing job's own context.
-The bound grows by one for every cycle the response waits behind an earlier
-write response and every cycle the burst's address waits behind another
-address on the AW channel. A prefetch error (section 2.2) affects only its own CB. A
-retransmission reads columns 2 to hw_old.
+A context's soft buffer holds the combined values of each CB after DRAIN,
+saturated to [-127, 127], in one of three widths b set by SB_FMT: 8, 6 or 4
+bits per position. Only this stored copy is reduced. Rate recovery, combining
+and decoding use the full-precision values of section 6.4, so a first
+transmission decodes the same in every format.
+
+With b = 8 a position is stored as its signed byte, and SB_SHIFT is ignored.
+With b = 6 or 4 and s = SB_SHIFT, a value v is stored as the code
+
+.. code-block:: text
+
+   h = 0 for s = 0, otherwise 2^(s - 1)
+   q = sign(v) * min((abs(v) + h) >> s, 2^(b - 1) - 1)
+
+which rounds half away from zero, in b-bit two's complement. A code reads
+back as sign(q) * min(abs(q) * 2^s, 127). For every code that a value in
+[-127, 127] produces, reading it back and storing the value again gives the
+same code, so a position that receives no LLR keeps its stored value over
+any number of transmissions. The largest code is 31
+at 6 bits and 7 at 4 bits, so only 6 bits with s = 3 meet the clamp at 127.
+
+The buffer is organized in lines of 32 positions. Line k = (c - 2) * G + g
+holds lane group g (lanes 32 g to 32 g + 31) of buffer column c, with
+G = ceil(Zc / 32), and takes 4b bytes (32, 24 or 16). Lane j of a line sits
+in bits b * j to b * j + b - 1 of the line, counting from bit 0 of its first
+byte, and line k starts at byte 4b * k of the CB. Lines follow each other
+without gaps, so a 4-bit line is half a beat and a 6-bit line can straddle a
+beat and a burst. Lanes at or above Zc, filler positions and positions at or
+above Ncb in the last column never receive an LLR and are written as zero.
+
+CB r of a context is at ``SOFTBUF_ADDR + r * CB_STRIDE``. CB_STRIDE is the
+CB's full line count (66 * G for graph 1, 50 * G for graph 2) times 4b
+bytes, rounded up to a multiple of 512, so every CB starts 512-byte aligned
+and no burst crosses 4 KB. The strides in bytes at G = 1 and G = 12 are given
+in the next table.
+
+======  ===  ==============  ==============  ===============  ===============
+SB_FMT  b    Graph 1, G = 1  Graph 2, G = 1  Graph 1, G = 12  Graph 2, G = 12
+======  ===  ==============  ==============  ===============  ===============
+0       8    2,560           2,048           25,600           19,456
+1       6    2,048           1,536           19,456           14,848
+2       4    1,536           1,024           12,800           9,728
+======  ===  ==============  ==============  ===============  ===============
+
+A job writes back columns 2 to hw_new of every CB it decodes, which are
+K = (hw_new - 1) * G lines, as ceil(4b * K / 32) beats from the CB's base in
+address order, in bursts of 16 beats and a shorter last burst. Every beat
+has all 32 byte strobes set except a partial last beat of the CB, whose
+strobes cover only its first (4b * K) mod 32 bytes, the bytes of line K - 1
+and below. No byte past line K - 1 is written, and those bytes keep what
+memory held. At rate 1/3 on graph 1 at Zc = 384 (K = 792) a CB takes 792,
+594 or 396 beats.
+
+A retransmission reads columns 2 to hw_old, which are K_old = (hw_old - 1) * G
+lines, as ceil(4b * K_old / 32) beats in bursts of 16 and a shorter last
+burst. Bytes past line K_old - 1 in the last beat are discarded, because they
+may hold anything, codes of an older TB included.
+
+After a write-back error response (section 2.2) the CB's later bursts are
+stopped, and the job's later CBs are still written back. A burst of the CB
+whose AWVALID rises more than 2 cycles after the error response is never
+issued, and bursts raised before that complete normally and write only the
+failing job's own context. The bound grows by one for every cycle the
+response waits behind an earlier write response and every cycle the burst's
+address waits behind another address on the AW channel. A stopped 6-bit CB
+can leave a line half written. The context is then not readable (section
+6.3), so that line is never read. A prefetch error (section 2.2) affects only
+its own CB, which is combined as new data.
 
 6.6 LDPC decoding
 -----------------
@@ -770,6 +830,8 @@ Write-back error or abort on a context with     the later job keeps new data; a
 a later job                                     later retransmission becomes new
                                                 data with HARQ_LOST when the error
                                                 or abort stopped any write-back
+Retransmission in another SB_FMT, or another    new data with HARQ_LOST; the stored
+SB_SHIFT of a compressed format                 buffer is not read
 Register read and write in the same cycle       read returns the old value
 Payload, HARQ write-back and UCI writes on AXI  interleaved by burst, never within
                                                 a burst; each ID in its own order

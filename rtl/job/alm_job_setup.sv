@@ -27,6 +27,8 @@ module alm_job_setup
     output logic       [     CB_CNT_W-1:0] classify_c,
     output logic       [        NCB_W-1:0] classify_ncb,
     output logic       [        COL_W-1:0] classify_hw,
+    output sb_fmt_t                        classify_sb_fmt,
+    output logic       [   SB_SHIFT_W-1:0] classify_sb_shift,
     input  logic                           classify_done,
     input  logic                           classify_retx,
     input  logic                           classify_lost,
@@ -147,6 +149,8 @@ module alm_job_setup
         desc.iter_max       <= word[1][31:27];
         desc.zc             <= word[2][8:0];
         desc.ctx            <= word[2][21:16];
+        desc.sb_fmt         <= word[2][25:24];
+        desc.sb_shift       <= word[2][27:26];
         desc.tbs_lbrm       <= word[3][23:0];
         desc.rnti           <= word[4][15:0];
         desc.n_id           <= word[4][25:16];
@@ -232,6 +236,8 @@ module alm_job_setup
   logic         [              9:0] two_zc;
   logic         [              3:0] lifting;
   logic         [        GROUP_W:0] groups;
+  logic         [              9:0] cb_lines;
+  logic         [             11:0] cb_units;
   logic         [             19:0] cb_stride;
   logic         [              1:0] crc_poly;
   logic         [             13:0] c_full;
@@ -432,14 +438,15 @@ module alm_job_setup
         groups <= (GROUP_W + 1)'((10'(desc.zc) + 10'd31) >> 5);
         if ((desc.qm == 4'd0) || (desc.qm > 4'd8) || (desc.iter_max == '0) || (desc.tbs == '0)
             || (desc.tbs[2:0] != '0) || (desc.n_re == '0) || (desc.softbuf_addr[8:0] != '0)
-            || (desc.out_addr[4:0] != '0)) begin
+            || (desc.out_addr[4:0] != '0) || (desc.sb_fmt == SB_FMT_BAD)) begin
           setup_error <= 1'b1;
         end
       end
 
+      // CB stride in three steps: lines, 8-byte units (b / 2 a line), 512-byte blocks
       SETUP_SIZES: begin
-        cb_stride <= 20'({7'(((desc.bg2 ? 11'd50 : 11'd66) * 11'(groups) + 11'd15) >> 4), 9'd0});
-        c_full    <= 14'd1;
+        cb_lines <= (desc.bg2 ? 10'd50 : 10'd66) * 10'(groups);
+        c_full   <= 14'd1;
         if (!lifting[3] || (desc.zc > ZC_W'(P))) begin
           setup_error <= 1'b1;
         end
@@ -454,6 +461,11 @@ module alm_job_setup
       // B' = B + C * L
       SETUP_SEGMENTS: begin
         b_prime <= 26'(b_size) + (segmented ? 26'({c_full, 4'b0000} + {c_full, 3'b000}) : 26'd0);
+        unique case (desc.sb_fmt)
+          SB_FMT_6: cb_units <= 12'(cb_lines) + {1'b0, cb_lines, 1'b0};
+          SB_FMT_4: cb_units <= {1'b0, cb_lines, 1'b0};
+          default:  cb_units <= {cb_lines, 2'b00};
+        endcase
         if (c_full > 14'(CB_MAX)) begin
           setup_error <= 1'b1;
         end
@@ -469,6 +481,7 @@ module alm_job_setup
       end
 
       SETUP_FILLERS: begin
+        cb_stride  <= 20'({(cb_units + 12'd63) >> 6, 9'd0});
         k_prime    <= K_W'(k_prime_full);
         f          <= K_W'(26'(k_size) - k_prime_full);
         fill_start <= NCB_W'(k_prime_full - 26'(two_zc));
@@ -623,15 +636,17 @@ module alm_job_setup
   // Classification request
   // ---------------------------------------------------------------------------
 
-  assign classify_ctx     = desc.ctx;
-  assign classify_new_ctx = desc.new_ctx;
-  assign classify_rnti    = desc.rnti;
-  assign classify_ndi     = desc.ndi;
-  assign classify_bg2     = desc.bg2;
-  assign classify_zc      = desc.zc;
-  assign classify_c       = CB_CNT_W'(c_full);
-  assign classify_ncb     = ncb;
-  assign classify_hw      = hw_col;
+  assign classify_ctx      = desc.ctx;
+  assign classify_new_ctx  = desc.new_ctx;
+  assign classify_rnti     = desc.rnti;
+  assign classify_ndi      = desc.ndi;
+  assign classify_bg2      = desc.bg2;
+  assign classify_zc       = desc.zc;
+  assign classify_c        = CB_CNT_W'(c_full);
+  assign classify_ncb      = ncb;
+  assign classify_hw       = hw_col;
+  assign classify_sb_fmt   = desc.sb_fmt;
+  assign classify_sb_shift = desc.sb_shift;
 
   // ---------------------------------------------------------------------------
   // Slot contents

@@ -5,34 +5,36 @@
 module alm_harq_table
   import alm_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // classification at setup, in job order
-    input  logic                                classify_valid,
-    input  logic                [    CTX_W-1:0] classify_ctx,
-    input  logic                                classify_new_ctx,
-    input  logic                [         15:0] classify_rnti,
-    input  logic                                classify_ndi,
-    input  logic                                classify_bg2,
-    input  logic                [     ZC_W-1:0] classify_zc,
-    input  logic                [ CB_CNT_W-1:0] classify_c,
-    input  logic                [    NCB_W-1:0] classify_ncb,
-    input  logic                [    COL_W-1:0] classify_hw,
-    output logic                                classify_done,
-    output logic                                classify_retx,
-    output logic                                classify_lost,
-    output logic                [    COL_W-1:0] classify_hw_old,
-    output logic                [    COL_W-1:0] classify_hw_new,
+    input  logic                                 classify_valid,
+    input  logic                [     CTX_W-1:0] classify_ctx,
+    input  logic                                 classify_new_ctx,
+    input  logic                [          15:0] classify_rnti,
+    input  logic                                 classify_ndi,
+    input  logic                                 classify_bg2,
+    input  logic                [      ZC_W-1:0] classify_zc,
+    input  logic                [  CB_CNT_W-1:0] classify_c,
+    input  logic                [     NCB_W-1:0] classify_ncb,
+    input  logic                [     COL_W-1:0] classify_hw,
+    input  sb_fmt_t                              classify_sb_fmt,
+    input  logic                [SB_SHIFT_W-1:0] classify_sb_shift,
+    output logic                                 classify_done,
+    output logic                                 classify_retx,
+    output logic                                 classify_lost,
+    output logic                [     COL_W-1:0] classify_hw_old,
+    output logic                [     COL_W-1:0] classify_hw_new,
     // slot view
-    input  logic                [JOB_SLOTS-1:0] slot_pending,
-    input  logic                [   SLOT_W-1:0] oldest_slot,
-    input  logic                [    CTX_W-1:0] slot_ctx        [JOB_SLOTS],
-    input  logic                [JOB_SLOTS-1:0] slot_retx,
-    input  logic                [JOB_SLOTS-1:0] slot_lost,
-    output logic                                wb_set,
-    output logic                [   SLOT_W-1:0] wb_set_slot,
+    input  logic                [ JOB_SLOTS-1:0] slot_pending,
+    input  logic                [    SLOT_W-1:0] oldest_slot,
+    input  logic                [     CTX_W-1:0] slot_ctx         [JOB_SLOTS],
+    input  logic                [ JOB_SLOTS-1:0] slot_retx,
+    input  logic                [ JOB_SLOTS-1:0] slot_lost,
+    output logic                                 wb_set,
+    output logic                [    SLOT_W-1:0] wb_set_slot,
     // HARQ manager
-           alm_harq_if.contexts                 harq
+           alm_harq_if.contexts                  harq
 );
 
   // ---------------------------------------------------------------------------
@@ -40,34 +42,41 @@ module alm_harq_table
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [15:0]         rnti;
-    logic                ndi;
-    logic                bg2;
-    logic [ZC_W-1:0]     zc;
-    logic [CB_CNT_W-1:0] c;
-    logic [NCB_W-1:0]    ncb;
-    logic [COL_W-1:0]    hw;
+    logic [15:0]           rnti;
+    logic                  ndi;
+    logic                  bg2;
+    logic [ZC_W-1:0]       zc;
+    logic [CB_CNT_W-1:0]   c;
+    logic [NCB_W-1:0]      ncb;
+    logic [COL_W-1:0]      hw;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
   } context_t;
 
   logic     [HARQ_CTX-1:0] entry_valid;
-  context_t                entry           [HARQ_CTX];
+  context_t                entry       [HARQ_CTX];
   logic     [HARQ_CTX-1:0] readable;
-  job_tag_t                last_fill       [HARQ_CTX];
+  job_tag_t                last_fill   [HARQ_CTX];
+
+  // Entries and valid bits of 4,096 bits or more belong in a RAM wrapper
+  if ($bits(context_t) * HARQ_CTX + HARQ_CTX >= 4096) begin : g_entry_size
+    $error("HARQ context array of %0d bits needs a RAM", $bits(context_t) * HARQ_CTX + HARQ_CTX);
+  end
 
   // ---------------------------------------------------------------------------
   // Classification
   // ---------------------------------------------------------------------------
 
   // Stage 1 reads the entry, stage 2 compares and writes it back.
-  logic                    classify_stage;
-  logic                    stored_valid;
-  context_t                stored;
-  logic                    request_new_ctx;
-  logic     [   CTX_W-1:0] request_ctx;
-  context_t                request;
-  logic                    new_data;
-  logic                    mismatch;
-  logic     [   COL_W-1:0] hw_max;
+  logic                 classify_stage;
+  logic                 stored_valid;
+  context_t             stored;
+  logic                 request_new_ctx;
+  logic     [CTX_W-1:0] request_ctx;
+  context_t             request;
+  logic                 new_data;
+  logic                 mismatch;
+  logic     [COL_W-1:0] hw_max;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -93,12 +102,16 @@ module alm_harq_table
         zc: classify_zc,
         c: classify_c,
         ncb: classify_ncb,
-        hw: classify_hw
+        hw: classify_hw,
+        sb_fmt: classify_sb_fmt,
+        sb_shift: (classify_sb_fmt == SB_FMT_8) ? '0 : classify_sb_shift
     };
   end
 
+  // The shift is stored as 0 with 8 bits, so that format compares on its own
   assign mismatch = (stored.rnti != request.rnti) || (stored.bg2 != request.bg2)
-      || (stored.zc != request.zc) || (stored.c != request.c) || (stored.ncb != request.ncb);
+      || (stored.zc != request.zc) || (stored.c != request.c) || (stored.ncb != request.ncb)
+      || (stored.sb_fmt != request.sb_fmt) || (stored.sb_shift != request.sb_shift);
   assign new_data = request_new_ctx || !stored_valid || (stored.ndi != request.ndi) || mismatch;
   assign hw_max = (stored.hw > request.hw) ? stored.hw : request.hw;
 

@@ -191,53 +191,57 @@ module alm_job_ctrl
   // Setup and HARQ contexts
   // ---------------------------------------------------------------------------
 
-  logic                      setup_write;
-  job_param_t                setup_param;
-  uci_param_t                setup_uci;
-  logic                      classify_valid;
-  logic       [   CTX_W-1:0] classify_ctx;
-  logic                      classify_new_ctx;
-  logic       [        15:0] classify_rnti;
-  logic                      classify_ndi;
-  logic                      classify_bg2;
-  logic       [    ZC_W-1:0] classify_zc;
-  logic       [CB_CNT_W-1:0] classify_c;
-  logic       [   NCB_W-1:0] classify_ncb;
-  logic       [   COL_W-1:0] classify_hw;
-  logic                      classify_done;
-  logic                      classify_retx;
-  logic                      classify_lost;
-  logic       [   COL_W-1:0] classify_hw_old;
-  logic       [   COL_W-1:0] classify_hw_new;
+  logic                        setup_write;
+  job_param_t                  setup_param;
+  uci_param_t                  setup_uci;
+  logic                        classify_valid;
+  logic       [     CTX_W-1:0] classify_ctx;
+  logic                        classify_new_ctx;
+  logic       [          15:0] classify_rnti;
+  logic                        classify_ndi;
+  logic                        classify_bg2;
+  logic       [      ZC_W-1:0] classify_zc;
+  logic       [  CB_CNT_W-1:0] classify_c;
+  logic       [     NCB_W-1:0] classify_ncb;
+  logic       [     COL_W-1:0] classify_hw;
+  sb_fmt_t                     classify_sb_fmt;
+  logic       [SB_SHIFT_W-1:0] classify_sb_shift;
+  logic                        classify_done;
+  logic                        classify_retx;
+  logic                        classify_lost;
+  logic       [     COL_W-1:0] classify_hw_old;
+  logic       [     COL_W-1:0] classify_hw_new;
 
   alm_job_setup u_job_setup (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .desc_valid      (desc_valid),
-      .desc_ready      (desc_ready),
-      .desc_words      (desc_words),
-      .desc_index      (desc_index),
-      .desc_skip       (desc_skip),
-      .desc_llr_clip   (desc_llr_clip),
-      .desc_ms_offset  (desc_ms_offset),
-      .classify_valid  (classify_valid),
-      .classify_ctx    (classify_ctx),
-      .classify_new_ctx(classify_new_ctx),
-      .classify_rnti   (classify_rnti),
-      .classify_ndi    (classify_ndi),
-      .classify_bg2    (classify_bg2),
-      .classify_zc     (classify_zc),
-      .classify_c      (classify_c),
-      .classify_ncb    (classify_ncb),
-      .classify_hw     (classify_hw),
-      .classify_done   (classify_done),
-      .classify_retx   (classify_retx),
-      .classify_lost   (classify_lost),
-      .classify_hw_old (classify_hw_old),
-      .classify_hw_new (classify_hw_new),
-      .slot_write      (setup_write),
-      .slot_param      (setup_param),
-      .uci_param       (setup_uci)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc_words       (desc_words),
+      .desc_index       (desc_index),
+      .desc_skip        (desc_skip),
+      .desc_llr_clip    (desc_llr_clip),
+      .desc_ms_offset   (desc_ms_offset),
+      .classify_valid   (classify_valid),
+      .classify_ctx     (classify_ctx),
+      .classify_new_ctx (classify_new_ctx),
+      .classify_rnti    (classify_rnti),
+      .classify_ndi     (classify_ndi),
+      .classify_bg2     (classify_bg2),
+      .classify_zc      (classify_zc),
+      .classify_c       (classify_c),
+      .classify_ncb     (classify_ncb),
+      .classify_hw      (classify_hw),
+      .classify_sb_fmt  (classify_sb_fmt),
+      .classify_sb_shift(classify_sb_shift),
+      .classify_done    (classify_done),
+      .classify_retx    (classify_retx),
+      .classify_lost    (classify_lost),
+      .classify_hw_old  (classify_hw_old),
+      .classify_hw_new  (classify_hw_new),
+      .slot_write       (setup_write),
+      .slot_param       (setup_param),
+      .uci_param        (setup_uci)
   );
 
   logic [JOB_SLOTS-1:0] slot_pending;
@@ -249,31 +253,33 @@ module alm_job_ctrl
   logic [   SLOT_W-1:0] wb_set_slot;
 
   alm_harq_table u_harq_table (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .classify_valid  (classify_valid),
-      .classify_ctx    (classify_ctx),
-      .classify_new_ctx(classify_new_ctx),
-      .classify_rnti   (classify_rnti),
-      .classify_ndi    (classify_ndi),
-      .classify_bg2    (classify_bg2),
-      .classify_zc     (classify_zc),
-      .classify_c      (classify_c),
-      .classify_ncb    (classify_ncb),
-      .classify_hw     (classify_hw),
-      .classify_done   (classify_done),
-      .classify_retx   (classify_retx),
-      .classify_lost   (classify_lost),
-      .classify_hw_old (classify_hw_old),
-      .classify_hw_new (classify_hw_new),
-      .slot_pending    (slot_pending),
-      .oldest_slot     (oldest_slot),
-      .slot_ctx        (slot_ctx),
-      .slot_retx       (slot_retx),
-      .slot_lost       (slot_lost),
-      .wb_set          (wb_set),
-      .wb_set_slot     (wb_set_slot),
-      .harq            (harq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .classify_valid   (classify_valid),
+      .classify_ctx     (classify_ctx),
+      .classify_new_ctx (classify_new_ctx),
+      .classify_rnti    (classify_rnti),
+      .classify_ndi     (classify_ndi),
+      .classify_bg2     (classify_bg2),
+      .classify_zc      (classify_zc),
+      .classify_c       (classify_c),
+      .classify_ncb     (classify_ncb),
+      .classify_hw      (classify_hw),
+      .classify_sb_fmt  (classify_sb_fmt),
+      .classify_sb_shift(classify_sb_shift),
+      .classify_done    (classify_done),
+      .classify_retx    (classify_retx),
+      .classify_lost    (classify_lost),
+      .classify_hw_old  (classify_hw_old),
+      .classify_hw_new  (classify_hw_new),
+      .slot_pending     (slot_pending),
+      .oldest_slot      (oldest_slot),
+      .slot_ctx         (slot_ctx),
+      .slot_retx        (slot_retx),
+      .slot_lost        (slot_lost),
+      .wb_set           (wb_set),
+      .wb_set_slot      (wb_set_slot),
+      .harq             (harq)
   );
 
   // ---------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 // =============================================================================
-// alm_job_setup_sva.sv : layer count and CB size checks for job setup
+// alm_job_setup_sva.sv : layer count, CB size and stride checks for job setup
 // =============================================================================
 
 module alm_job_setup_sva
@@ -36,6 +36,8 @@ module alm_job_setup_sva
   logic [SizeW-1:0] e0;
   logic [SizeW-1:0] e1;
   logic [SizeW-1:0] codeword;
+  logic [SizeW-1:0] line_bytes;
+  logic [SizeW-1:0] cb_bytes;
 
   assign accepted = slot_write && !slot_param.param_err && !slot_param.no_record;
   assign per_re   = SizeW'(slot_param.qm) * (SizeW'(slot_param.layers_minus_1) + 1);
@@ -44,6 +46,16 @@ module alm_job_setup_sva
   assign e0       = SizeW'(slot_param.e0);
   assign e1       = SizeW'(slot_param.e1);
   assign codeword = per_re * SizeW'(uci_param.n_re_sch);
+
+  always_comb begin
+    case (slot_param.sb_fmt)
+      SB_FMT_6: line_bytes = 24;
+      SB_FMT_4: line_bytes = 16;
+      default:  line_bytes = 32;
+    endcase
+  end
+
+  assign cb_bytes = (slot_param.bg2 ? 50 : 66) * SizeW'(slot_param.groups) * line_bytes;
 
   // verilog_format: off
 
@@ -77,6 +89,28 @@ module alm_job_setup_sva
   c_four_layers   : cover property (accepted && (slot_param.layers_minus_1 == 2'd3) && (e0 != e1));
   c_cb_max        : cover property (accepted && (cbs == SizeW'(CB_MAX)));
   c_e1_wide       : cover property (slot_write && e1_wide && !slot_param.no_record);
+
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // Soft-buffer format, shift and CB stride
+  // ---------------------------------------------------------------------------
+
+  // verilog_format: off
+
+  a_sb_loaded    : assert property (desc_valid && desc_ready && !desc_skip
+                                    |=> desc.sb_fmt == $past(desc_words[64+25:64+24])
+                                        && desc.sb_shift == $past(desc_words[64+27:64+26]));
+  a_sb_bad_fmt   : assert property (slot_write && !slot_param.no_record
+                                    && (slot_param.sb_fmt == SB_FMT_BAD)
+                                    |-> slot_param.param_err);
+  a_cb_stride    : assert property (accepted
+                                    |-> SizeW'(slot_param.cb_stride) == (cb_bytes + 511) / 512 * 512);
+
+  c_sb_fmt_6     : cover property (accepted && (slot_param.sb_fmt == SB_FMT_6));
+  c_sb_fmt_4     : cover property (accepted && (slot_param.sb_fmt == SB_FMT_4));
+  c_sb_bad_fmt   : cover property (slot_write && !slot_param.no_record
+                                   && (slot_param.sb_fmt == SB_FMT_BAD));
 
   // verilog_format: on
 

@@ -76,7 +76,8 @@
 typedef struct {
   uint32_t tbs;           /* [23:0] TBS                                      */
   uint32_t format;        /* see ALM_DESC_* below                            */
-  uint32_t lifting;       /* [8:0] ZC, [21:16] HARQ_CTX                      */
+  uint32_t lifting;       /* [8:0] ZC, [21:16] HARQ_CTX, [25:24] SB_FMT,     */
+                          /* [27:26] SB_SHIFT                                */
   uint32_t tbs_lbrm;      /* [23:0] TBS_LBRM, 0 for none                     */
   uint32_t scrambling;    /* [15:0] RNTI, [25:16] N_ID                       */
   uint32_t softbuf_lo;    /* 512-byte aligned                                */
@@ -113,6 +114,12 @@ typedef struct {
 
 #define ALM_DESC_ZC(v)           ((uint32_t)(v) & 0x1FFu)
 #define ALM_DESC_HARQ_CTX(v)     (((uint32_t)(v) & 0x3Fu) << 16)
+#define ALM_DESC_SB_FMT(v)       (((uint32_t)(v) & 0x3u) << 24)
+#define ALM_DESC_SB_SHIFT(v)     (((uint32_t)(v) & 0x3u) << 26)
+
+#define ALM_SB_FMT_8             0u  /* 8 bits a stored LLR                 */
+#define ALM_SB_FMT_6             1u  /* 6 bits, scaled by SB_SHIFT          */
+#define ALM_SB_FMT_4             2u  /* 4 bits, scaled by SB_SHIFT          */
 
 #define ALM_DESC_RNTI(v)         ((uint32_t)(v) & 0xFFFFu)
 #define ALM_DESC_N_ID(v)         (((uint32_t)(v) & 0x3FFu) << 16)

@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass
 
-from .params import rows_for
+from .params import SB_FMT_8, rows_for
 
 HARQ_CTX = 64
 
@@ -19,6 +19,8 @@ class Context:
     c: int = 0
     ncb: int = 0
     hw: int = 0
+    sb_fmt: int = 0
+    sb_shift: int = 0
     owner: object = None
     readable: bool = False
     last_filler: object = None
@@ -43,8 +45,11 @@ class HarqTable:
             return params
         desc = params.desc
         entry = self.entries[desc.ctx]
+        # the 8-bit format stores no shift, so it compares on the format alone
+        sb_shift = 0 if desc.sb_fmt == SB_FMT_8 else desc.sb_shift
         same_geometry = (entry.rnti == desc.rnti and entry.bg2 == desc.bg2 and entry.zc == desc.zc
-                         and entry.c == params.c and entry.ncb == params.ncb)
+                         and entry.c == params.c and entry.ncb == params.ncb
+                         and entry.sb_fmt == desc.sb_fmt and entry.sb_shift == sb_shift)
         retx = entry.valid and not desc.new_ctx and entry.ndi == desc.ndi
         params.harq_lost = int(retx and not same_geometry)
         params.harq_retx = int(retx and same_geometry)
@@ -60,6 +65,7 @@ class HarqTable:
         entry.valid = True
         entry.rnti, entry.ndi, entry.bg2, entry.zc = desc.rnti, desc.ndi, desc.bg2, desc.zc
         entry.c, entry.ncb, entry.hw = params.c, params.ncb, params.hw_new
+        entry.sb_fmt, entry.sb_shift = desc.sb_fmt, sb_shift
         entry.owner = job
         return params
 

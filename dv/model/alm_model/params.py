@@ -45,6 +45,13 @@ DESC_BYTES = 4 * DESC_WORDS
 UCI_WORD0 = 16
 UCI_SYMBOLS = 14
 
+# soft-buffer formats (descriptor SB_FMT) and their stored bits per LLR
+SB_FMT_8 = 0
+SB_FMT_6 = 1
+SB_FMT_4 = 2
+SB_FMT_BAD = 3
+SB_BITS = {SB_FMT_8: 8, SB_FMT_6: 6, SB_FMT_4: 4}
+
 
 def lifting_set(zc):
     for index, sizes in enumerate(LIFTING_SETS):
@@ -91,6 +98,8 @@ class Descriptor:
     q_csi1: int = 0
     q_csi2: int = 0
     uci_addr: int = 0
+    sb_fmt: int = 0
+    sb_shift: int = 0
     symbols: list = field(default_factory=list)     # (REs per layer, DMRS) per symbol
     two_layers: InitVar[int] = None
 
@@ -114,7 +123,8 @@ class Descriptor:
                     | (self.layers_minus_1 & 1) << 17 | (self.layers_minus_1 >> 1 & 1) << 23
                     | (self.rv & 3) << 18 | (self.ndi & 1) << 20 | (self.et_en & 1) << 21
                     | (self.new_ctx & 1) << 22 | (self.mod & 7) << 24 | (self.iter_max & 31) << 27)
-        words[2] = (self.zc & 0x1FF) | (self.ctx & 0x3F) << 16
+        words[2] = ((self.zc & 0x1FF) | (self.ctx & 0x3F) << 16
+                    | (self.sb_fmt & 3) << 24 | (self.sb_shift & 3) << 26)
         words[3] = self.tbs_lbrm & 0xFFFFFF
         words[4] = (self.rnti & 0xFFFF) | (self.n_id & 0x3FF) << 16
         for index, address in ((5, self.softbuf_addr), (7, self.out_addr), (9, self.record_addr),
@@ -155,6 +165,7 @@ class Descriptor:
             layers_minus_1=(w1 >> 17 & 1) | (w1 >> 23 & 1) << 1,
             rv=w1 >> 18 & 3, ndi=w1 >> 20 & 1, et_en=w1 >> 21 & 1, new_ctx=w1 >> 22 & 1,
             mod=w1 >> 24 & 7, iter_max=w1 >> 27 & 31, zc=words[2] & 0x1FF, ctx=words[2] >> 16 & 0x3F,
+            sb_fmt=words[2] >> 24 & 3, sb_shift=words[2] >> 26 & 3,
             tbs_lbrm=words[3] & 0xFFFFFF, rnti=words[4] & 0xFFFF, n_id=words[4] >> 16 & 0x3FF,
             softbuf_addr=address(5), out_addr=address(7), record_addr=address(9), user_tag=words[11],
             scr_offset=words[12] & 0xFFFFFF,
@@ -227,11 +238,36 @@ class JobParams:
     def bg2(self):
         return self.desc.bg2
 
+    @property
+    def sb_fmt(self):
+        return self.desc.sb_fmt
+
+    @property
+    def sb_shift(self):
+        return self.desc.sb_shift
+
+    @property
+    def sb_bits(self):
+        return sb_bits(self.desc.sb_fmt)
+
     def e_of(self, cb):
         return self.e1 if cb >= self.first_e1 else self.e0
 
     def row_off_of(self, cb):
         return self.row_off1 if cb >= self.first_e1 else self.row_off0
+
+
+def sb_bits(sb_fmt):
+    """Stored bits per LLR; the rejected format 3 counts as 8."""
+    return SB_BITS.get(sb_fmt, 8)
+
+
+def line_bytes(sb_fmt):
+    return 4 * sb_bits(sb_fmt)
+
+
+def cb_stride(columns, groups, sb_fmt=SB_FMT_8):
+    return -(-(columns * groups * line_bytes(sb_fmt)) // 512) * 512
 
 
 def column_of(position, zc):
@@ -332,12 +368,14 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
         errors.append("SOFTBUF_ADDR")
     if desc.out_addr % 32:
         errors.append("OUT_ADDR")
+    if desc.sb_fmt == SB_FMT_BAD:
+        errors.append("SB_FMT")
 
     out.errors = tuple(errors)
     out.param_err = int(bool(errors))
     out.groups = -(-zc // 32)
     columns = 50 if bg2 else 66
-    out.cb_stride = -(-(columns * out.groups * 32) // 512) * 512
+    out.cb_stride = cb_stride(columns, out.groups, desc.sb_fmt)
     if out.param_err:
         return out
 
@@ -511,7 +549,8 @@ def job_param_fields(params):
         "tbs_lbrm": d.tbs_lbrm, "rnti": d.rnti, "n_id": d.n_id, "scr_offset": d.scr_offset,
         "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr,
         "record_addr": d.record_addr & ~0xFF,
-        "user_tag": d.user_tag, "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
+        "user_tag": d.user_tag, "sb_fmt": d.sb_fmt, "sb_shift": d.sb_shift,
+        "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
     }
     for f in fields(JobParams):
         if f.name in ("desc", "errors", "desc_index", "llr_clip", "ms_offset", "n", "k",

@@ -9,6 +9,7 @@ common/alm_common_bind.sv
 job/alm_job_slots_sva.sv
 job/alm_job_ctrl_sva.sv
 job/alm_job_setup_sva.sv
+job/alm_harq_table_sva.sv
 job/alm_uci_setup_sva.sv
 job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv

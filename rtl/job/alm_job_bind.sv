@@ -127,6 +127,20 @@ bind alm_job_setup alm_job_setup_sva u_alm_job_setup_sva (
     .e1_wide   (e1[LLRS_W-1])
 );
 
+bind alm_harq_table alm_harq_table_sva u_alm_harq_table_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .classify_valid   (classify_valid),
+    .classify_ctx     (classify_ctx),
+    .classify_new_ctx (classify_new_ctx),
+    .classify_ndi     (classify_ndi),
+    .classify_sb_fmt  (classify_sb_fmt),
+    .classify_sb_shift(classify_sb_shift),
+    .classify_done    (classify_done),
+    .classify_retx    (classify_retx),
+    .classify_lost    (classify_lost)
+);
+
 bind alm_uci_setup alm_uci_setup_sva u_alm_uci_setup_sva (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -1,0 +1,1 @@
+alm_sb_codec_tb.sv

@@ -26,6 +26,8 @@ rr/alm_rr_input_sva.sv
 rr/alm_rr_row_start_sva.sv
 rr/alm_rr_row_sva.sv
 rr/alm_rr_bank_sva.sv
+rr/alm_sb_pack_sva.sv
+rr/alm_sb_unpack_sva.sv
 rr/alm_harq_prefetch_sva.sv
 rr/alm_harq_writeback_sva.sv
 rr/alm_harq_mgr_sva.sv

@@ -176,3 +176,34 @@ bind alm_harq_mgr alm_harq_mgr_sva u_alm_harq_mgr_sva (
     .dec_data      (dec_token.data),
     .flag_valid    (flag.valid)
 );
+
+bind alm_sb_pack alm_sb_pack_sva u_alm_sb_pack_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .fmt       (fmt),
+    .shift     (shift),
+    .line_valid(line_valid),
+    .line_last (line_last),
+    .line      (line),
+    .beat_valid(beat_valid),
+    .beat_data (beat_data),
+    .beat_last (beat_last)
+);
+
+bind alm_sb_unpack alm_sb_unpack_sva u_alm_sb_unpack_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .fmt       (fmt),
+    .shift     (shift),
+    .lines     (lines),
+    .beat_valid(beat_valid),
+    .beat_ready(beat_ready),
+    .beat_data (beat_data),
+    .line_valid(line_valid),
+    .line      (line),
+    .line_last (line_last),
+    .held_valid(held_valid),
+    .held_split(consume)
+);

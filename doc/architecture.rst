@@ -58,11 +58,12 @@ Descrambler                 alm_descrambler                    Gold sequence wit
 UCI demultiplexer           alm_uci_demux                      UL-SCH and UCI split, puncturing
 CB splitter                 alm_cb_split                       CB boundaries, interleaver rows
 Rate recovery and HARQ      alm_rr, alm_rate_recover,          circular-buffer combining, three
-                            alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic
+                            alm_rr_input, alm_rr_row_start,    CB buffers, soft-buffer traffic,
                             alm_rr_row, alm_rr_bank,
-                            alm_cb_buffer, alm_harq_mgr,
+                            alm_cb_buffer, alm_harq_mgr,       soft-buffer packing and unpacking
                             alm_harq_prefetch,
-                            alm_harq_writeback
+                            alm_harq_writeback, alm_sb_pack,
+                            alm_sb_unpack
 Decoder dispatch            alm_dec_dispatch                   CB tokens to the idle cores, copy
                                                                port, dispatch order FIFO
 LDPC decoder                alm_ldpc, alm_ldpc_seq,            layered offset min-sum, one
@@ -905,6 +906,56 @@ A retransmission's first fill waits until every earlier job on its HARQ
 context has its write-back responses. The context's readable state is then
 final, which is what keeps a queued retransmission from combining a buffer
 that an earlier job failed to write.
+
+5.1 Compressed soft buffers
+---------------------------
+
+A job can store its soft buffers in 6 or 4 bits per position instead of 8
+(``SB_FMT``, interface specification section 6.5), which cuts its prefetch
+and write-back traffic to three quarters or one half. Only the stored copy
+is compressed. The CB buffers, the rate recovery and the decoder still work
+on the full-precision combined values, so a first transmission decodes the
+same in every format and only later transmissions see the quantization.
+
+Both directions keep one line per cycle, so FILL and DRAIN take the same
+cycles as with 8 bits and the buffer pool does not change. Two leaf units
+convert between lines and beats, and both restart at every CB base. With
+8 bits they pass lines through unchanged.
+
+``alm_sb_pack`` sits between the write-back unit's line reads and its burst
+buffer. One register stage compresses the 32 values of a line. A negative
+value is rounded as (v + h - 1) >>> s, which equals the specification's
+rounding of the magnitude, so each lane needs one adder ahead of its clamp.
+A gearbox then joins the codes into beats in 64-bit words: a line is four
+words at 8 bits, three at 6 bits and two at 4 bits, so the carry never holds
+more than three words. When the CB's last line completes a beat and leaves a
+remainder, as it can at 6 bits, the remainder leaves as a partial beat in
+the next cycle, and no line can arrive in that cycle because the next CB's
+reads have not started. The write-back unit counts its bursts in beats and
+reads a line only while the line's first byte lies inside the bursts already
+started, so a 6-bit line can be split between two bursts. A burst's address
+still rises only once all of its beats are in the burst buffer, and the
+burst carries the byte count of a partial last beat for the strobes.
+
+``alm_sb_unpack`` takes the prefetch's R beats and gives FILL one line per
+cycle. It holds one beat and the codes left over from the beat before, and
+it lowers RREADY while those codes still hold a whole line, so R runs at one
+beat per two lines at 4 bits and three beats per four lines at 6 bits. It
+takes exactly the CB's beats and drops the bytes past line K_old - 1 in the
+last one. Error responses are tracked by the prefetch itself, which takes
+every beat of an errored CB and then clears the buffer again, as with
+8 bits.
+
+The HARQ table keeps the format and, for a compressed format, the shift of
+each context's stored buffer, and a retransmission in another format is new
+data with ``HARQ_LOST``. The stride moves every CB but the first, and a
+write-back in a new format would overwrite stored CBs that the prefetch has
+not read yet, so no conversion is attempted.
+
+A write-back error stops the CB's later bursts and can leave a 6-bit line
+half written. The context is then not readable under the readable rule of
+the interface specification (section 6.3), which holds for a queued
+retransmission as well, so that line is never read.
 
 6. LDPC decoder
 ===============

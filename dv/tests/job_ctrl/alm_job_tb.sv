@@ -83,7 +83,9 @@
 //   cb_crc           1 when C > 1 (CB CRC24B), else 0 (CB check by the TB CRC)
 //   row_off0, 1      (E0 / Qm) mod ncb_free and (E1 / Qm) mod ncb_free
 //   groups           ceil(Zc / 32)
-//   cb_stride        CB_STRIDE in bytes
+//   cb_stride        CB_STRIDE in bytes, by the stored width of SB_FMT
+//   sb_fmt,          SB_FMT and SB_SHIFT as read, also for a rejected job and
+//   sb_shift         with SB_SHIFT at 8 bits
 //   crc_azc[i][j]    state transition of the CB check CRC over Zc zero bits:
 //                    next[i] = XOR over j of crc_azc[i][j] & state[j], state
 //                    bit i the coefficient of D^i, one zero bit moving the
@@ -91,7 +93,8 @@
 //                    field. CRC16 fills rows and columns 0 to 15 only.
 //   hw_old_valid,    setup class: a retransmission has both set, with hw_old
 //   harq_retx        the stored high-water column; new data has hw_old = 0
-//   harq_lost        new data by a geometry or RNTI mismatch at setup
+//   harq_lost        new data by a geometry, RNTI, SB_FMT or compressed
+//                    SB_SHIFT mismatch at setup
 //
 // A rejected job (param_err) keeps its descriptor fields, llr_clip and
 // ms_offset, with every derived field zero (C = 0). A written-off descriptor

@@ -41,8 +41,8 @@ DEC_CORES = next((int(define.split("=", 1)[1]) for define in os.environ.get("ALM
 RING_BASE = 0x12_3456_7000
 DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv", "ndi", "et_en",
                      "new_ctx", "qm", "iter_max", "zc", "ctx", "tbs_lbrm", "rnti", "n_id",
-                     "softbuf_addr", "out_addr", "record_addr", "user_tag", "llr_clip",
-                     "ms_offset", "param_err", "no_record")
+                     "softbuf_addr", "out_addr", "record_addr", "user_tag", "sb_fmt",
+                     "sb_shift", "llr_clip", "ms_offset", "param_err", "no_record")
 
 # Parameter read ports of the wrapper and their structs in the package
 READ_PORTS = (("layer_demap", "layer_demap_slot_t"), ("soft_demap", "soft_demap_slot_t"),
@@ -263,10 +263,17 @@ def compare_slot(params, fields):
 # Random descriptors
 # =============================================================================
 
-def random_descriptor(draw, bg2, zc, rv=None, limited=None, layers=None, mod=None):
-    """A valid descriptor for (bg2, zc), or None when the pair allows no TB.
+# The three stored widths twice as often as the rejected SB_FMT
+ALL_FORMATS = (P.SB_FMT_8, P.SB_FMT_6, P.SB_FMT_4) * 2 + (P.SB_FMT_BAD,)
 
-    Without a layer count the descriptor has one or two layers.
+
+def random_descriptor(draw, bg2, zc, rv=None, limited=None, layers=None, mod=None,
+                      sb_formats=(P.SB_FMT_8, P.SB_FMT_6, P.SB_FMT_4)):
+    """A descriptor for (bg2, zc), or None when the pair allows no TB.
+
+    Without a layer count the descriptor has one or two layers. SB_FMT is drawn
+    from sb_formats and SB_SHIFT from 0 to 3. The descriptor is valid apart
+    from SB_FMT, which rejects it when 3 is drawn.
     """
     k = (10 if bg2 else 22) * zc
     for _ in range(300):
@@ -279,7 +286,7 @@ def random_descriptor(draw, bg2, zc, rv=None, limited=None, layers=None, mod=Non
             iter_max=draw.randint(1, 31), ctx=draw.randint(0, 63), rnti=draw.getrandbits(16),
             n_id=draw.getrandbits(10), softbuf_addr=draw.getrandbits(31) << 9,
             out_addr=draw.getrandbits(35) << 5, record_addr=draw.getrandbits(40),
-            user_tag=draw.getrandbits(32), n_re=1)
+            user_tag=draw.getrandbits(32), sb_shift=draw.randint(0, 3), n_re=1)
         job = P.derive(desc, p=P_BUILD)
         if job.f < 0 or job.c > P.CB_MAX or "B_DIV_C" in job.errors or job.fill_start < 0:
             continue
@@ -291,6 +298,7 @@ def random_descriptor(draw, bg2, zc, rv=None, limited=None, layers=None, mod=Non
             desc.n_re = draw.randint(job.c, min(65535, job.c * draw.choice((8, 100, 3000))))
             job = P.derive(desc, p=P_BUILD)
             if not job.param_err:
+                desc.sb_fmt = draw.choice(sb_formats)
                 return desc
     return None
 
@@ -303,6 +311,7 @@ def error_descriptors(draw):
                dict(tbs=1004), dict(zc=17), dict(zc=400), dict(zc=20), dict(n_re=0),
                dict(tbs=24000, zc=384, n_re=6), dict(tbs_lbrm=100), dict(n_re=40000, mod=4),
                dict(softbuf_addr=0x2100), dict(out_addr=0x4010),
+               dict(sb_fmt=P.SB_FMT_BAD), dict(sb_fmt=P.SB_FMT_BAD, sb_shift=2),
                dict(tbs=1_000_000, zc=384, n_re=60000)]
     bad_c = next(t for t in range(8456, 200000, 8)
                  if (t + 24 + 24 * -(-(t + 24) // 8424)) % -(-(t + 24) // 8424))
@@ -358,6 +367,42 @@ def check_descriptor_reads(bench, count):
         expected = entry + 32 * (number % beats)
         assert (address, length) == (expected, 32), \
             f"beat {number} read at {address:#x}, {length} bytes, expected {expected:#x}"
+
+
+async def run_classes(bench, plan, batches):
+    """Post (descriptor, write-back fails) pairs in batches; fill, write back and retire each job.
+
+    Returns the slot differences and the fill answers (index, expected, seen)
+    that differ from the model. A rejected job is retired without a fill.
+    """
+    failures = []
+    fills = []
+    position = 0
+    for size in batches:
+        batch = plan[position:position + size]
+        placed = await bench.post([d for d, _ in batch])
+        for params in placed:
+            bench.harq.setup(params, params.desc_index)
+        await bench.wait_slots(len(placed))
+        slots = await bench.ready_slots()
+        for params in placed:
+            wrong = compare_slot(params, slots[params.desc_index][2])
+            if wrong:
+                failures.append((params, wrong))
+        for params, (_, failed) in zip(placed, batch):
+            tag = slots[params.desc_index][1]
+            if params.param_err:
+                await bench.retire(tag)
+                continue
+            expected = tuple(int(v) for v in bench.harq.fill(params, params.desc_index))
+            seen = await bench.fill(tag)
+            fills.append((params.desc_index, expected, seen))
+            await bench.write_back(tag, failed)
+            bench.harq.writeback_done(params, params.desc_index, complete=not failed)
+            await bench.retire(tag)
+        await bench.wait_slots(0)
+        position += len(batch)
+    return failures, [f for f in fills if f[1] != f[2]]
 
 
 def report(failures):
@@ -517,7 +562,7 @@ async def register_map(dut):
 
 @cocotb.test()
 async def slot_contents_every_lifting_size(dut):
-    """Slot contents against the model for both graphs and every lifting size."""
+    """Slot contents against the model for both graphs, every lifting size and every SB_FMT."""
     bench = Bench(dut, 2)
     await bench.start(watchdog_cycles=2_000_000)
     await bench.open_ring(16)
@@ -525,7 +570,7 @@ async def slot_contents_every_lifting_size(dut):
     descs = []
     for bg2 in (0, 1):
         for zc in P.LIFTING_SIZES:
-            desc = random_descriptor(draw, bg2, zc)
+            desc = random_descriptor(draw, bg2, zc, sb_formats=ALL_FORMATS)
             if desc is None:
                 continue
             descs.append(desc)
@@ -539,6 +584,8 @@ async def slot_contents_every_lifting_size(dut):
     draw.shuffle(descs)
     dut._log.info("%d descriptors", len(descs))
     assert len(descs) > 110
+    formats = [d.sb_fmt for d in descs]
+    assert all(formats.count(f) >= 5 for f in set(ALL_FORMATS)), formats
     failures = await run_batches(bench, descs)
     assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
     assert await bench.read(COMPLETED_COUNT) == len(descs)
@@ -559,6 +606,30 @@ async def registers_sampled_at_setup(dut):
         desc = random_descriptor(bench.draw, 1, 52)
         failures = await run_batches(bench, [desc], batch_limit=1)
         assert not failures, report(failures)
+
+
+@cocotb.test()
+async def cb_stride_every_group_count_and_format(dut):
+    """CB_STRIDE for every lane-group count, both graphs and the three stored widths."""
+    bench = Bench(dut, 22)
+    await bench.start(watchdog_cycles=2_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    # at one group the stride is 2,560, 2,048 and 1,536 bytes on graph 1
+    assert [P.cb_stride(66, 1, f) for f in range(3)] == [2560, 2048, 1536]
+    descs = []
+    for groups in range(1, P_BUILD // 32 + 1):
+        sizes = [z for z in P.LIFTING_SIZES if -(-z // 32) == groups]
+        for bg2 in (0, 1):
+            for sb_fmt in (P.SB_FMT_8, P.SB_FMT_6, P.SB_FMT_4):
+                desc = None
+                while desc is None:
+                    desc = random_descriptor(draw, bg2, draw.choice(sizes), sb_formats=(sb_fmt,))
+                descs.append(desc)
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    assert len({(j.desc.bg2, j.groups, j.desc.sb_fmt) for j in jobs}) == len(descs) == 72
+    failures = await run_batches(bench, descs)
+    assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
 
 
 @cocotb.test()
@@ -607,34 +678,52 @@ async def harq_classes(dut):
         (job(ctx=13), True),                   # the owner's write-back fails
         (job(ctx=13, rv=1), False),            # set up after that: lost at fill
     ]
-    batches = [4, 4, 4, 1, 1]
-    failures = []
-    fills = []
-    position = 0
-    for size in batches:
-        batch = plan[position:position + size]
-        placed = await bench.post([d for d, _ in batch])
-        for params in placed:
-            bench.harq.setup(params, params.desc_index)
-        await bench.wait_slots(len(placed))
-        slots = await bench.ready_slots()
-        for params in placed:
-            wrong = compare_slot(params, slots[params.desc_index][2])
-            if wrong:
-                failures.append((params, wrong))
-        for params, (_, failed) in zip(placed, batch):
-            tag = slots[params.desc_index][1]
-            expected = tuple(int(v) for v in bench.harq.fill(params, params.desc_index))
-            seen = await bench.fill(tag)
-            fills.append((params.desc_index, expected, seen))
-            await bench.write_back(tag, failed)
-            bench.harq.writeback_done(params, params.desc_index, complete=not failed)
-            await bench.retire(tag)
-        await bench.wait_slots(0)
-        position += len(batch)
-    wrong_fills = [f for f in fills if f[1] != f[2]]
+    failures, wrong_fills = await run_classes(bench, plan, [4, 4, 4, 1, 1])
     assert not failures, report(failures)
     assert not wrong_fills, f"fill answers (index, expected, seen): {wrong_fills}"
+
+
+@cocotb.test()
+async def harq_classes_on_format_and_shift(dut):
+    """SB_FMT, and SB_SHIFT at 6 or 4 bits, are compared like the geometry.
+
+    SB_SHIFT at 8 bits is not compared, and a rejected SB_FMT leaves the context alone.
+    """
+    bench = Bench(dut, 23)
+    await bench.start()
+    await bench.open_ring(16)
+
+    def job(**change):
+        values = dict(tbs=1000, n_re=300, bg2=1, mod=1, iter_max=8, zc=104, ctx=30, rnti=0x150,
+                      ndi=0, softbuf_addr=0x10000, out_addr=0x20000, record_addr=0x30000)
+        values.update(change)
+        return P.Descriptor(**values)
+
+    bits8, bits6, bits4 = P.SB_FMT_8, P.SB_FMT_6, P.SB_FMT_4
+    plan = [
+        # descriptor, write-back fails
+        (job(), False),                                       # new data
+        (job(rv=2, sb_shift=3), False),                       # shift at 8 bits: retransmission
+        (job(rv=3, sb_fmt=bits6, sb_shift=2), False),         # format change: lost
+        (job(rv=1, sb_fmt=bits6, sb_shift=2), False),         # retransmission at 6 bits
+        (job(rv=2, sb_fmt=bits6, sb_shift=1), False),         # shift change: lost
+        (job(rv=3, sb_fmt=bits4, sb_shift=1), False),         # 6 to 4 bits: lost
+        (job(rv=1, sb_fmt=P.SB_FMT_BAD, sb_shift=1), False),  # rejected, context kept
+        (job(rv=2, sb_fmt=bits4, sb_shift=1), False),         # retransmission at 4 bits
+        (job(rv=3, sb_fmt=bits8, sb_shift=1), False),         # back to 8 bits: lost
+        (job(rv=1, sb_fmt=bits8, sb_shift=0), False),         # shift at 8 bits: retransmission
+        (job(ndi=1, sb_fmt=bits4, sb_shift=3), False),        # NDI toggle: new data
+        (job(ndi=1, new_ctx=1, sb_fmt=bits6), False),         # NEW_CTX: new data
+        (job(ctx=31, sb_fmt=bits6, sb_shift=3), True),        # new data, write-back fails
+        (job(ctx=31, rv=2, sb_fmt=bits6), False),             # shift change: lost
+    ]
+    failures, wrong_fills = await run_classes(bench, plan, [5, 4, 3, 2])
+    assert not failures, report(failures)
+    assert not wrong_fills, f"fill answers (index, expected, seen): {wrong_fills}"
+    classes = [(j.harq_retx, j.harq_lost) for j in bench.jobs if not j.param_err]
+    assert classes == [(0, 0), (1, 0), (0, 1), (1, 0), (0, 1), (0, 1), (1, 0), (0, 1), (1, 0),
+                       (0, 0), (0, 0), (0, 0), (0, 1)], classes
+    assert [j.param_err for j in bench.jobs].count(1) == 1
 
 
 @cocotb.test()

@@ -4,9 +4,12 @@
 
 import numpy as np
 
+from .params import SB_FMT_8, line_bytes, sb_bits
+
 COLUMNS = 66
 LLR_MAX = 127
 GROUP_LANES = 32
+BEAT_BYTES = 32
 
 # =============================================================================
 # Addressing
@@ -133,6 +136,29 @@ def rate_recover_reference(llrs, params, stored=None, hw_old=None):
 
 
 # =============================================================================
+# Soft-buffer codes
+# =============================================================================
+
+def quantize(values, sb_fmt=SB_FMT_8, sb_shift=0):
+    """Stored codes of saturated values; the 8-bit format stores the value itself."""
+    values = np.asarray(values, dtype=np.int64)
+    if sb_fmt == SB_FMT_8:
+        return values.copy()
+    bits = sb_bits(sb_fmt)
+    half = 1 << (sb_shift - 1) if sb_shift else 0
+    magnitude = np.minimum((np.abs(values) + half) >> sb_shift, (1 << (bits - 1)) - 1)
+    return np.sign(values) * magnitude
+
+
+def read_back(codes, sb_fmt=SB_FMT_8, sb_shift=0):
+    """Values that FILL takes from stored codes."""
+    codes = np.asarray(codes, dtype=np.int64)
+    if sb_fmt == SB_FMT_8:
+        return codes.copy()
+    return np.sign(codes) * np.minimum(np.abs(codes) << sb_shift, LLR_MAX)
+
+
+# =============================================================================
 # Soft-buffer layout
 # =============================================================================
 
@@ -140,39 +166,111 @@ def cb_address(params, cb):
     return params.desc.softbuf_addr + cb * params.cb_stride
 
 
-def line_offset(column, group, groups):
-    return ((column - 2) * groups + group) * GROUP_LANES
+def line_offset(column, group, groups, sb_fmt=SB_FMT_8):
+    return ((column - 2) * groups + group) * line_bytes(sb_fmt)
 
 
-def softbuf_image(buffer, params, hw):
-    """Bytes of columns 2 to hw of one CB, lanes at or above Zc zero."""
-    groups = params.groups
-    lanes = np.zeros((hw - 1, groups * GROUP_LANES), dtype=np.int64)
-    lanes[:, :params.zc] = np.asarray(buffer)[:hw - 1]
-    return (lanes.reshape(-1) & 0xFF).astype(np.uint8).tobytes()
-
-
-def softbuf_parse(data, params, hw):
-    """Signed lane values of columns 2 to hw from soft-buffer bytes, zero above."""
-    groups = params.groups
-    raw = np.frombuffer(bytes(data[:(hw - 1) * groups * GROUP_LANES]), dtype=np.int8)
-    lanes = raw.astype(np.int64).reshape(hw - 1, groups * GROUP_LANES)
-    out = np.zeros((COLUMNS, params.zc), dtype=np.int64)
-    out[:hw - 1] = lanes[:, :params.zc]
-    return out
+def softbuf_lines(params, hw):
+    return (hw - 1) * params.groups
 
 
 def writeback_length(params, hw):
-    return (hw - 1) * params.groups * GROUP_LANES
+    """Bytes of lines 0 to K - 1, K = (hw - 1) G; not a whole number of beats below 8 bits."""
+    return softbuf_lines(params, hw) * line_bytes(params.desc.sb_fmt)
 
 
-def bursts(address, length, beat=32, max_beats=16):
-    """(address, beats) of the bursts of one contiguous range, 16 beats at most."""
+def beats_of(length, beat=BEAT_BYTES):
+    return -(-length // beat)
+
+
+def writeback_beats(params, hw):
+    return beats_of(writeback_length(params, hw))
+
+
+def prefetch_length(params, hw):
+    """Bytes a prefetch of columns 2 to hw reads, whole beats."""
+    return writeback_beats(params, hw) * BEAT_BYTES
+
+
+def pack_lines(codes, bits):
+    """Bytes of lines of 32 codes, lane j in bits b j to b j + b - 1 of its line."""
+    codes = np.asarray(codes, dtype=np.int64)
+    lines = codes.shape[0]
+    if bits == 8:
+        return (codes.reshape(-1) & 0xFF).astype(np.uint8).tobytes()
+    fields = (codes & ((1 << bits) - 1)).astype(np.uint8)
+    field_bits = (fields[:, :, None] >> np.arange(bits, dtype=np.uint8)) & 1
+    packed = np.packbits(field_bits.reshape(lines, GROUP_LANES * bits), axis=1, bitorder="little")
+    return packed.tobytes()
+
+
+def unpack_lines(data, lines, bits):
+    """Signed codes [line][lane] of the first lines of data."""
+    size = GROUP_LANES * bits // 8
+    raw = np.frombuffer(bytes(data[:lines * size]), dtype=np.uint8).reshape(lines, size)
+    if bits == 8:
+        return raw.view(np.int8).astype(np.int64)
+    field_bits = np.unpackbits(raw, axis=1, bitorder="little").reshape(lines, GROUP_LANES, bits)
+    fields = (field_bits.astype(np.int64) << np.arange(bits, dtype=np.int64)).sum(axis=2)
+    return np.where(fields >= 1 << (bits - 1), fields - (1 << bits), fields)
+
+
+def softbuf_image(buffer, params, hw):
+    """Bytes of lines 0 to K - 1 of one CB, lanes at or above Zc as code 0."""
+    groups = params.groups
+    lanes = np.zeros((hw - 1, groups * GROUP_LANES), dtype=np.int64)
+    lanes[:, :params.zc] = np.asarray(buffer)[:hw - 1]
+    codes = quantize(lanes, params.desc.sb_fmt, params.desc.sb_shift)
+    return pack_lines(codes.reshape(-1, GROUP_LANES), params.sb_bits)
+
+
+def softbuf_parse(data, params, hw):
+    """Read-back values of columns 2 to hw from soft-buffer bytes, zero above.
+
+    Bytes past line K - 1 (the rest of a prefetch's last beat) are ignored.
+    """
+    groups = params.groups
+    lines = softbuf_lines(params, hw)
+    codes = unpack_lines(data, lines, params.sb_bits)
+    values = read_back(codes, params.desc.sb_fmt, params.desc.sb_shift)
+    out = np.zeros((COLUMNS, params.zc), dtype=np.int64)
+    out[:hw - 1] = values.reshape(hw - 1, groups * GROUP_LANES)[:, :params.zc]
+    return out
+
+
+# =============================================================================
+# Bursts and strobes
+# =============================================================================
+
+def bursts(address, length, beat=BEAT_BYTES, max_beats=16):
+    """(address, beats) of the bursts of one contiguous range, 16 beats at most.
+
+    A range that ends inside a beat takes that beat too.
+    """
     out = []
-    beats = length // beat
+    beats = beats_of(length, beat)
     while beats:
         count = min(max_beats, beats)
         out.append((address, count))
         address += count * beat
         beats -= count
     return out
+
+
+def beat_strobe(beat_address, end, beat=BEAT_BYTES):
+    """Byte strobes of the beat at beat_address for a range that ends at end."""
+    count = min(max(end - beat_address, 0), beat)
+    return (1 << count) - 1
+
+
+def writeback_strobes(params, hw):
+    """Strobe of every write-back beat of one CB, in beat order."""
+    length = writeback_length(params, hw)
+    return [beat_strobe(beat * BEAT_BYTES, length) for beat in range(beats_of(length))]
+
+
+def issued_image(old, image, beats):
+    """Bytes of a CB after only its first beats of image were written over old."""
+    old, image = bytes(old), bytes(image)
+    written = min(len(image), beats * BEAT_BYTES)
+    return image[:written] + old[written:]

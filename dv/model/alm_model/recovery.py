@@ -44,18 +44,33 @@ class TrackedMemory(SparseMemory):
         self.alternatives = {}
 
     def write(self, address, data):
+        data = bytes(data)
         super().write(address, data)
+        end = address + len(data)
         first = address - address % LINE
-        for line in range(first, address + len(data), LINE):
-            self.alternatives.pop(line, None)
+        for line in range(first, end, LINE):
+            other = self.alternatives.pop(line, None)
+            if other is None or (address <= line and line + LINE <= end):
+                continue
+            # a line written in part keeps its alternative for the other bytes
+            low, high = max(address, line) - line, min(end, line + LINE) - line
+            other = other[:low] + data[line + low - address:line + high - address] + other[high:]
+            if other != self.read(line, LINE):
+                self.alternatives[line] = other
 
     def allow(self, address, data):
-        """Let every line of [address, address + len(data)) also hold data."""
+        """Let every line of [address, address + len(data)) also hold data.
+
+        A range that ends inside a line leaves the rest of that line as it is,
+        as a partial last beat does. Address is line aligned.
+        """
         data = bytes(data)
         for offset in range(0, len(data), LINE):
             line = address + offset
+            current = self.read(line, LINE)
             other = data[offset:offset + LINE]
-            if self.read(line, len(other)) != other:
+            other += current[len(other):]
+            if current != other:
                 self.alternatives[line] = other
 
     def differences(self, other_pages, start, end, limit=4):

@@ -10,8 +10,7 @@ from . import deseg, ldpc, record, uci
 from .frontend import front_end
 from .harq import HarqTable
 from .params import derive
-from .ratematch import (cb_address, combine, softbuf_image, softbuf_parse,
-                        writeback_length)
+from .ratematch import cb_address, combine, prefetch_length, softbuf_image, softbuf_parse
 
 
 # =============================================================================
@@ -153,7 +152,9 @@ class DecoderModel:
 
         write_errors names CBs whose write-back gets an error response. Such a
         CB is written in part, so its image goes to softbuf_cut and the model's
-        memory keeps the old bytes. out_error is a payload write error.
+        memory keeps the old bytes. Each beat of the CB then holds either (a
+        6-bit line can straddle two bursts and be left half written). out_error
+        is a payload write error.
         uci_error names the UCI classes (uci.ACK, CSI1, CSI2) whose region holds
         a burst that gets an error response; True stands for all three.
         """
@@ -180,8 +181,8 @@ class DecoderModel:
             stored = hw_old = None
             if not as_new and block.cb not in read_errors:
                 hw_old = params.hw_old
-                stored = softbuf_parse(self.memory.read(address, writeback_length(params, hw_old)),
-                                       params, hw_old)
+                data = self.memory.read(address, prefetch_length(params, hw_old))
+                stored = softbuf_parse(data, params, hw_old)
             cb.read_error = (not as_new) and block.cb in read_errors
             cb.buffer = combine(block.llr, params, block.cb, stored, hw_old)
             image = softbuf_image(cb.buffer, params, params.hw_new)

@@ -194,6 +194,8 @@ class Block:
         self.llr_clip = 127
         self.ms_offset = 1
         self.ignored_draw = rng(IGNORED_SALT) if fill_ignored else None
+        self.stale = True
+        self.placed_hooks = []
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -293,14 +295,17 @@ class Block:
         self.llr_clip, self.ms_offset = llr_clip, ms_offset
 
     # Submission
-    def place(self, job, stale=True):
+    def place(self, job, stale=None):
         """Fill in the job's addresses, write its descriptor and predict it.
 
         With stale set, a new-data job's soft buffers are first filled with a
         pattern that the block must neither read nor leave above hw_new. A UCI
         job's regions and the bytes around and between them are filled with a
-        guard pattern.
+        guard pattern. Without stale, the Block's own stale setting holds. Each
+        of placed_hooks is called with the job once it has been predicted.
         """
+        if stale is None:
+            stale = self.stale
         layout = self.layout
         number = self.number
         self.number += 1
@@ -333,6 +338,8 @@ class Block:
             job.extra["stale"] = True
         self.tail = (self.tail + 1) % self.ring_size
         self.jobs.append(job)
+        for hook in self.placed_hooks:
+            hook(job)
         return job
 
     async def post(self):

@@ -8,12 +8,13 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from alm_model.ratematch import bursts, cb_address, writeback_length
+from alm_model.ratematch import beat_strobe, bursts, cb_address, writeback_length
 
 PREFETCH_ID = 1
 WRITEBACK_ID = 2
 BEAT = 32
 FULL_STROBE = (1 << BEAT) - 1
+STROBE_REPORTS = 4
 
 
 @dataclass
@@ -29,6 +30,7 @@ class JobImage:
     """What one job wrote back, attributed from the bursts on its context."""
     job: object
     expected: list                                  # (address, beats) from the model
+    ends: list = field(default_factory=list)        # end of its CB's lines, per expected burst
     seen: list = field(default_factory=list)        # Burst
     data: dict = field(default_factory=dict)        # address -> byte, strobed bytes only
 
@@ -101,19 +103,30 @@ class HarqCapture:
 
     # Attribution
     @staticmethod
-    def expected_bursts(job):
-        """(address, beats) of a job's write-back, CB by CB in address order."""
+    def expected_writeback(job):
+        """(address, beats, end) of a job's write-back bursts, CB by CB in address order.
+
+        end is the address just past the CB's line K - 1. A beat carries
+        strobes for exactly its bytes below end, so only a CB's last beat can
+        be partial, and only below 8 bits.
+        """
         result = job.result
         params = result.params
         if params.param_err:
             return []
         out = []
+        length = writeback_length(params, params.hw_new)
         for cb in result.cbs:
             if cb.skipped:
                 continue
-            hw = params.hw_new
-            out += bursts(cb_address(params, cb.cb), writeback_length(params, hw))
+            base = cb_address(params, cb.cb)
+            out += [(address, beats, base + length) for address, beats in bursts(base, length)]
         return out
+
+    @classmethod
+    def expected_bursts(cls, job):
+        """(address, beats) of a job's write-back, CB by CB in address order."""
+        return [(address, beats) for address, beats, _ in cls.expected_writeback(job)]
 
     @staticmethod
     def expected_reads(job):
@@ -172,10 +185,11 @@ class HarqCapture:
         queues = {}
         regions = {}
         for job in sorted(jobs, key=lambda j: j.number):
-            expected = self.expected_bursts(job)
+            expected = self.expected_writeback(job)
             if not expected:
                 continue
-            image = JobImage(job, expected)
+            image = JobImage(job, [(address, beats) for address, beats, _ in expected],
+                             [end for _, _, end in expected])
             images[job.number] = image
             params = job.result.params
             start = job.desc.softbuf_addr
@@ -196,17 +210,35 @@ class HarqCapture:
                               f"after every job on its soft buffer finished writing")
                 continue
             image = queue[0]
-            want = image.expected[len(image.seen)]
+            index = len(image.seen)
+            want = image.expected[index]
             if (burst.address, burst.length) != want:
-                errors.append(f"job {image.job.number}: write-back burst {len(image.seen)} at "
+                errors.append(f"job {image.job.number}: write-back burst {index} at "
                               f"{burst.address:#x} x{burst.length}, expected {want[0]:#x} x{want[1]}")
             image.seen.append(burst)
+            errors += self.strobe_errors(image.job, burst, image.ends[index])
             for beat, (data, strobe) in enumerate(burst.beats):
                 base = burst.address + beat * BEAT
                 for lane in range(BEAT):
                     if strobe >> lane & 1:
                         image.data[base + lane] = data[lane]
         return images, errors
+
+    @staticmethod
+    def strobe_errors(job, burst, end):
+        """Beats of a write-back burst whose strobes are not exactly their bytes below end."""
+        errors = []
+        for beat, (_, strobe) in enumerate(burst.beats):
+            address = burst.address + beat * BEAT
+            want = beat_strobe(address, end)
+            if strobe == want:
+                continue
+            if len(errors) == STROBE_REPORTS:
+                errors.append(f"job {job.number}: more write-back beats with wrong strobes")
+                break
+            errors.append(f"job {job.number}: write-back beat at {address:#x} has strobes "
+                          f"{strobe:#010x}, expected {want:#010x} (lines end at {end:#x})")
+        return errors
 
     # Comparison
     def check(self, jobs):
@@ -230,9 +262,9 @@ class HarqCapture:
                     break
                 if seen != want:
                     first = next(n for n in range(len(want)) if seen[n] != want[n])
-                    line, lane = divmod(first, BEAT)
+                    line, byte = divmod(first, 4 * job.result.params.sb_bits)
                     errors.append(f"{label}: soft buffer at {address:#x} differs from line {line} "
-                                  f"lane {lane}: expected {want[first:first + 8].hex()}, "
+                                  f"byte {byte}: expected {want[first:first + 8].hex()}, "
                                   f"seen {seen[first:first + 8].hex()}")
                     break
         return errors

@@ -7,7 +7,7 @@ from cocotbext.axi import AxiResp
 
 from alm_model import record
 from alm_model.params import DESC_BYTES, derive
-from alm_model.ratematch import cb_address, writeback_length
+from alm_model.ratematch import cb_address, writeback_beats, writeback_length
 from alm_model.recovery import cut_payload_errors
 from alm_model.scenario import tb_job
 
@@ -161,7 +161,8 @@ def writeback_rules(harness, job):
         if not bursts:
             continue
         offsets = [offset for _, offset, _ in bursts]
-        if offsets != whole or sum(beats for _, _, beats in bursts) * 32 != length:
+        issued = sum(beats for _, _, beats in bursts)
+        if offsets != whole or issued != writeback_beats(params, params.hw_new):
             errors.append(f"CB {cb} write-back bursts at {offsets}, expected all of {whole}")
         written.append(cb)
     if written != list(range(len(written))):
@@ -181,8 +182,8 @@ def prefetch_rules(harness, job):
         low = cb_address(params, cb)
         beats = sum(entry[3] for entry in harness.log.reads_of(low, low + params.cb_stride, 1)
                     if entry[0] >= job.extra["posted"])
-        if beats and beats * 32 != length:
-            errors.append(f"CB {cb} prefetched {beats * 32} of {length} bytes")
+        if beats and beats != writeback_beats(params, params.hw_old):
+            errors.append(f"CB {cb} prefetched {beats} beats for {length} bytes")
         if beats:
             read.append(cb)
     if read != list(range(len(read))):

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from alm_model import record
-from alm_model.ratematch import cb_address, writeback_length
+from alm_model.ratematch import cb_address, writeback_beats
 from alm_model.recovery import (TrackedMemory, aborted_payload, check_aborted_record,
                                 prefix_payload_errors)
 from alm_model.scenario import SOFTBUF_BASE, SOFTBUF_STRIDE, predict, tb_job
@@ -277,7 +277,7 @@ class Harness:
 
     def full_writeback_beats(self, job):
         params = job.result.params
-        return params.c * writeback_length(params, params.hw_new) // 32
+        return params.c * writeback_beats(params, params.hw_new)
 
     # Checks
     def check_exact(self, job, result=None):

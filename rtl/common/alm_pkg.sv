@@ -262,6 +262,8 @@ package alm_pkg;
   // HARQ prefetch
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] softbuf_addr;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
     logic                  param_err;
     logic                  no_record;
     logic [CB_CNT_W-1:0]   c;
@@ -271,19 +273,17 @@ package alm_pkg;
     logic                  harq_lost;
     logic [GROUP_W:0]      groups;
     logic [19:0]           cb_stride;
-    sb_fmt_t               sb_fmt;
-    logic [SB_SHIFT_W-1:0] sb_shift;
   } prefetch_slot_t;
 
   // HARQ write-back
   typedef struct packed {
     logic [ZC_W-1:0]       zc;
     logic [AXI_ADDR_W-1:0] softbuf_addr;
+    sb_fmt_t               sb_fmt;
+    logic [SB_SHIFT_W-1:0] sb_shift;
     logic [COL_W-1:0]      hw_new;
     logic [GROUP_W:0]      groups;
     logic [19:0]           cb_stride;
-    sb_fmt_t               sb_fmt;
-    logic [SB_SHIFT_W-1:0] sb_shift;
   } writeback_slot_t;
 
   // LDPC sequencer

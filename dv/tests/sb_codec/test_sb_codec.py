@@ -311,10 +311,15 @@ def check_unpack(monitor, cases, full_rate=False):
             cycles = [cycle for cycle, _, _ in seen_lines]
             assert cycles == list(range(first + UNPACK_LATENCY, first + UNPACK_LATENCY + count)), \
                 f"{label}: lines not one per cycle from the first beat"
-            if bits == 8:
-                taken = [cycle for (cycle,) in seen_beats]
-                assert taken == list(range(first, first + count)), \
-                    f"{label}: 8-bit beats not taken one per cycle"
+            # R rate: every beat at 8 bits, one beat per two lines at 4 bits
+            # and three beats per four lines at 6 bits. The second beat is
+            # taken while the first is split, so the rate holds from there.
+            taken = [cycle for (cycle,) in seen_beats]
+            step, span = {8: (1, 1), 4: (1, 2), 6: (3, 4)}[bits]
+            first_steady = 0 if bits == 8 else 1
+            for index in range(first_steady, len(taken) - step):
+                assert taken[index + step] - taken[index] == span, \
+                    f"{label}: beats {index} and {index + step} taken {taken[index + step] - taken[index]} cycles apart"
 
 
 async def run_unpack(dut, monitor, cases, draw, gap_rate, wait_rate):

@@ -29,6 +29,9 @@ jobs=(
   "alm_fifo fall_through"
   "alm_dec_order"
   "alm_dec_order_cover"
+  "alm_sb_codec"
+  "alm_sb_codec_lanes"
+  "alm_sb_codec_cover"
 )
 
 # FORMAL_ONLY, where set, names the jobs to run (file, or file_task); a name

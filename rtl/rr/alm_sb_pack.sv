@@ -55,7 +55,8 @@ module alm_sb_pack
     unique case (format)
       SB_FMT_6: line_words = 3'd3;
       SB_FMT_4: line_words = 3'd2;
-      default:  line_words = 3'd4;
+      // A rejected format never reaches the unit and is taken as 8 bits
+      SB_FMT_8, SB_FMT_BAD: line_words = 3'd4;
     endcase
   endfunction
 

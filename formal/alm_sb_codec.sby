@@ -1,7 +1,7 @@
 # asserts: 7
 [options]
 mode bmc
-depth 18
+depth 20
 
 [engines]
 abc bmc3

@@ -17,7 +17,7 @@
 module alm_sb_codec_formal
   import alm_pkg::*;
 #(
-    parameter int MAX_LINES = 4,
+    parameter int MAX_LINES = 5,
     parameter int LANE      = 10
 ) (
     input logic                  clk,
@@ -337,7 +337,7 @@ module alm_sb_codec_formal
                                    && unpack_cb == 2'd2 && unpack_lines != first_lines);
   c_second_pick  : cover property (@(posedge clk) rst_n && at_picked && picked_cb == 2'd2);
   c_six_bits     : cover property (@(posedge clk) rst_n && line_valid && line_last
-                                   && unpack_fmt == SB_FMT_6 && unpack_lines == 3'd4);
+                                   && unpack_fmt == SB_FMT_6 && unpack_lines == 3'd5);
   c_four_bits    : cover property (@(posedge clk) rst_n && line_valid && line_last
                                    && unpack_fmt == SB_FMT_4 && unpack_lines == 3'd3);
   c_eight_bits   : cover property (@(posedge clk) rst_n && line_valid && line_last

@@ -1,7 +1,7 @@
 # asserts: 7
 [options]
 mode bmc
-depth 11
+depth 12
 
 [engines]
 abc bmc3

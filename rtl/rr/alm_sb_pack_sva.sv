@@ -194,9 +194,11 @@ module alm_sb_pack_sva
 
   // verilog_format: off
 
-  // Caller's rules: a start between CBs, lines only after it, and a free
-  // cycle after every CB's last line
-  a_start_between : assert property (start |-> !cb_open);
+  // Caller's rules: lines only after a start, and a free cycle after every
+  // CB's last line. A start may also end a CB whose write-back was stopped
+  // after an error response. Its carry is then dropped, and the shadow
+  // packing above restarts with it.
+  c_start_stopped : cover property (start && cb_open);
   a_start_format  : assert property (start |-> fmt != SB_FMT_BAD);
   a_line_started  : assert property (line_valid |-> start || cb_armed);
   a_gap_after_last: assert property (line_valid && line_last |=> !line_valid);

@@ -8,6 +8,8 @@ rr/alm_rr_bank.sv
 rr/alm_rr_input.sv
 rr/alm_rate_recover.sv
 rr/alm_cb_buffer.sv
+rr/alm_sb_pack.sv
+rr/alm_sb_unpack.sv
 rr/alm_harq_prefetch.sv
 rr/alm_harq_writeback.sv
 rr/alm_harq_mgr.sv

@@ -42,16 +42,36 @@ module alm_harq_prefetch
     return LINES_W'(LINES_W'(high_column - 1'b1) * LINES_W'(groups));
   endfunction
 
-  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [LINES_W-1:0] lines_left);
-    return (lines_left > LINES_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
-                                                : AXI_LEN_W'(lines_left - 1'b1);
+  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [LINES_W-1:0] beats_left);
+    return (beats_left > LINES_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
+                                                : AXI_LEN_W'(beats_left - 1'b1);
+  endfunction
+
+  // Beats of a CB of the given lines, which take 32, 24 or 16 bytes each
+  function automatic logic [LINES_W-1:0] beat_count(logic [LINES_W-1:0] lines, sb_fmt_t fmt);
+    logic [LINES_W+1:0] three_lines;
+    three_lines = (LINES_W + 2)'(lines) + (LINES_W + 2)'({lines, 1'b0}) + (LINES_W + 2)'(3);
+    unique case (fmt)
+      SB_FMT_6: return LINES_W'(three_lines >> 2);
+      SB_FMT_4: return LINES_W'(((LINES_W + 1)'(lines) + 1'b1) >> 1);
+      default:  return lines;
+    endcase
   endfunction
 
   // RLAST and the flag queue's count are not needed here
   // verilator lint_off UNUSEDSIGNAL
   logic                          r_last_unused;
   logic        [           1:0]  fill_flag_count;
+  logic                          line_last;
   // verilator lint_on UNUSEDSIGNAL
+
+  sb_fmt_t                       fill_fmt;
+  logic        [SB_SHIFT_W-1:0]  fill_shift;
+  logic        [   LINES_W-1:0]  fill_beats;
+  logic                          unpack_ready;
+  logic                          line_valid;
+  logic [GROUP_LANES-1:0][LLR_W-1:0] line;
+  logic                          r_fire_error;
 
   fill_state_t                   fill_state;
   job_tag_t                      fill_tag;
@@ -78,9 +98,6 @@ module alm_harq_prefetch
   logic        [     GROUP_W:0]  r_group;
   logic                          r_error;
   logic                          r_fire;
-  logic                          r_beat_valid;
-  logic                          r_beat_error;
-  logic        [AXI_DATA_W-1:0]  r_beat_data;
   logic                          ar_fire;
   logic                          fill_job_empty;
 
@@ -133,8 +150,8 @@ module alm_harq_prefetch
           fill_state <= (fill_prefetch && !fill_skip) ? FILL_READ : FILL_DONE;
         end
         FILL_READ: begin
-          if (r_beat_valid && r_left == LINES_W'(1)) begin
-            fill_state <= (r_error || r_beat_error) ? FILL_RECLEAR : FILL_DONE;
+          if (line_valid && r_left == LINES_W'(1)) begin
+            fill_state <= (r_error || r_fire_error) ? FILL_RECLEAR : FILL_DONE;
           end
         end
         FILL_RECLEAR: begin
@@ -161,7 +178,12 @@ module alm_harq_prefetch
       fill_lines  <= line_count(fill_param.hw_old, fill_param.groups);
       fill_base   <= fill_param.softbuf_addr;
       fill_stride <= fill_param.cb_stride;
+      fill_fmt    <= fill_param.sb_fmt;
+      fill_shift  <= fill_param.sb_shift;
       fill_cb     <= '0;
+    end
+    if (fill_state == FILL_CLASS) begin
+      fill_beats <= beat_count(fill_lines, fill_fmt);
     end
     if (fill_state == FILL_CLASS && harq.fill_ack) begin
       fill_prefetch <= !harq.fill_as_new && fill_param.harq_retx && fill_param.hw_old_valid
@@ -199,7 +221,7 @@ module alm_harq_prefetch
 
   always_ff @(posedge clk) begin
     if (fill_state == FILL_CLEAR) begin
-      ar_left <= fill_lines;
+      ar_left <= fill_beats;
       ar_addr <= fill_base;
     end else if (ar_fire) begin
       ar_left <= ar_left - (LINES_W'(harq_rd.ar_len) + 1'b1);
@@ -219,21 +241,24 @@ module alm_harq_prefetch
 
   assign harq_rd.ar_addr = ar_addr;
   assign harq_rd.ar_len  = burst_len(ar_left);
-  assign harq_rd.r_ready = (fill_state == FILL_READ) && rst_n;
+  assign harq_rd.r_ready = (fill_state == FILL_READ) && unpack_ready && rst_n;
+  assign r_fire_error    = r_fire && resp_error(harq_rd.r_resp);
 
-  // Read beats are registered before they fan out to the buffer banks
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_beat_valid <= 1'b0;
-    end else begin
-      r_beat_valid <= r_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    r_beat_error <= resp_error(harq_rd.r_resp);
-    r_beat_data  <= harq_rd.r_data;
-  end
+  // Stored codes back to lines, bytes past the CB's last line dropped
+  alm_sb_unpack u_unpack (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (fill_state == FILL_CLEAR && fill_prefetch && !fill_skip),
+      .fmt       (fill_fmt),
+      .shift     (fill_shift),
+      .lines     (fill_lines),
+      .beat_valid(r_fire),
+      .beat_ready(unpack_ready),
+      .beat_data (harq_rd.r_data),
+      .line_valid(line_valid),
+      .line      (line),
+      .line_last (line_last)
+  );
 
   // Lines in soft-buffer order, column by column
   always_ff @(posedge clk) begin
@@ -242,28 +267,31 @@ module alm_harq_prefetch
       r_word  <= '0;
       r_group <= '0;
       r_error <= 1'b0;
-    end else if (r_beat_valid) begin
-      r_left <= r_left - 1'b1;
-      if (r_beat_error) begin
+    end else begin
+      if (r_fire_error) begin
         r_error <= 1'b1;
       end
-      if (r_group == fill_groups - 1'b1) begin
-        r_group <= '0;
-        r_word  <= r_word + 1'b1;
-      end else begin
-        r_group <= r_group + 1'b1;
+      if (line_valid) begin
+        r_left <= r_left - 1'b1;
+        if (r_group == fill_groups - 1'b1) begin
+          r_group <= '0;
+          r_word  <= r_word + 1'b1;
+        end else begin
+          r_group <= r_group + 1'b1;
+        end
       end
     end
   end
 
-  // An errored CB stops writing and is cleared again once every beat is in
+  // An errored CB still takes every beat and is cleared again after its last
+  // line, so a line of it never reaches the next CB's buffer
   // Beat counts end each burst, so RLAST is left to the checker
   assign r_last_unused = harq_rd.r_last;
 
-  assign fill.wr_valid = r_beat_valid && !r_error && !r_beat_error;
+  assign fill.wr_valid = line_valid && !r_error;
   assign fill.wr_word  = r_word;
   assign fill.wr_group = GROUP_W'(r_group);
-  assign fill.wr_llr   = r_beat_data;
+  assign fill.wr_llr   = line;
 
   // ===========================================================================
   // Class and prefetch flags

@@ -19,8 +19,11 @@ module alm_harq_writeback
 );
 
   localparam int LINES_W = 11;
+  localparam int BYTES_W = 16;
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
+  localparam int BEAT_OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int ROOM_W = $clog2(BURST_BYTES) + 2;
   localparam int DATA_DEPTH = 2 * BURST_BEATS;
   localparam int COUNT_W = $clog2(DATA_DEPTH + 1);
   localparam int WB_SEQ_W = 6;
@@ -56,6 +59,7 @@ module alm_harq_writeback
     logic [WB_SEQ_W-1:0]   seq;
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0]  len;
+    logic [BEAT_OFFSET_W-1:0]   tail;
   } burst_t;
 
   typedef struct packed {
@@ -70,9 +74,20 @@ module alm_harq_writeback
     return LINES_W'(LINES_W'(high_column - 1'b1) * LINES_W'(groups));
   endfunction
 
-  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [LINES_W-1:0] lines_left);
-    return (lines_left > LINES_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
-                                                : AXI_LEN_W'(lines_left - 1'b1);
+  // Beats of the burst that starts with bytes_left of the CB still to write
+  function automatic logic [AXI_LEN_W-1:0] burst_len(logic [BYTES_W-1:0] bytes_left);
+    logic [BYTES_W-1:0] last_byte;
+    last_byte = bytes_left - 1'b1;
+    return (bytes_left > BYTES_W'(BURST_BYTES)) ? AXI_LEN_W'(BURST_BEATS - 1)
+                                                : AXI_LEN_W'(last_byte >> BEAT_OFFSET_W);
+  endfunction
+
+  function automatic logic [5:0] line_bytes(sb_fmt_t fmt);
+    unique case (fmt)
+      SB_FMT_6: return 6'd24;
+      SB_FMT_4: return 6'd16;
+      default:  return 6'd32;
+    endcase
   endfunction
 
   // Room flags that only the bound checker reads, and unused counts
@@ -84,6 +99,7 @@ module alm_harq_writeback
   logic        [                  2:0] wb_token_count;
   logic        [                  2:0] burst_count;
   logic        [$clog2(B_DEPTH+1)-1:0] resp_count;
+  logic                                pack_last;
   // verilator lint_on UNUSEDSIGNAL
 
   // Only a few job fields are read here
@@ -115,45 +131,59 @@ module alm_harq_writeback
       .count    (wb_token_count)
   );
 
-  wb_state_t                   wb_state;
-  logic      [    LINES_W-1:0] wb_left;
-  logic                        wb_first;
-  logic      [      COL_W-1:0] wb_high;
-  logic      [ AXI_ADDR_W-1:0] wb_softbuf;
-  logic      [           19:0] wb_stride;
-  logic      [      GROUP_W:0] wb_groups;
-  logic      [       ZC_W-1:0] wb_zc;
-  logic      [ AXI_ADDR_W-1:0] wb_base;
-  logic      [ AXI_ADDR_W-1:0] wb_addr;
-  logic      [     WORD_W-1:0] wb_word;
-  logic      [      GROUP_W:0] wb_group;
-  logic      [            4:0] wb_burst_left;
-  logic      [   WB_SEQ_W-1:0] wb_seq;
-  logic                        wb_job_failed;
-  logic      [            1:0] wb_pending;
-  logic                        wb_read_fire;
-  logic                        wb_burst_start;
-  logic                        wb_stop;
-  logic                        wb_skip;
+  wb_state_t                                wb_state;
+  logic        [       LINES_W-1:0]         wb_left;
+  logic                                     wb_first;
+  logic        [         COL_W-1:0]         wb_high;
+  logic        [    AXI_ADDR_W-1:0]         wb_softbuf;
+  logic        [              19:0]         wb_stride;
+  logic        [         GROUP_W:0]         wb_groups;
+  logic        [       GROUP_W+6:0]         wb_group_bytes;
+  logic        [          ZC_W-1:0]         wb_zc;
+  sb_fmt_t                                  wb_fmt;
+  logic        [    SB_SHIFT_W-1:0]         wb_shift;
+  logic        [               5:0]         wb_line_bytes;
+  logic        [    AXI_ADDR_W-1:0]         wb_base;
+  logic        [    AXI_ADDR_W-1:0]         wb_addr;
+  logic        [        WORD_W-1:0]         wb_word;
+  logic        [         GROUP_W:0]         wb_group;
+  logic        [       BYTES_W-1:0]         wb_bytes_left;
+  logic signed [        ROOM_W-1:0]         wb_room;
+  logic        [ BEAT_OFFSET_W-1:0]         wb_offset;
+  logic                                     wb_partial;
+  logic        [      WB_SEQ_W-1:0]         wb_seq;
+  logic                                     wb_job_failed;
+  logic        [               1:0]         wb_pending;
+  logic                                     wb_read_fire;
+  logic                                     wb_burst_start;
+  logic                                     wb_stop;
+  logic                                     wb_skip;
+  logic                                     wb_pack_idle;
+  logic        [               1:0]         wb_line_beats;
+  logic        [   BEAT_OFFSET_W:0]         wb_offset_next;
+  logic        [         COUNT_W:0]         wb_coming;
 
-  logic                        burst_push;
-  logic                        burst_push_ready;
-  burst_t                      burst_in;
-  logic                        burst_valid;
-  logic                        burst_pop;
-  burst_t                      burst;
+  logic                                     burst_push;
+  logic                                     burst_push_ready;
+  burst_t                                   burst_in;
+  logic                                     burst_valid;
+  logic                                     burst_pop;
+  burst_t                                   burst;
 
-  logic                        data_valid;
-  logic                        data_pop;
-  logic      [ AXI_DATA_W-1:0] data_in;
-  logic      [ AXI_DATA_W-1:0] data_out;
-  logic      [    COUNT_W-1:0] data_count;
+  logic                                     data_valid;
+  logic                                     data_pop;
+  logic        [    AXI_DATA_W-1:0]         data_out;
+  logic        [       COUNT_W-1:0]         data_count;
 
-  logic      [GROUP_LANES-1:0] lane_mask;
-  logic      [GROUP_LANES-1:0] lane_mask_pipe   [READ_DELAY];
+  logic        [   GROUP_LANES-1:0]         lane_mask;
+  logic        [   GROUP_LANES-1:0]         lane_mask_pipe [READ_DELAY];
+  logic        [    READ_DELAY-1:0]         last_pipe;
+  logic        [GROUP_LANES-1:0][LLR_W-1:0] pack_line;
+  logic                                     pack_valid;
+  logic        [    AXI_DATA_W-1:0]         pack_data;
 
-  logic                        kill_armed;
-  logic      [   WB_SEQ_W-1:0] kill_seq;
+  logic                                     kill_armed;
+  logic        [      WB_SEQ_W-1:0]         kill_seq;
 
   assign slot_rd.slot = tag_slot(wb_token.job);
   assign wb_param = slot_rd.fields;
@@ -161,9 +191,12 @@ module alm_harq_writeback
   // The write-back samples the abort mark again at its own CB boundary
   assign wb_skip = wb_token.skip || slots.abort[tag_slot(wb_token.job)];
 
+  // A CB's first line waits until the packer has sent every beat of the last CB
+  assign wb_pack_idle = (wb_coming == '0) && (wb_pending == '0);
+
   assign wb_read_fire = drain.rd_valid && drain.rd_ready;
   assign wb_stop = kill_armed && (kill_seq == wb_seq);
-  assign wb_burst_start = (wb_state == WB_READ) && (wb_burst_left == '0) && (wb_left != '0)
+  assign wb_burst_start = (wb_state == WB_READ) && (wb_room <= 0) && (wb_left != '0)
                        && burst_push_ready && !wb_stop;
 
   always_ff @(posedge clk) begin
@@ -173,7 +206,7 @@ module alm_harq_writeback
     end else begin
       unique case (wb_state)
         WB_IDLE: begin
-          if (wb_token_valid) begin
+          if (wb_token_valid && (wb_skip || wb_pack_idle)) begin
             wb_state <= wb_skip ? WB_DONE : WB_SETUP;
             if (!wb_skip) begin
               wb_seq <= wb_seq + 1'b1;
@@ -184,8 +217,8 @@ module alm_harq_writeback
           wb_state <= WB_READ;
         end
         WB_READ: begin
-          if ((wb_left == '0 && wb_burst_left == '0)
-              || (wb_burst_left == '0 && wb_stop)
+          if ((wb_left == '0)
+              || (wb_room <= 0 && wb_stop)
               || (wb_read_fire && wb_left == LINES_W'(1))) begin
             wb_state <= WB_WAIT;
           end
@@ -222,28 +255,43 @@ module alm_harq_writeback
   // Job fields are sampled first and the CB's address and length follow
   always_ff @(posedge clk) begin
     if (wb_state == WB_IDLE) begin
-      wb_first   <= (wb_token.cb == '0);
-      wb_high    <= wb_param.hw_new;
-      wb_softbuf <= wb_param.softbuf_addr;
-      wb_stride  <= wb_param.cb_stride;
-      wb_groups  <= wb_param.groups;
-      wb_zc      <= wb_param.zc;
+      wb_first       <= (wb_token.cb == '0);
+      wb_high        <= wb_param.hw_new;
+      wb_softbuf     <= wb_param.softbuf_addr;
+      wb_stride      <= wb_param.cb_stride;
+      wb_groups      <= wb_param.groups;
+      wb_group_bytes <= (GROUP_W + 7)'(wb_param.groups) * (GROUP_W + 7)'(line_bytes(wb_param.sb_fmt));
+      wb_zc          <= wb_param.zc;
+      wb_fmt         <= wb_param.sb_fmt;
+      wb_shift       <= wb_param.sb_shift;
+      wb_line_bytes  <= line_bytes(wb_param.sb_fmt);
     end
   end
 
+  // Bytes are counted from the CB base. wb_room is the part of the started
+  // bursts that lies at or past the next line's first byte, and a line is read
+  // only while it is positive, so a 6-bit line that straddles two bursts is
+  // read with the first of them.
   always_ff @(posedge clk) begin
     if (wb_state == WB_SETUP) begin
-      wb_base  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
-      wb_addr  <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
-      wb_left  <= line_count(wb_high, wb_groups);
-      wb_word  <= '0;
-      wb_group <= '0;
+      wb_base       <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_addr       <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
+      wb_left       <= line_count(wb_high, wb_groups);
+      wb_bytes_left <= BYTES_W'(BYTES_W'(wb_high - 1'b1) * BYTES_W'(wb_group_bytes));
+      wb_room       <= '0;
+      wb_offset     <= '0;
+      wb_word       <= '0;
+      wb_group      <= '0;
     end else begin
       if (wb_burst_start) begin
-        wb_addr <= wb_addr + AXI_ADDR_W'(BURST_BYTES);
+        wb_addr       <= wb_addr + AXI_ADDR_W'(BURST_BYTES);
+        wb_bytes_left <= wb_bytes_left - BYTES_W'(BURST_BYTES);
       end
+      wb_room <= wb_room + (wb_burst_start ? ROOM_W'(BURST_BYTES) : '0)
+                         - (wb_read_fire ? ROOM_W'(wb_line_bytes) : '0);
       if (wb_read_fire) begin
-        wb_left <= wb_left - 1'b1;
+        wb_left   <= wb_left - 1'b1;
+        wb_offset <= wb_offset_next[BEAT_OFFSET_W-1:0];
         if (wb_group == wb_groups - 1'b1) begin
           wb_group <= '0;
           wb_word  <= wb_word + 1'b1;
@@ -254,22 +302,22 @@ module alm_harq_writeback
     end
   end
 
-  // Lines of the current burst still to read
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_burst_left <= '0;
-    end else if (wb_burst_start) begin
-      wb_burst_left <= 5'(burst_len(wb_left)) + 1'b1 - 5'(wb_read_fire);
-    end else if (wb_read_fire) begin
-      wb_burst_left <= wb_burst_left - 1'b1;
-    end
-  end
+  // Whole bursts leave the count's low bits as the CB's, so they tell a
+  // partial last beat
+  assign wb_partial = (wb_bytes_left[BEAT_OFFSET_W-1:0] != '0);
 
-  // A read is issued only with room in the data buffer for it and for every
-  // read still in flight
-  assign drain.rd_valid  = (wb_state == WB_READ) && (wb_burst_left != '0 || wb_burst_start)
-                        && ((COUNT_W + 1)'(data_count) + (COUNT_W + 1)'(wb_pending)
-                            < (COUNT_W + 1)'(DATA_DEPTH));
+  // Beats the packer sends for the line read now: one for every beat the line
+  // completes, and one more for a partial last beat
+  assign wb_offset_next = (BEAT_OFFSET_W + 1)'(wb_offset) + (BEAT_OFFSET_W + 1)'(wb_line_bytes);
+  assign wb_line_beats  = 2'(wb_offset_next[BEAT_OFFSET_W])
+                        + 2'(wb_left == LINES_W'(1) && wb_partial);
+
+  // A read is issued only with room in the data buffer for its beats and for
+  // every beat still coming from reads in flight and from the packer
+  assign drain.rd_valid  = (wb_state == WB_READ) && (wb_left != '0)
+                        && (wb_room > 0 || wb_burst_start)
+                        && ((COUNT_W + 1)'(data_count) + wb_coming + (COUNT_W + 1)'(wb_line_beats)
+                            <= (COUNT_W + 1)'(DATA_DEPTH));
   assign drain.rd_buffer = wb_token.buffer;
   assign drain.rd_word = wb_word;
   assign drain.rd_group = GROUP_W'(wb_group);
@@ -277,8 +325,11 @@ module alm_harq_writeback
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_pending <= '0;
+      wb_coming  <= '0;
     end else begin
       wb_pending <= wb_pending + 2'(wb_read_fire) - 2'(drain.rsp_valid);
+      wb_coming  <= wb_coming + (wb_read_fire ? (COUNT_W + 1)'(wb_line_beats) : '0)
+                              - (COUNT_W + 1)'(pack_valid);
     end
   end
 
@@ -291,16 +342,33 @@ module alm_harq_writeback
 
   always_ff @(posedge clk) begin
     lane_mask_pipe[0] <= lane_mask;
+    last_pipe[0]      <= wb_read_fire && (wb_left == LINES_W'(1));
     for (int s = 1; s < READ_DELAY; s++) begin
       lane_mask_pipe[s] <= lane_mask_pipe[s-1];
+      last_pipe[s]      <= last_pipe[s-1];
     end
   end
 
   always_comb begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      data_in[i*LLR_W+:LLR_W] = lane_mask_pipe[READ_DELAY-1][i] ? drain.rsp_llr[i] : '0;
+      pack_line[i] = lane_mask_pipe[READ_DELAY-1][i] ? drain.rsp_llr[i] : '0;
     end
   end
+
+  // Codes and beats in the stored format
+  alm_sb_pack u_pack (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (wb_state == WB_SETUP),
+      .fmt       (wb_fmt),
+      .shift     (wb_shift),
+      .line_valid(drain.rsp_valid),
+      .line_last (last_pipe[READ_DELAY-1]),
+      .line      (pack_line),
+      .beat_valid(pack_valid),
+      .beat_data (pack_data),
+      .beat_last (pack_last)
+  );
 
   // Burst descriptors, and one marker after the last CB of each job
   always_comb begin
@@ -308,7 +376,8 @@ module alm_harq_writeback
     burst_in.job = wb_token.job;
     burst_in.seq = wb_seq;
     burst_in.addr = wb_addr;
-    burst_in.len = burst_len(wb_left);
+    burst_in.len = burst_len(wb_bytes_left);
+    burst_in.tail = (wb_bytes_left <= BYTES_W'(BURST_BYTES)) ? wb_bytes_left[BEAT_OFFSET_W-1:0] : '0;
     burst_in.marker = (wb_state == WB_DONE);
     burst_in.failed = wb_job_failed;
     burst_push = wb_burst_start || (wb_state == WB_DONE && wb_token.last_cb && burst_push_ready);
@@ -358,9 +427,9 @@ module alm_harq_writeback
       ram_read_ptr  <= '0;
       ram_read_q    <= 1'b0;
     end else begin
-      data_count    <= data_count + COUNT_W'(drain.rsp_valid) - COUNT_W'(data_pop);
-      ram_count     <= ram_count + COUNT_W'(drain.rsp_valid) - COUNT_W'(ram_read);
-      ram_write_ptr <= ram_write_ptr + RAM_ADDR_W'(drain.rsp_valid);
+      data_count    <= data_count + COUNT_W'(pack_valid) - COUNT_W'(data_pop);
+      ram_count     <= ram_count + COUNT_W'(pack_valid) - COUNT_W'(ram_read);
+      ram_write_ptr <= ram_write_ptr + RAM_ADDR_W'(pack_valid);
       ram_read_ptr  <= ram_read_ptr + RAM_ADDR_W'(ram_read);
       ram_read_q    <= ram_read;
     end
@@ -374,9 +443,9 @@ module alm_harq_writeback
       .re   (ram_read),
       .raddr(ram_read_ptr),
       .rdata(ram_rdata),
-      .we   (drain.rsp_valid),
+      .we   (pack_valid),
       .waddr(ram_write_ptr),
-      .wdata(data_in)
+      .wdata(pack_data)
   );
 
   alm_fifo #(
@@ -406,6 +475,7 @@ module alm_harq_writeback
   logic            burst_ready;
   logic            burst_killed;
   logic            error_waiting;
+  logic [AXI_STRB_W-1:0] w_last_strb;
 
   logic            resp_push;
   logic            resp_ready;
@@ -466,6 +536,9 @@ module alm_harq_writeback
       w_left          <= 5'(burst.len) + 1'b1;
       harq_wr.aw_addr <= burst.addr;
       harq_wr.aw_len  <= burst.len;
+      for (int i = 0; i < AXI_STRB_W; i++) begin
+        w_last_strb[i] <= (burst.tail == '0) || (BEAT_OFFSET_W'(i) < burst.tail);
+      end
     end else if (data_pop) begin
       w_left <= w_left - 1'b1;
     end
@@ -474,7 +547,7 @@ module alm_harq_writeback
   assign harq_wr.aw_valid = (aw_state == AW_ADDR);
   assign harq_wr.w_valid  = (aw_state == AW_DATA);
   assign harq_wr.w_data   = data_out;
-  assign harq_wr.w_strb   = '1;
+  assign harq_wr.w_strb   = (w_left == 5'd1) ? w_last_strb : '1;
   assign harq_wr.w_last   = (w_left == 5'd1);
   assign data_pop         = w_fire || ((aw_state == AW_DROP) && data_valid);
 

@@ -17,7 +17,14 @@ module alm_harq_prefetch_sva
     input job_tag_t                   fill_job,
     input logic                       fill_ack,
     input logic                       flag_push,
-    input logic                       flag_ready
+    input logic                       flag_ready,
+    input logic                       start,
+    input logic      [          10:0] lines,
+    input sb_fmt_t                    fmt,
+    input logic                       reading,
+    input logic                       line_valid,
+    input logic                       line_last,
+    input logic                       line_write
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
@@ -27,7 +34,44 @@ module alm_harq_prefetch_sva
   endclocking
   `include "alm_checker_guard.svh"
 
-  int reads_out;
+  int     reads_out;
+  longint cb_beats;
+  longint cb_lines;
+  longint ar_beats;
+  longint r_beats;
+  longint lines_out;
+  longint ar_base;
+  logic   ar_first;
+
+  function automatic int stored_line_bytes(sb_fmt_t value);
+    return (value == SB_FMT_6) ? 24 : (value == SB_FMT_4) ? 16 : 32;
+  endfunction
+
+  // Beats and lines of the CB being read, from its line count and format
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cb_lines  <= longint'(lines);
+      cb_beats  <= (longint'(lines) * stored_line_bytes(fmt) + BEAT_BYTES - 1) / BEAT_BYTES;
+      ar_beats  <= 0;
+      r_beats   <= 0;
+      lines_out <= 0;
+      ar_first  <= 1'b1;
+    end else begin
+      if (ar_valid && ar_ready) begin
+        ar_beats <= ar_beats + longint'(ar_len) + 1;
+        ar_first <= 1'b0;
+        if (ar_first) begin
+          ar_base <= longint'(ar_addr);
+        end
+      end
+      if (r_valid && r_ready) begin
+        r_beats <= r_beats + 1;
+      end
+      if (line_valid) begin
+        lines_out <= lines_out + 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -47,6 +91,23 @@ module alm_harq_prefetch_sva
   a_ar_len     : assert property (ar_valid |-> ar_len < AXI_LEN_W'(BURST_BEATS));
   a_ar_aligned : assert property (ar_valid |-> ar_addr[4:0] == '0);
   a_r_expected : assert property (r_valid && r_ready |-> reads_out > 0);
+
+  // A CB reads exactly its beats, in whole bursts from its base, and fills
+  // exactly its lines
+  a_ar_beats   : assert property (ar_valid |-> ar_beats + longint'(ar_len) + 1 <= cb_beats);
+  a_ar_full    : assert property (ar_valid && ar_beats + longint'(ar_len) + 1 < cb_beats
+                                  |-> ar_len == AXI_LEN_W'(BURST_BEATS - 1));
+  a_ar_addr    : assert property (ar_valid && !ar_first
+                                  |-> longint'(ar_addr) == ar_base + ar_beats * BEAT_BYTES);
+  a_r_beats    : assert property (r_valid && r_ready |-> r_beats < ar_beats);
+  a_line_count : assert property (line_valid |-> lines_out < cb_lines);
+  a_line_last  : assert property (line_valid |-> line_last == (lines_out + 1 == cb_lines));
+  a_read_end   : assert property (reading ##1 !reading |-> ar_beats == cb_beats
+                                                         && r_beats == cb_beats
+                                                         && lines_out == cb_lines);
+  a_r_ready    : assert property (r_ready |-> reading);
+  a_line_read  : assert property (line_valid |-> reading);
+  a_line_write : assert property (line_write |-> line_valid);
 
   // Context table handshake
   a_fill_hold  : assert property (fill_req && !fill_ack |=> fill_req && $stable(fill_job));

@@ -16,6 +16,7 @@ module alm_harq_writeback_sva
     input logic                       w_valid,
     input logic                       w_ready,
     input logic                       w_last,
+    input logic      [AXI_STRB_W-1:0] w_strb,
     input logic                       b_valid,
     input logic                       b_ready,
     input logic      [           1:0] b_resp,
@@ -34,11 +35,32 @@ module alm_harq_writeback_sva
     input logic                       flag_push,
     input logic                       flag_ready,
     input logic                       token_skip,
-    input logic                       reading
+    input logic                       reading,
+    input logic                       setup,
+    input logic      [     COL_W-1:0] high_column,
+    input logic      [   GROUP_W:0]   groups,
+    input sb_fmt_t                    fmt,
+    input logic                       stop,
+    input logic                       burst_push,
+    input logic                       burst_push_marker,
+    input logic      [AXI_ADDR_W-1:0] burst_push_addr,
+    input logic      [ AXI_LEN_W-1:0] burst_push_len,
+    input logic                       burst_pop,
+    input logic                       burst_pop_marker,
+    input logic                       burst_pop_killed,
+    input logic      [AXI_ADDR_W-1:0] burst_pop_addr,
+    input logic                       pack_last,
+    input logic                       data_pop
 );
 
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int PAGE_BYTES = 4096;
+  localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
+  localparam int ENDS = 8;
+
+  function automatic int stored_line_bytes(sb_fmt_t value);
+    return (value == SB_FMT_6) ? 24 : (value == SB_FMT_4) ? 16 : 32;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -103,6 +125,83 @@ module alm_harq_writeback_sva
     end
   end
 
+  // ===========================================================================
+  // CB extent, from the slot fields alone
+  // ===========================================================================
+
+  // cb_bytes is 4b times the CB's lines. Every burst pushed for the CB is
+  // recorded with the CB's end address, in push order, and the AW side takes
+  // the end of the burst it pops, for the strobe checks.
+  longint                cb_bytes;
+  longint                cb_beats;
+  longint                cb_base;
+  longint                cb_end;
+  longint                pushed_beats;
+  int                    pushed_bursts;
+  longint                packed_beats;
+  longint                end_of_push [ENDS];
+  int                    push_index;
+  int                    pop_index;
+  longint                w_end;
+  longint                w_address;
+  int                    buffered;
+  logic [AXI_STRB_W-1:0] strb_want;
+
+  always_ff @(posedge clk) begin
+    longint bytes;
+    bytes = longint'(high_column - 1) * longint'(groups) * longint'(stored_line_bytes(fmt));
+    if (setup) begin
+      cb_bytes      <= bytes;
+      cb_beats      <= (bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+      pushed_beats  <= 0;
+      pushed_bursts <= 0;
+      packed_beats  <= 0;
+    end else begin
+      if (burst_push && !burst_push_marker) begin
+        if (pushed_bursts == 0) begin
+          cb_base <= longint'(burst_push_addr);
+          cb_end  <= longint'(burst_push_addr) + cb_bytes;
+        end
+        pushed_beats  <= pushed_beats + longint'(burst_push_len) + 1;
+        pushed_bursts <= pushed_bursts + 1;
+      end
+      if (data_push) begin
+        packed_beats <= packed_beats + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_index <= 0;
+      pop_index  <= 0;
+      buffered   <= 0;
+    end else begin
+      if (burst_push && !burst_push_marker) begin
+        end_of_push[push_index % ENDS] <= (pushed_bursts == 0)
+                                          ? longint'(burst_push_addr) + cb_bytes : cb_end;
+        push_index <= push_index + 1;
+      end
+      if (burst_pop && !burst_pop_marker) begin
+        pop_index <= pop_index + 1;
+        if (!burst_pop_killed) begin
+          w_end     <= end_of_push[pop_index % ENDS];
+          w_address <= longint'(burst_pop_addr);
+        end
+      end
+      if (w_valid && w_ready) begin
+        w_address <= w_address + BEAT_BYTES;
+      end
+      buffered <= buffered + int'(data_push) - int'(data_pop);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      strb_want[i] = (w_address + i < w_end);
+    end
+  end
+
   // verilog_format: off
 
   // Address channel holds until taken, and bursts stay inside 4 KB
@@ -123,6 +222,26 @@ module alm_harq_writeback_sva
   a_w_data       : assert property (w_valid |-> data_valid);
   a_b_expected   : assert property (b_valid && b_ready |-> writes_out > 0);
   a_writes_cap   : assert property (writes_out <= 16);
+
+  // Beats and bursts of a CB follow from its lines and format alone
+  a_cb_beats     : assert property (reading && !stop ##1 !reading |-> pushed_beats == cb_beats);
+  a_burst_addr   : assert property (burst_push && !burst_push_marker && pushed_bursts != 0
+                                    |-> longint'(burst_push_addr)
+                                        == cb_base + longint'(pushed_bursts) * BURST_BYTES);
+  a_burst_fill   : assert property (burst_push && !burst_push_marker
+                                    && pushed_beats + longint'(burst_push_len) + 1 < cb_beats
+                                    |-> burst_push_len == AXI_LEN_W'(BURST_BEATS - 1));
+  a_pack_beats   : assert property (data_push |-> packed_beats < cb_beats);
+  a_pack_last    : assert property (data_push |-> pack_last == (packed_beats + 1 == cb_beats));
+
+  // Strobes are full except on a CB's partial last beat, and no byte past the
+  // CB's last line is written
+  a_strb_exact   : assert property (w_valid && w_ready |-> w_strb == strb_want);
+  a_strb_inside  : assert property (w_valid && w_ready |-> w_address < w_end);
+  a_strb_last    : assert property (w_valid && w_strb != '1 |-> w_last);
+
+  // AW rises only with the whole burst in the data buffer
+  a_aw_buffered  : assert property (aw_valid |-> buffered > int'(aw_len));
 
   // A CB raises no AW after its error response is shown at B
   a_aw_error_hold : assert property (aw_rise |-> !b_error_q);

@@ -151,11 +151,14 @@ module alm_harq_writeback
   logic signed [        ROOM_W-1:0]         wb_room;
   logic        [ BEAT_OFFSET_W-1:0]         wb_offset;
   logic                                     wb_partial;
+  logic        [       BYTES_W-1:0]         cb_bytes;
   logic        [      WB_SEQ_W-1:0]         wb_seq;
   logic                                     wb_job_failed;
   logic        [               1:0]         wb_pending;
   logic                                     wb_read_fire;
   logic                                     wb_burst_start;
+  logic                                     wb_burst_need;
+  logic                                     wb_read_end;
   logic                                     wb_stop;
   logic                                     wb_skip;
   logic                                     wb_pack_idle;
@@ -196,8 +199,17 @@ module alm_harq_writeback
 
   assign wb_read_fire = drain.rd_valid && drain.rd_ready;
   assign wb_stop = kill_armed && (kill_seq == wb_seq);
-  assign wb_burst_start = (wb_state == WB_READ) && (wb_room <= 0) && (wb_left != '0)
-                       && burst_push_ready && !wb_stop;
+
+  // A burst is started once the lines read cover the started ones. When the
+  // CB's last line runs into a burst not yet started, that burst carries the
+  // packer's flush beat and is pushed even after an error, to be dropped at
+  // AW, so the beat never reaches the next CB's bursts.
+  assign wb_burst_need  = (wb_room <= 0) && (wb_bytes_left != '0)
+                       && (!wb_stop || (wb_left == '0 && wb_room < 0));
+  assign wb_burst_start = (wb_state == WB_READ) && wb_burst_need && burst_push_ready;
+  assign wb_read_end    = ((wb_left == '0) || (wb_read_fire && wb_left == LINES_W'(1)))
+                       && ((wb_bytes_left == '0)
+                           || (wb_burst_start && wb_bytes_left <= BYTES_W'(BURST_BYTES)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,9 +229,7 @@ module alm_harq_writeback
           wb_state <= WB_READ;
         end
         WB_READ: begin
-          if ((wb_left == '0)
-              || (wb_room <= 0 && wb_stop)
-              || (wb_read_fire && wb_left == LINES_W'(1))) begin
+          if (wb_read_end || (wb_room <= 0 && wb_stop && !wb_burst_need)) begin
             wb_state <= WB_WAIT;
           end
         end
@@ -268,6 +278,8 @@ module alm_harq_writeback
     end
   end
 
+  assign cb_bytes = BYTES_W'(BYTES_W'(wb_high - 1'b1) * BYTES_W'(wb_group_bytes));
+
   // Bytes are counted from the CB base. wb_room is the part of the started
   // bursts that lies at or past the next line's first byte, and a line is read
   // only while it is positive, so a 6-bit line that straddles two bursts is
@@ -277,7 +289,8 @@ module alm_harq_writeback
       wb_base       <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
       wb_addr       <= wb_first ? wb_softbuf : wb_base + AXI_ADDR_W'(wb_stride);
       wb_left       <= line_count(wb_high, wb_groups);
-      wb_bytes_left <= BYTES_W'(BYTES_W'(wb_high - 1'b1) * BYTES_W'(wb_group_bytes));
+      wb_bytes_left <= cb_bytes;
+      wb_partial    <= (cb_bytes[BEAT_OFFSET_W-1:0] != '0);
       wb_room       <= '0;
       wb_offset     <= '0;
       wb_word       <= '0;
@@ -285,7 +298,8 @@ module alm_harq_writeback
     end else begin
       if (wb_burst_start) begin
         wb_addr       <= wb_addr + AXI_ADDR_W'(BURST_BYTES);
-        wb_bytes_left <= wb_bytes_left - BYTES_W'(BURST_BYTES);
+        wb_bytes_left <= (wb_bytes_left > BYTES_W'(BURST_BYTES))
+                       ? wb_bytes_left - BYTES_W'(BURST_BYTES) : '0;
       end
       wb_room <= wb_room + (wb_burst_start ? ROOM_W'(BURST_BYTES) : '0)
                          - (wb_read_fire ? ROOM_W'(wb_line_bytes) : '0);
@@ -301,10 +315,6 @@ module alm_harq_writeback
       end
     end
   end
-
-  // Whole bursts leave the count's low bits as the CB's, so they tell a
-  // partial last beat
-  assign wb_partial = (wb_bytes_left[BEAT_OFFSET_W-1:0] != '0);
 
   // Beats the packer sends for the line read now: one for every beat the line
   // completes, and one more for a partial last beat

@@ -224,7 +224,8 @@ module alm_harq_writeback_sva
   a_writes_cap   : assert property (writes_out <= 16);
 
   // Beats and bursts of a CB follow from its lines and format alone
-  a_cb_beats     : assert property (reading && !stop ##1 !reading |-> pushed_beats == cb_beats);
+  a_cb_beats     : assert property (reading && !stop ##1 !reading |-> pushed_beats == cb_beats)
+    else $error("CB burst beats %0d, expected %0d", pushed_beats, cb_beats);
   a_burst_addr   : assert property (burst_push && !burst_push_marker && pushed_bursts != 0
                                     |-> longint'(burst_push_addr)
                                         == cb_base + longint'(pushed_bursts) * BURST_BYTES);

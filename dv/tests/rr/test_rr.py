@@ -63,14 +63,108 @@ def unpack_lanes(word, lanes):
 
 
 # =============================================================================
+# Stored soft-buffer formats
+# =============================================================================
+
+# Written from the soft-buffer storage rules of the block architecture
+# (section 17), without reference to the RTL.
+SB_BITS = {0: 8, 1: 6, 2: 4}
+COLUMNS_BG1 = 66
+COLUMNS_BG2 = 50
+
+
+def quantize(values, fmt, shift):
+    """Codes of saturated values: half away from zero, clipped to the code range."""
+    values = np.asarray(values, dtype=np.int64)
+    bits = SB_BITS[fmt]
+    if bits == 8:
+        return values.copy()
+    half = (1 << (shift - 1)) if shift else 0
+    top = (1 << (bits - 1)) - 1
+    return np.sign(values) * np.minimum((np.abs(values) + half) >> shift, top)
+
+
+def read_back(codes, fmt, shift):
+    codes = np.asarray(codes, dtype=np.int64)
+    if SB_BITS[fmt] == 8:
+        return codes.copy()
+    return np.sign(codes) * np.minimum(np.abs(codes) << shift, R.LLR_MAX)
+
+
+def line_bytes(fmt):
+    return 4 * SB_BITS[fmt]
+
+
+def stored_stride(params, fmt):
+    columns = COLUMNS_BG2 if params.desc.bg2 else COLUMNS_BG1
+    return -(-(columns * params.groups * line_bytes(fmt)) // 512) * 512
+
+
+def stored_length(params, fmt, hw):
+    """Bytes of lines 0 .. K - 1 for columns 2 to hw."""
+    return (hw - 1) * params.groups * line_bytes(fmt)
+
+
+def stored_beats(params, fmt, hw):
+    return -(-stored_length(params, fmt, hw) // 32)
+
+
+def pack_image(buffer, params, fmt, shift, hw):
+    """Stored bytes of columns 2 to hw, lane j of a line in bits b*j to b*j + b - 1."""
+    lanes = np.zeros((hw - 1, params.groups * R.GROUP_LANES), dtype=np.int64)
+    lanes[:, :params.zc] = quantize(np.asarray(buffer)[:hw - 1], fmt, shift)
+    codes = lanes.reshape(-1)
+    bits = SB_BITS[fmt]
+    if bits == 8:
+        out = codes & 0xFF
+    elif bits == 4:
+        pairs = (codes & 0xF).reshape(-1, 2)
+        out = pairs[:, 0] | (pairs[:, 1] << 4)
+    else:
+        fours = (codes & 0x3F).reshape(-1, 4)
+        word = fours[:, 0] | (fours[:, 1] << 6) | (fours[:, 2] << 12) | (fours[:, 3] << 18)
+        out = np.stack([word & 0xFF, (word >> 8) & 0xFF, (word >> 16) & 0xFF], axis=1).reshape(-1)
+    data = out.astype(np.uint8).tobytes()
+    assert len(data) == stored_length(params, fmt, hw)
+    return data
+
+
+def parse_image(data, params, fmt, shift, hw):
+    """Read-back values of columns 2 to hw from stored bytes, zero above."""
+    length = stored_length(params, fmt, hw)
+    raw = np.frombuffer(bytes(data[:length]), dtype=np.uint8).astype(np.int64)
+    bits = SB_BITS[fmt]
+    if bits == 8:
+        codes = raw
+    elif bits == 4:
+        codes = np.stack([raw & 0xF, raw >> 4], axis=1).reshape(-1)
+    else:
+        triples = raw.reshape(-1, 3)
+        word = triples[:, 0] | (triples[:, 1] << 8) | (triples[:, 2] << 16)
+        codes = np.stack([(word >> (6 * i)) & 0x3F for i in range(4)], axis=1).reshape(-1)
+    codes = np.where(codes >= 1 << (bits - 1), codes - (1 << bits), codes)
+    lanes = codes.reshape(hw - 1, params.groups * R.GROUP_LANES)[:, :params.zc]
+    out = np.zeros((R.COLUMNS, params.zc), dtype=np.int64)
+    out[:hw - 1] = read_back(lanes, fmt, shift)
+    return out
+
+
+# =============================================================================
 # Jobs
 # =============================================================================
 
 class Job:
-    def __init__(self, number, params, draw, rd_error_cbs=(), wr_error_cbs=()):
+    def __init__(self, number, params, draw, rd_error_cbs=(), wr_error_cbs=(), fmt=0, shift=0,
+                 rd_error_span=None, wr_error_span=None):
         self.number = number
         self.tag = job_tag(number)
         self.params = params
+        self.fmt = fmt
+        self.shift = shift if fmt else 0
+        self.stride = stored_stride(params, fmt)
+        # byte offsets in the CB that answer errors, the whole CB by default
+        self.rd_error_span = rd_error_span or (0, self.stride)
+        self.wr_error_span = wr_error_span or (0, self.stride)
         self.llrs = [np.array([draw.randint(-127, 127) for _ in range(params.e_of(cb))])
                      for cb in range(params.c)]
         self.rd_error_cbs = set(rd_error_cbs)
@@ -91,7 +185,15 @@ class Job:
         self.pattern = None
 
     def word(self):
-        return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
+        values = P.job_param_fields(self.params)
+        values.update(sb_fmt=self.fmt, sb_shift=self.shift, cb_stride=self.stride)
+        return P.pack_job_param(values, P_BUILD)
+
+    def length(self, hw):
+        return stored_length(self.params, self.fmt, hw)
+
+    def image(self, buffer):
+        return pack_image(buffer, self.params, self.fmt, self.shift, self.params.hw_new)
 
     def beats(self, cb):
         """Beats of one CB, symbols per beat from the pattern (the layer count by default).
@@ -129,8 +231,12 @@ def descriptor(draw, **values):
 
 class Bench:
     def __init__(self, dut, salt, memory_stall=0.2, input_gap=0.1, decoder_stall=0.3,
-                 latency=200):
+                 latency=200, formats=False, seed_memory=False):
         self.dut = dut
+        self.formats = formats
+        self.seed_memory = seed_memory
+        self.context_formats = {}
+        self.seeded = set()
         self.draw = rng(salt)
         self.memory_stall = memory_stall
         self.input_gap = input_gap
@@ -210,20 +316,44 @@ class Bench:
         self.start_tasks()
 
     # Jobs and model
-    def add(self, desc, stored=None, **errors):
-        """Set the job up in the model's HARQ table, in job order."""
+    def add(self, desc, stored=None, fmt=None, shift=None, **errors):
+        """Set the job up in the model's HARQ table, in job order.
+
+        With formats drawn, a context keeps the format and shift of its first job
+        unless they are given, so its retransmissions read what was stored.
+        """
         params = P.derive(desc, desc_index=self.number, p=P_BUILD)
         assert not params.param_err and params.fill_start >= 0, params.errors
         self.harq.setup(params, self.number)
-        job = Job(self.number, params, self.draw, **errors)
+        if fmt is None:
+            fmt, drawn = self.context_formats.get(desc.ctx, (None, None))
+            if fmt is None:
+                fmt, drawn = (self.draw.randint(0, 2), self.draw.randint(0, 3)) if self.formats \
+                    else (0, 0)
+            shift = drawn if shift is None else shift
+        elif shift is None:
+            shift = self.draw.randint(0, 3)
+        self.context_formats[desc.ctx] = (fmt, shift)
+        job = Job(self.number, params, self.draw, fmt=fmt, shift=shift, **errors)
         self.order.append(job)
         self.number += 1
+        if self.seed_memory:
+            self.seed(job)
         if stored is not None:
             self.store(job, stored)
         return job
 
     def cb_address(self, job, cb):
-        return R.cb_address(job.params, cb)
+        return job.params.desc.softbuf_addr + cb * job.stride
+
+    def seed(self, job):
+        """Random bytes over every CB area not yet used, so stale bytes show."""
+        for cb in range(job.params.c):
+            address = self.cb_address(job, cb)
+            if address not in self.seeded:
+                self.seeded.add(address)
+                self.memory.write(address, bytes(self.draw.getrandbits(8)
+                                                 for _ in range(job.stride)))
 
     def store(self, job, amplitude):
         """Overwrite the context's stored CBs with random values in memory and model."""
@@ -234,10 +364,10 @@ class Bench:
             old = self.images.get(address)
             if old is None:
                 continue
-            hw = len(old) // (params.groups * 32) + 1
+            hw = len(old) // (params.groups * line_bytes(job.fmt)) + 1
             values = np.array([[self.draw.randint(-amplitude, amplitude) for _ in range(params.zc)]
                                for _ in range(R.COLUMNS)]) * valid
-            image = R.softbuf_image(values, params, hw)
+            image = pack_image(values, params, job.fmt, job.shift, hw)
             self.images[address] = image
             self.memory.write(address, image)
 
@@ -248,9 +378,9 @@ class Bench:
         if not job.as_new and cb not in job.rd_error_cbs:
             hw_old = params.hw_old
             image = self.images.get(self.cb_address(job, cb), b"")
-            length = R.writeback_length(params, hw_old)
+            length = job.length(hw_old)
             image = (image + bytes(length))[:length]
-            stored = R.softbuf_parse(image, params, hw_old)
+            stored = parse_image(image, params, job.fmt, job.shift, hw_old)
         return R.combine(job.llrs[cb], params, cb, stored, hw_old)
 
     # HARQ table stand-in
@@ -272,17 +402,16 @@ class Bench:
                 continue
             as_new, lost = self.harq.fill(job.params, job.number)
             job.as_new, job.lost = as_new, lost
-            job.before = {cb: self.memory.read(self.cb_address(job, cb),
-                                               R.writeback_length(job.params, job.params.hw_new))
+            job.before = {cb: self.memory.read(self.cb_address(job, cb), job.stride)
                           for cb in range(job.params.c)}
             answered.add(job.number)
             for cb in job.rd_error_cbs:
                 start = self.cb_address(job, cb)
-                job.read_ranges.append((start, start + job.params.cb_stride))
+                job.read_ranges.append((start + job.rd_error_span[0], start + job.rd_error_span[1]))
                 self.memory.fail_reads(*job.read_ranges[-1])
             for cb in job.wr_error_cbs:
                 start = self.cb_address(job, cb)
-                job.write_ranges.append((start, start + job.params.cb_stride))
+                job.write_ranges.append((start + job.wr_error_span[0], start + job.wr_error_span[1]))
                 self.memory.fail_writes(*job.write_ranges[-1])
             await FallingEdge(dut.clk)
             dut.harq_fill_ack.value = 1
@@ -335,7 +464,7 @@ class Bench:
         expected = self.expected_buffer(job, cb)
         job.expected[cb] = expected
         address = self.cb_address(job, cb)
-        self.images[address] = R.softbuf_image(expected, job.params, job.params.hw_new)
+        self.images[address] = job.image(expected)
         columns = deque(range(2, 68))
         waiting = deque()
         seen = {}
@@ -383,8 +512,7 @@ class Bench:
                 if job is not None:
                     job.wb_count += 1
                     job.wb_failed = failed
-                    job.snapshot = {cb: self.memory.read(self.cb_address(job, cb),
-                                                         R.writeback_length(job.params, job.params.hw_new))
+                    job.snapshot = {cb: self.memory.read(self.cb_address(job, cb), job.stride)
                                     for cb in range(job.params.c)}
                     self.harq.writeback_done(job.params, job.number, complete=not failed)
                     for kind, ranges in (("read", job.read_ranges), ("write", job.write_ranges)):
@@ -499,9 +627,9 @@ class Bench:
             params = job.params
             for cb in range(params.c):
                 start = self.cb_address(job, cb)
-                writes.append((start, start + R.writeback_length(params, params.hw_new)))
+                writes.append((start, start + 32 * stored_beats(params, job.fmt, params.hw_new)))
                 if not job.as_new:
-                    reads.append((start, start + R.writeback_length(params, params.hw_old)))
+                    reads.append((start, start + 32 * stored_beats(params, job.fmt, params.hw_old)))
         for kind, bursts, allowed in (("read", self.memory.reads, reads),
                                       ("write", [w[:2] for w in self.memory.writes], writes)):
             for address, beats in bursts:
@@ -529,29 +657,41 @@ class Bench:
             if job.skip_from is not None and not job.skipped:
                 errors.append(f"job {job.number}: aborted, but no CB token was skipped")
             for cb in range(params.c):
-                want = R.softbuf_image(job.expected[cb], params, params.hw_new) \
-                    if cb in job.expected else None
                 got = job.snapshot.get(cb, b"")
                 before = job.before.get(cb, b"")
-                if cb in job.skipped or cb in job.wr_error_cbs:
+                # bytes past the CB's last line keep what memory held
+                length = job.length(params.hw_new)
+                want = job.image(job.expected[cb]) + before[length:] if cb in job.expected else None
+                failed = cb in job.wr_error_cbs
+                if cb in job.skipped or (failed and job.wr_error_span[0] == 0):
                     if got != before:
                         errors.append(f"job {job.number} CB {cb}: skipped or failed CB was written")
                 elif want is None:
                     errors.append(f"job {job.number} CB {cb}: never drained")
-                elif job.skip_from is not None:
+                elif failed or job.skip_from is not None:
+                    # bursts ahead of a failing one are written, the failing one is not,
+                    # and each later one is old or new
+                    failing = job.wr_error_span[0] // 512 if failed else None
                     for start in range(0, len(want), 512):
                         chunk = got[start:start + 512]
-                        if chunk not in (want[start:start + 512], before[start:start + 512]):
-                            errors.append(f"job {job.number} CB {cb}: burst at {start} is neither "
-                                          f"old nor new")
+                        new, old = want[start:start + 512], before[start:start + 512]
+                        if failing is None or start > failing * 512:
+                            allowed, name = (new, old), "neither old nor new"
+                        elif start < failing * 512:
+                            allowed, name = (new,), "not written"
+                        else:
+                            allowed, name = (old,), "written though it failed"
+                        if chunk not in allowed:
+                            errors.append(f"job {job.number} CB {cb}: burst at {start} is {name}")
                             break
                 elif got != want:
                     diff = next(n for n in range(len(want)) if got[n] != want[n])
                     count = sum(a != b for a, b in zip(got, want))
-                    errors.append(f"job {job.number} CB {cb}: {count} soft-buffer bytes differ, "
-                                  f"first at byte {diff} (line {diff // 32}), expected "
-                                  f"{want[diff] - (want[diff] >> 7 << 8)}, "
-                                  f"seen {got[diff] - (got[diff] >> 7 << 8)}")
+                    where = f"line {diff // line_bytes(job.fmt)}" if diff < length \
+                        else f"{diff - length} bytes past the last line"
+                    errors.append(f"job {job.number} CB {cb} (format {job.fmt}, shift {job.shift}): "
+                                  f"{count} soft-buffer bytes differ, first at byte {diff} ({where}), "
+                                  f"expected {want[diff]:#04x}, seen {got[diff]:#04x}")
         self.errors.clear()
         assert not errors, "\n".join(errors[:12])
 
@@ -884,3 +1024,112 @@ async def every_lifting_size(dut):
         jobs.append(bench.add(desc))
     for start in range(0, len(jobs), 6):
         await bench.run(jobs[start:start + 6])
+
+
+# =============================================================================
+# Stored formats
+# =============================================================================
+
+def descriptor_with_tail(draw, ctx, fmt, partial, **fixed):
+    """A random descriptor whose first write-back ends inside a beat, or on a beat edge."""
+    for _ in range(400):
+        desc = random_job_descriptor(draw, ctx=ctx, **fixed)
+        desc.rv = 0
+        params = P.derive(desc, p=P_BUILD)
+        if bool(stored_length(params, fmt, params.hw_new) % 32) == partial:
+            return desc
+    raise AssertionError(f"no descriptor with a {'partial' if partial else 'whole'} last beat")
+
+
+@cocotb.test()
+async def stored_formats_and_retransmissions(dut):
+    """Random jobs in every format and shift, then two retransmissions on each context."""
+    bench = Bench(dut, 21, formats=True, seed_memory=True)
+    await bench.start()
+    draw = bench.draw
+    descs, jobs = [], []
+    # every format with every shift
+    for index in range(12):
+        fmt, shift = index % 3, index // 3
+        desc = descriptor_with_tail(draw, index, fmt, partial=fmt != 0 and index % 2 == 0)
+        descs.append(desc)
+        jobs.append(bench.add(desc, fmt=fmt, shift=shift))
+        dut._log.info("job %d: format %d shift %d, %s", jobs[-1].number, fmt, shift, desc)
+    await bench.run(jobs)
+    for rv, amplitude in ((2, None), (3, 127)):
+        retx = [bench.add(P.Descriptor(**{**desc.__dict__, "rv": rv}), stored=amplitude)
+                for desc in descs]
+        await bench.run(retx)
+        assert all(job.params.harq_retx and not job.as_new for job in retx)
+
+
+@cocotb.test()
+async def stale_bytes_past_the_last_line(dut):
+    """A partial last beat keeps the bytes past it, and the prefetch drops them again."""
+    bench = Bench(dut, 22, formats=True, seed_memory=True)
+    await bench.start()
+    draw = bench.draw
+    descs, jobs = [], []
+    for index, fmt in enumerate((1, 2, 1, 2)):
+        desc = descriptor_with_tail(draw, 40 + index, fmt, partial=True)
+        descs.append(desc)
+        jobs.append(bench.add(desc, fmt=fmt, shift=draw.randint(0, 3)))
+    await bench.run(jobs)
+    # seed bytes past the stored lines with values a reader would notice
+    for job in jobs:
+        for cb in range(job.params.c):
+            address = bench.cb_address(job, cb)
+            length = job.length(job.params.hw_new)
+            bench.memory.write(address + length, b"\x7f" * (job.stride - length))
+    retx = [bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2})) for desc in descs]
+    for job in retx:
+        assert job.params.hw_old == jobs[retx.index(job)].params.hw_new
+    await bench.run(retx)
+    assert all(not job.as_new for job in retx)
+
+
+def long_cb_descriptor(draw, ctx):
+    # graph 2 at Zc = 224: C = 2 and a high-water column well above 10, so a
+    # 6-bit CB spans three bursts or more
+    return descriptor(draw, tbs=4096, bg2=1, zc=224, mod=2, n_re=900, ctx=ctx,
+                      softbuf_addr=0x100_0000 * (ctx + 1))
+
+
+@cocotb.test()
+async def write_back_error_across_a_line(dut):
+    """A 6-bit write-back fails on the burst that holds the end of line 21."""
+    bench = Bench(dut, 23, formats=True, seed_memory=True)
+    await bench.start()
+    draw = bench.draw
+    desc = long_cb_descriptor(draw, 50)
+    first = bench.add(desc, fmt=1, shift=1)
+    assert first.length(first.params.hw_new) > 2 * 512
+    await bench.run([first])
+    # line 21 takes bytes 504 to 527, so the first burst ends inside it
+    failing = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}), wr_error_cbs={0},
+                        wr_error_span=(512, 1024))
+    after = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 3}))
+    await bench.run([failing, after])
+    assert not failing.as_new
+    assert after.as_new and after.lost
+    assert failing.snapshot[0][512:528] == failing.before[0][512:528]
+
+
+@cocotb.test()
+async def prefetch_error_inside_a_cb(dut):
+    """One failing beat in the middle of a CB makes that CB new data, in each compressed format."""
+    bench = Bench(dut, 24, formats=True, seed_memory=True)
+    await bench.start()
+    draw = bench.draw
+    for index, fmt in enumerate((1, 2)):
+        desc = long_cb_descriptor(draw, 52 + index)
+        first = bench.add(desc, fmt=fmt, shift=2)
+        await bench.run([first])
+        beats = stored_beats(first.params, fmt, first.params.hw_new)
+        middle = 32 * (beats // 2 + 1)
+        retx = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}), rd_error_cbs={1},
+                         rd_error_span=(middle, middle + 32))
+        later = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 3}))
+        await bench.run([retx, later])
+        assert not retx.as_new and retx.flags & FLAG_HARQ_RD
+        assert not later.as_new

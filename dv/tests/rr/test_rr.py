@@ -63,105 +63,18 @@ def unpack_lanes(word, lanes):
 
 
 # =============================================================================
-# Stored soft-buffer formats
-# =============================================================================
-
-# Written from the soft-buffer storage rules of the block architecture
-# (section 17), without reference to the RTL.
-SB_BITS = {0: 8, 1: 6, 2: 4}
-COLUMNS_BG1 = 66
-COLUMNS_BG2 = 50
-
-
-def quantize(values, fmt, shift):
-    """Codes of saturated values: half away from zero, clipped to the code range."""
-    values = np.asarray(values, dtype=np.int64)
-    bits = SB_BITS[fmt]
-    if bits == 8:
-        return values.copy()
-    half = (1 << (shift - 1)) if shift else 0
-    top = (1 << (bits - 1)) - 1
-    return np.sign(values) * np.minimum((np.abs(values) + half) >> shift, top)
-
-
-def read_back(codes, fmt, shift):
-    codes = np.asarray(codes, dtype=np.int64)
-    if SB_BITS[fmt] == 8:
-        return codes.copy()
-    return np.sign(codes) * np.minimum(np.abs(codes) << shift, R.LLR_MAX)
-
-
-def line_bytes(fmt):
-    return 4 * SB_BITS[fmt]
-
-
-def stored_stride(params, fmt):
-    columns = COLUMNS_BG2 if params.desc.bg2 else COLUMNS_BG1
-    return -(-(columns * params.groups * line_bytes(fmt)) // 512) * 512
-
-
-def stored_length(params, fmt, hw):
-    """Bytes of lines 0 .. K - 1 for columns 2 to hw."""
-    return (hw - 1) * params.groups * line_bytes(fmt)
-
-
-def stored_beats(params, fmt, hw):
-    return -(-stored_length(params, fmt, hw) // 32)
-
-
-def pack_image(buffer, params, fmt, shift, hw):
-    """Stored bytes of columns 2 to hw, lane j of a line in bits b*j to b*j + b - 1."""
-    lanes = np.zeros((hw - 1, params.groups * R.GROUP_LANES), dtype=np.int64)
-    lanes[:, :params.zc] = quantize(np.asarray(buffer)[:hw - 1], fmt, shift)
-    codes = lanes.reshape(-1)
-    bits = SB_BITS[fmt]
-    if bits == 8:
-        out = codes & 0xFF
-    elif bits == 4:
-        pairs = (codes & 0xF).reshape(-1, 2)
-        out = pairs[:, 0] | (pairs[:, 1] << 4)
-    else:
-        fours = (codes & 0x3F).reshape(-1, 4)
-        word = fours[:, 0] | (fours[:, 1] << 6) | (fours[:, 2] << 12) | (fours[:, 3] << 18)
-        out = np.stack([word & 0xFF, (word >> 8) & 0xFF, (word >> 16) & 0xFF], axis=1).reshape(-1)
-    data = out.astype(np.uint8).tobytes()
-    assert len(data) == stored_length(params, fmt, hw)
-    return data
-
-
-def parse_image(data, params, fmt, shift, hw):
-    """Read-back values of columns 2 to hw from stored bytes, zero above."""
-    length = stored_length(params, fmt, hw)
-    raw = np.frombuffer(bytes(data[:length]), dtype=np.uint8).astype(np.int64)
-    bits = SB_BITS[fmt]
-    if bits == 8:
-        codes = raw
-    elif bits == 4:
-        codes = np.stack([raw & 0xF, raw >> 4], axis=1).reshape(-1)
-    else:
-        triples = raw.reshape(-1, 3)
-        word = triples[:, 0] | (triples[:, 1] << 8) | (triples[:, 2] << 16)
-        codes = np.stack([(word >> (6 * i)) & 0x3F for i in range(4)], axis=1).reshape(-1)
-    codes = np.where(codes >= 1 << (bits - 1), codes - (1 << bits), codes)
-    lanes = codes.reshape(hw - 1, params.groups * R.GROUP_LANES)[:, :params.zc]
-    out = np.zeros((R.COLUMNS, params.zc), dtype=np.int64)
-    out[:hw - 1] = read_back(lanes, fmt, shift)
-    return out
-
-
-# =============================================================================
 # Jobs
 # =============================================================================
 
 class Job:
-    def __init__(self, number, params, draw, rd_error_cbs=(), wr_error_cbs=(), fmt=0, shift=0,
-                 rd_error_span=None, wr_error_span=None):
+    def __init__(self, number, params, draw, rd_error_cbs=(), wr_error_cbs=(), rd_error_span=None,
+                 wr_error_span=None):
         self.number = number
         self.tag = job_tag(number)
         self.params = params
-        self.fmt = fmt
-        self.shift = shift if fmt else 0
-        self.stride = stored_stride(params, fmt)
+        self.fmt = params.sb_fmt
+        self.shift = params.sb_shift
+        self.stride = params.cb_stride
         # byte offsets in the CB that answer errors, the whole CB by default
         self.rd_error_span = rd_error_span or (0, self.stride)
         self.wr_error_span = wr_error_span or (0, self.stride)
@@ -185,15 +98,13 @@ class Job:
         self.pattern = None
 
     def word(self):
-        values = P.job_param_fields(self.params)
-        values.update(sb_fmt=self.fmt, sb_shift=self.shift, cb_stride=self.stride)
-        return P.pack_job_param(values, P_BUILD)
+        return P.pack_job_param(P.job_param_fields(self.params), P_BUILD)
 
     def length(self, hw):
-        return stored_length(self.params, self.fmt, hw)
+        return R.writeback_length(self.params, hw)
 
     def image(self, buffer):
-        return pack_image(buffer, self.params, self.fmt, self.shift, self.params.hw_new)
+        return R.softbuf_image(buffer, self.params, self.params.hw_new)
 
     def beats(self, cb):
         """Beats of one CB, symbols per beat from the pattern (the layer count by default).
@@ -322,19 +233,20 @@ class Bench:
         With formats drawn, a context keeps the format and shift of its first job
         unless they are given, so its retransmissions read what was stored.
         """
-        params = P.derive(desc, desc_index=self.number, p=P_BUILD)
-        assert not params.param_err and params.fill_start >= 0, params.errors
-        self.harq.setup(params, self.number)
         if fmt is None:
             fmt, drawn = self.context_formats.get(desc.ctx, (None, None))
             if fmt is None:
                 fmt, drawn = (self.draw.randint(0, 2), self.draw.randint(0, 3)) if self.formats \
-                    else (0, 0)
+                    else (desc.sb_fmt, desc.sb_shift)
             shift = drawn if shift is None else shift
         elif shift is None:
             shift = self.draw.randint(0, 3)
         self.context_formats[desc.ctx] = (fmt, shift)
-        job = Job(self.number, params, self.draw, fmt=fmt, shift=shift, **errors)
+        desc.sb_fmt, desc.sb_shift = fmt, shift
+        params = P.derive(desc, desc_index=self.number, p=P_BUILD)
+        assert not params.param_err and params.fill_start >= 0, params.errors
+        self.harq.setup(params, self.number)
+        job = Job(self.number, params, self.draw, **errors)
         self.order.append(job)
         self.number += 1
         if self.seed_memory:
@@ -344,7 +256,7 @@ class Bench:
         return job
 
     def cb_address(self, job, cb):
-        return job.params.desc.softbuf_addr + cb * job.stride
+        return R.cb_address(job.params, cb)
 
     def seed(self, job):
         """Random bytes over every CB area not yet used, so stale bytes show."""
@@ -364,10 +276,10 @@ class Bench:
             old = self.images.get(address)
             if old is None:
                 continue
-            hw = len(old) // (params.groups * line_bytes(job.fmt)) + 1
+            hw = len(old) // (params.groups * P.line_bytes(job.fmt)) + 1
             values = np.array([[self.draw.randint(-amplitude, amplitude) for _ in range(params.zc)]
                                for _ in range(R.COLUMNS)]) * valid
-            image = pack_image(values, params, job.fmt, job.shift, hw)
+            image = R.softbuf_image(values, params, hw)
             self.images[address] = image
             self.memory.write(address, image)
 
@@ -380,7 +292,7 @@ class Bench:
             image = self.images.get(self.cb_address(job, cb), b"")
             length = job.length(hw_old)
             image = (image + bytes(length))[:length]
-            stored = parse_image(image, params, job.fmt, job.shift, hw_old)
+            stored = R.softbuf_parse(image, params, hw_old)
         return R.combine(job.llrs[cb], params, cb, stored, hw_old)
 
     # HARQ table stand-in
@@ -627,9 +539,9 @@ class Bench:
             params = job.params
             for cb in range(params.c):
                 start = self.cb_address(job, cb)
-                writes.append((start, start + 32 * stored_beats(params, job.fmt, params.hw_new)))
+                writes.append((start, start + 32 * R.writeback_beats(params, params.hw_new)))
                 if not job.as_new:
-                    reads.append((start, start + 32 * stored_beats(params, job.fmt, params.hw_old)))
+                    reads.append((start, start + 32 * R.writeback_beats(params, params.hw_old)))
         for kind, bursts, allowed in (("read", self.memory.reads, reads),
                                       ("write", [w[:2] for w in self.memory.writes], writes)):
             for address, beats in bursts:
@@ -687,7 +599,7 @@ class Bench:
                 elif got != want:
                     diff = next(n for n in range(len(want)) if got[n] != want[n])
                     count = sum(a != b for a, b in zip(got, want))
-                    where = f"line {diff // line_bytes(job.fmt)}" if diff < length \
+                    where = f"line {diff // P.line_bytes(job.fmt)}" if diff < length \
                         else f"{diff - length} bytes past the last line"
                     errors.append(f"job {job.number} CB {cb} (format {job.fmt}, shift {job.shift}): "
                                   f"{count} soft-buffer bytes differ, first at byte {diff} ({where}), "
@@ -1034,9 +946,9 @@ def descriptor_with_tail(draw, ctx, fmt, partial, **fixed):
     """A random descriptor whose first write-back ends inside a beat, or on a beat edge."""
     for _ in range(400):
         desc = random_job_descriptor(draw, ctx=ctx, **fixed)
-        desc.rv = 0
+        desc.rv, desc.sb_fmt = 0, fmt
         params = P.derive(desc, p=P_BUILD)
-        if bool(stored_length(params, fmt, params.hw_new) % 32) == partial:
+        if bool(R.writeback_length(params, params.hw_new) % 32) == partial:
             return desc
     raise AssertionError(f"no descriptor with a {'partial' if partial else 'whole'} last beat")
 
@@ -1125,7 +1037,7 @@ async def prefetch_error_inside_a_cb(dut):
         desc = long_cb_descriptor(draw, 52 + index)
         first = bench.add(desc, fmt=fmt, shift=2)
         await bench.run([first])
-        beats = stored_beats(first.params, fmt, first.params.hw_new)
+        beats = R.writeback_beats(first.params, first.params.hw_new)
         middle = 32 * (beats // 2 + 1)
         retx = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}), rd_error_cbs={1},
                          rd_error_span=(middle, middle + 32))

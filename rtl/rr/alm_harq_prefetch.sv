@@ -70,6 +70,11 @@ module alm_harq_prefetch
   logic        [   LINES_W-1:0]  fill_beats;
   logic                          unpack_ready;
   logic                          line_valid;
+  logic                          fill_bypass;
+  logic                          r_beat_valid;
+  logic        [AXI_DATA_W-1:0]  r_beat_data;
+  logic                          unpack_valid;
+  logic [GROUP_LANES-1:0][LLR_W-1:0] unpack_line;
   logic [GROUP_LANES-1:0][LLR_W-1:0] line;
   logic                          r_fire_error;
 
@@ -241,22 +246,41 @@ module alm_harq_prefetch
 
   assign harq_rd.ar_addr = ar_addr;
   assign harq_rd.ar_len  = burst_len(ar_left);
-  assign harq_rd.r_ready = (fill_state == FILL_READ) && unpack_ready && rst_n;
+  assign harq_rd.r_ready = (fill_state == FILL_READ) && (fill_bypass || unpack_ready) && rst_n;
   assign r_fire_error    = r_fire && resp_error(harq_rd.r_resp);
+
+  // 8-bit beats are lines already. They are registered before they fan out to
+  // the buffer banks, as the unpacker's lines are, and keep the 8-bit timing.
+  assign fill_bypass = (fill_fmt == SB_FMT_8);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_beat_valid <= 1'b0;
+    end else begin
+      r_beat_valid <= r_fire && fill_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_beat_data <= harq_rd.r_data;
+  end
+
+  assign line_valid = fill_bypass ? r_beat_valid : unpack_valid;
+  assign line       = fill_bypass ? r_beat_data : unpack_line;
 
   // Stored codes back to lines, bytes past the CB's last line dropped
   alm_sb_unpack u_unpack (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (fill_state == FILL_CLEAR && fill_prefetch && !fill_skip),
+      .start     (fill_state == FILL_CLEAR && fill_prefetch && !fill_skip && !fill_bypass),
       .fmt       (fill_fmt),
       .shift     (fill_shift),
       .lines     (fill_lines),
-      .beat_valid(r_fire),
+      .beat_valid(r_fire && !fill_bypass),
       .beat_ready(unpack_ready),
       .beat_data (harq_rd.r_data),
-      .line_valid(line_valid),
-      .line      (line),
+      .line_valid(unpack_valid),
+      .line      (unpack_line),
       .line_last (line_last)
   );
 

@@ -181,8 +181,11 @@ module alm_harq_writeback
   logic        [   GROUP_LANES-1:0]         lane_mask;
   logic        [   GROUP_LANES-1:0]         lane_mask_pipe [READ_DELAY];
   logic        [    READ_DELAY-1:0]         last_pipe;
-  logic        [GROUP_LANES-1:0][LLR_W-1:0] pack_line;
+  logic        [GROUP_LANES-1:0][LLR_W-1:0] masked_line;
   logic                                     pack_valid;
+  logic                                     wb_bypass;
+  logic                                     data_push;
+  logic        [    AXI_DATA_W-1:0]         data_in;
   logic        [    AXI_DATA_W-1:0]         pack_data;
 
   logic                                     kill_armed;
@@ -194,7 +197,7 @@ module alm_harq_writeback
   // The write-back samples the abort mark again at its own CB boundary
   assign wb_skip = wb_token.skip || slots.abort[tag_slot(wb_token.job)];
 
-  // A CB's first line waits until the packer has sent every beat of the last CB
+  // A CB's first line waits until every beat of the last CB is in the data buffer
   assign wb_pack_idle = (wb_coming == '0) && (wb_pending == '0);
 
   assign wb_read_fire = drain.rd_valid && drain.rd_ready;
@@ -339,7 +342,7 @@ module alm_harq_writeback
     end else begin
       wb_pending <= wb_pending + 2'(wb_read_fire) - 2'(drain.rsp_valid);
       wb_coming  <= wb_coming + (wb_read_fire ? (COUNT_W + 1)'(wb_line_beats) : '0)
-                              - (COUNT_W + 1)'(pack_valid);
+                              - (COUNT_W + 1)'(data_push);
     end
   end
 
@@ -361,20 +364,32 @@ module alm_harq_writeback
 
   always_comb begin
     for (int i = 0; i < GROUP_LANES; i++) begin
-      pack_line[i] = lane_mask_pipe[READ_DELAY-1][i] ? drain.rsp_llr[i] : '0;
+      masked_line[i] = lane_mask_pipe[READ_DELAY-1][i] ? drain.rsp_llr[i] : '0;
     end
   end
+
+  // 8-bit lines go straight to the data buffer, which keeps the write-back
+  // timing of the 8-bit format. The select changes only at a CB's set-up,
+  // once the packer has sent the last CB's beats.
+  always_ff @(posedge clk) begin
+    if (wb_state == WB_SETUP) begin
+      wb_bypass <= (wb_fmt == SB_FMT_8);
+    end
+  end
+
+  assign data_push = wb_bypass ? drain.rsp_valid : pack_valid;
+  assign data_in   = wb_bypass ? AXI_DATA_W'(masked_line) : pack_data;
 
   // Codes and beats in the stored format
   alm_sb_pack u_pack (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (wb_state == WB_SETUP),
+      .start     ((wb_state == WB_SETUP) && (wb_fmt != SB_FMT_8)),
       .fmt       (wb_fmt),
       .shift     (wb_shift),
-      .line_valid(drain.rsp_valid),
+      .line_valid(drain.rsp_valid && !wb_bypass),
       .line_last (last_pipe[READ_DELAY-1]),
-      .line      (pack_line),
+      .line      (masked_line),
       .beat_valid(pack_valid),
       .beat_data (pack_data),
       .beat_last (pack_last)
@@ -437,9 +452,9 @@ module alm_harq_writeback
       ram_read_ptr  <= '0;
       ram_read_q    <= 1'b0;
     end else begin
-      data_count    <= data_count + COUNT_W'(pack_valid) - COUNT_W'(data_pop);
-      ram_count     <= ram_count + COUNT_W'(pack_valid) - COUNT_W'(ram_read);
-      ram_write_ptr <= ram_write_ptr + RAM_ADDR_W'(pack_valid);
+      data_count    <= data_count + COUNT_W'(data_push) - COUNT_W'(data_pop);
+      ram_count     <= ram_count + COUNT_W'(data_push) - COUNT_W'(ram_read);
+      ram_write_ptr <= ram_write_ptr + RAM_ADDR_W'(data_push);
       ram_read_ptr  <= ram_read_ptr + RAM_ADDR_W'(ram_read);
       ram_read_q    <= ram_read;
     end
@@ -453,9 +468,9 @@ module alm_harq_writeback
       .re   (ram_read),
       .raddr(ram_read_ptr),
       .rdata(ram_rdata),
-      .we   (pack_valid),
+      .we   (data_push),
       .waddr(ram_write_ptr),
-      .wdata(pack_data)
+      .wdata(data_in)
   );
 
   alm_fifo #(

@@ -49,7 +49,7 @@ module alm_harq_writeback_sva
     input logic                       burst_pop_marker,
     input logic                       burst_pop_killed,
     input logic      [AXI_ADDR_W-1:0] burst_pop_addr,
-    input logic                       pack_last,
+    input logic                       data_last,
     input logic                       data_pop
 );
 
@@ -232,8 +232,8 @@ module alm_harq_writeback_sva
   a_burst_fill   : assert property (burst_push && !burst_push_marker
                                     && pushed_beats + longint'(burst_push_len) + 1 < cb_beats
                                     |-> burst_push_len == AXI_LEN_W'(BURST_BEATS - 1));
-  a_pack_beats   : assert property (data_push |-> packed_beats < cb_beats);
-  a_pack_last    : assert property (data_push |-> pack_last == (packed_beats + 1 == cb_beats));
+  a_data_beats   : assert property (data_push |-> packed_beats < cb_beats);
+  a_data_last    : assert property (data_push |-> data_last == (packed_beats + 1 == cb_beats));
 
   // Strobes are full except on a CB's partial last beat, and no byte past the
   // CB's last line is written

@@ -136,7 +136,7 @@ bind alm_harq_prefetch alm_harq_prefetch_sva u_alm_harq_prefetch_sva (
     .fmt       (fill_fmt),
     .reading   (fill_state == FILL_READ),
     .line_valid(line_valid),
-    .line_last (line_last),
+    .line_last (fill_bypass ? r_left == 11'd1 : line_last),
     .line_write(fill.wr_valid)
 );
 
@@ -163,7 +163,7 @@ bind alm_harq_writeback alm_harq_writeback_sva #(
     .wb_job           (harq.wb_job),
     .enter            (drain.enter),
     .token_ready      (wb_push_ready),
-    .data_push        (pack_valid),
+    .data_push        (data_push),
     .data_ready       (data_ready),
     .data_valid       (data_valid),
     .head_push        (ram_read_q),
@@ -185,7 +185,7 @@ bind alm_harq_writeback alm_harq_writeback_sva #(
     .burst_pop_marker (burst.marker),
     .burst_pop_killed (burst_killed),
     .burst_pop_addr   (burst.addr),
-    .pack_last        (pack_last),
+    .data_last        (wb_bypass ? last_pipe[READ_DELAY-1] : pack_last),
     .data_pop         (data_pop)
 );
 

@@ -1045,3 +1045,4 @@ async def prefetch_error_inside_a_cb(dut):
         await bench.run([retx, later])
         assert not retx.as_new and retx.flags & FLAG_HARQ_RD
         assert not later.as_new
+

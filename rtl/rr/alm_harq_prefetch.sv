@@ -307,10 +307,11 @@ module alm_harq_prefetch
     end
   end
 
-  // An errored CB still takes every beat and is cleared again after its last
-  // line, so a line of it never reaches the next CB's buffer
   // Beat counts end each burst, so RLAST is left to the checker
   assign r_last_unused = harq_rd.r_last;
+
+  // An errored CB still takes every beat and is cleared again after its last
+  // line, so a late line of it never reaches the next CB's buffer
 
   assign fill.wr_valid = line_valid && !r_error;
   assign fill.wr_word  = r_word;

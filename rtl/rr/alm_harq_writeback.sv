@@ -53,13 +53,13 @@ module alm_harq_writeback
   } flag_event_t;
   // a write burst, or the end of a job's write-back
   typedef struct packed {
-    logic                  marker;
-    logic                  failed;
-    job_tag_t              job;
-    logic [WB_SEQ_W-1:0]   seq;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0]  len;
-    logic [BEAT_OFFSET_W-1:0]   tail;
+    logic                     marker;
+    logic                     failed;
+    job_tag_t                 job;
+    logic [WB_SEQ_W-1:0]      seq;
+    logic [AXI_ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0]     len;
+    logic [BEAT_OFFSET_W-1:0] tail;
   } burst_t;
 
   typedef struct packed {
@@ -372,7 +372,9 @@ module alm_harq_writeback
   // timing of the 8-bit format. The select changes only at a CB's set-up,
   // once the packer has sent the last CB's beats.
   always_ff @(posedge clk) begin
-    if (wb_state == WB_SETUP) begin
+    if (!rst_n) begin
+      wb_bypass <= 1'b1;
+    end else if (wb_state == WB_SETUP) begin
       wb_bypass <= (wb_fmt == SB_FMT_8);
     end
   end
@@ -493,14 +495,14 @@ module alm_harq_writeback
   // Write channels
   // ===========================================================================
 
-  aw_state_t       aw_state;
-  logic      [4:0] w_left;
-  logic            aw_fire;
-  logic            w_fire;
-  logic            burst_ready;
-  logic            burst_killed;
-  logic            error_waiting;
-  logic [AXI_STRB_W-1:0] w_last_strb;
+  aw_state_t                   aw_state;
+  logic      [           4:0] w_left;
+  logic                       aw_fire;
+  logic                       w_fire;
+  logic                       burst_ready;
+  logic                       burst_killed;
+  logic                       error_waiting;
+  logic      [AXI_STRB_W-1:0] w_last_strb;
 
   logic            resp_push;
   logic            resp_ready;

@@ -90,6 +90,17 @@ module alm_harq_writeback
     endcase
   endfunction
 
+  // Bytes of one column's lines, by shifts
+  function automatic logic [GROUP_W+6:0] group_bytes(logic [GROUP_W:0] groups, sb_fmt_t fmt);
+    logic [GROUP_W+6:0] sixteen;
+    sixteen = (GROUP_W + 7)'(groups) << 4;
+    unique case (fmt)
+      SB_FMT_6: return sixteen + (sixteen >> 1);
+      SB_FMT_4: return sixteen;
+      default:  return sixteen << 1;
+    endcase
+  endfunction
+
   // Room flags that only the bound checker reads, and unused counts
   // verilator lint_off UNUSEDSIGNAL
   logic                                wb_push_ready;
@@ -273,7 +284,7 @@ module alm_harq_writeback
       wb_softbuf     <= wb_param.softbuf_addr;
       wb_stride      <= wb_param.cb_stride;
       wb_groups      <= wb_param.groups;
-      wb_group_bytes <= (GROUP_W + 7)'(wb_param.groups) * (GROUP_W + 7)'(line_bytes(wb_param.sb_fmt));
+      wb_group_bytes <= group_bytes(wb_param.groups, wb_param.sb_fmt);
       wb_zc          <= wb_param.zc;
       wb_fmt         <= wb_param.sb_fmt;
       wb_shift       <= wb_param.sb_shift;

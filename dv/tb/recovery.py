@@ -30,6 +30,10 @@ SEEDED_BYTES = 3 * 4608
 # retirement may fall on either side of the mark
 MARGIN = 4
 
+# Soft-buffer formats (SB_FMT, SB_SHIFT) that transmission() draws from by
+# seed when a test module sets them; None keeps every job at 8 bits
+FORMATS = None
+
 # Cycles after an error write response at the port in which AWVALID of a later
 # write-back burst of the same CB can still rise, when the response reaches the
 # write-back at once and no other AW holds the address channel (Interface
@@ -37,21 +41,31 @@ MARGIN = 4
 WRITEBACK_STOP_CYCLES = 2
 
 
-def transmission(shape, ctx, seed, rnti_base, rv=0, new_ctx=1, n_re=None):
-    """A job of shape (tbs, bg2, zc, mod, layers, rate) on a context, four iterations."""
+def transmission(shape, ctx, seed, rnti_base, rv=0, new_ctx=1, n_re=None, sb=None):
+    """A job of shape (tbs, bg2, zc, mod, layers, rate) on a context, four iterations.
+
+    sb is (SB_FMT, SB_SHIFT); without it the job is drawn from FORMATS, or
+    stays at 8 bits.
+    """
     tbs, bg2, zc, mod, layers, rate = shape
     job = tb_job(tbs, bg2=bg2, zc=zc, mod=mod, layers=layers, rate=rate, iter_max=4, ctx=ctx,
                  seed=seed, rnti=rnti_base + ctx, rv=rv, new_ctx=new_ctx, ndi=1, n_re=n_re,
                  et_en=seed % 2)
+    if sb is None and FORMATS:
+        sb = FORMATS[seed % len(FORMATS)]
+    if sb is not None and sb != (0, 0):
+        job.desc.sb_fmt, job.desc.sb_shift = sb
+        job.name += f" SB_FMT={sb[0]} SB_SHIFT={sb[1]}"
     job.extra["shape"] = (shape, seed, rnti_base)
+    job.extra["sb"] = sb or (0, 0)
     return job
 
 
 def again(job, rv):
-    """A retransmission of job's TB on its context."""
+    """A retransmission of job's TB on its context, in its soft-buffer format."""
     shape, seed, rnti_base = job.extra["shape"]
     return transmission(shape, job.desc.ctx, seed, rnti_base, rv=rv, new_ctx=0,
-                        n_re=job.desc.n_re)
+                        n_re=job.desc.n_re, sb=job.extra.get("sb", (0, 0)))
 
 
 class AwRaised:

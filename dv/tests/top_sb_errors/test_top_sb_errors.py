@@ -206,7 +206,9 @@ async def queued_retransmission_after_failed_second_burst(dut):
         if between.data != expected:
             first_diff = next(n for n in range(len(expected)) if between.data[n] != expected[n])
             errors.append(f"CB after the failed write-back differs from the model from byte "
-                          f"{first_diff} (line {first_diff // 24})")
+                          f"{first_diff} (line {first_diff // 24}): expected "
+                          f"{expected[first_diff:first_diff + 8].hex()}, seen "
+                          f"{between.data[first_diff:first_diff + 8].hex()}")
         errors += half_line_errors(SB_6, offset, between.data, old, image)
         errors += check_own_writeback(harness, queued, 0, since=between.cycle)
         assert not errors, "\n".join(errors)
@@ -259,10 +261,16 @@ async def write_back_error_on_a_cut_line(dut):
         found, written = failed_burst(harness, failing, offset)
         errors += found
         seen = harness.memory.read(address, failing.result.params.cb_stride)
+        expected = stopped_image(old, image, written)
+        if seen != expected:
+            first_diff = next(n for n in range(len(expected)) if seen[n] != expected[n])
+            errors.append(f"CB after the failed write-back differs from the model from byte "
+                          f"{first_diff}: expected {expected[first_diff:first_diff + 8].hex()}, "
+                          f"seen {seen[first_diff:first_diff + 8].hex()}")
         errors += half_line_errors(sb[0], offset, seen, old, image)
         assert not errors, "\n".join(errors)
 
-        model.memory.write(address, stopped_image(old, image, written))
+        model.memory.write(address, expected)
         retx = again(failing, rv=2)
         await run(harness, [retx])
         status = retx.result.status
@@ -375,9 +383,10 @@ async def abort_during_writeback(dut):
         for job in jobs:
             await block.send(job)
 
-        # a burst before the last, or the last
+        # a burst with two more behind it, so one is left when the next is raised before the
+        # mark, or the last burst
         plan = burst_plan(writeback_length_of(victim))
-        burst = len(plan) - 1 if after_last else draw.randrange(len(plan) - 1)
+        burst = len(plan) - 1 if after_last else draw.randrange(len(plan) - 2)
         await wait_for_writeback(harness, victim, 0, plan[burst][0])
         await harness.wait_cycles(draw.randrange(0, 3 if after_last else 12))
         mark = await harness.abort(victim.index)

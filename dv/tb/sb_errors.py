@@ -10,18 +10,13 @@ from alm_model.ratematch import cb_address, writeback_length
 from alm_model.recovery import response_error
 from alm_model.scenario import tb_job
 
-from .recovery import PREFETCH_ID, WRITEBACK_ID, late_writebacks
+from .recovery import PREFETCH_ID, WRITEBACK_ID
 
 SB_8, SB_6, SB_4 = 0, 1, 2
 WIDTH = {SB_8: 8, SB_6: 6, SB_4: 4}
 BEAT = 32
 BURST_BEATS = 16
 BURST_BYTES = BURST_BEATS * BEAT
-
-# Cycles after the ABORT write response in which AWVALID of a write-back burst
-# of the marked job may still rise. The interface specification gives this
-# bound for the UCI writer only, so the write-back is held to the same one.
-ABORT_STOP_CYCLES = 4
 
 
 # =============================================================================
@@ -267,13 +262,15 @@ def old_bytes(job, cb):
     return data[offset:offset + params.cb_stride]
 
 
-def aborted_writeback(harness, job, mark):
+def aborted_writeback(harness, job, mark, skipped_from=None):
     """Write-back of a marked job against the abort; returns (errors, written, stopped).
 
-    Each CB's bursts must be a leading run of its plan, no burst may be raised
-    more than ABORT_STOP_CYCLES after the ABORT write response, and the model's
-    memory takes the job's image for the bursts that landed and keeps the old
-    bytes elsewhere. written maps each CB to its bursts as (offset, beats).
+    Each CB's bursts must be a leading run of its plan, and CBs from
+    skipped_from on, whose write-back cannot have begun before the mark, must
+    have none. The interface specification bounds no further the bursts of
+    the CB in progress, so those are only logged. The model's memory takes the
+    job's image for the bursts that landed and keeps the old bytes elsewhere.
+    written maps each CB to its bursts as (offset, beats).
     """
     params = job.result.params
     plan = burst_plan(writeback_length_of(job))
@@ -285,16 +282,16 @@ def aborted_writeback(harness, job, mark):
         seen = [(offset, beats) for _, offset, beats, _, _ in bursts]
         if seen != plan[:len(seen)]:
             errors.append(f"CB {cb} write-back bursts {seen}, not a leading run of {plan}")
-        low = cb_address(params, cb)
-        late, waited = late_writebacks(harness, mark + ABORT_STOP_CYCLES - 2, low,
-                                       [(cycle, offset) for cycle, offset, _, _, _ in bursts])
-        if late:
-            errors.append(f"CB {cb} bursts (AWVALID, handshake, offset) {late} raised more than "
-                          f"{ABORT_STOP_CYCLES} cycles after the abort at cycle {mark}")
-        if waited:
-            cocotb.log.info("CB %d bursts %s waited behind output addresses", cb, waited)
+        if seen and skipped_from is not None and cb >= skipped_from:
+            errors.append(f"CB {cb} wrote back {len(seen)} bursts from cycle {bursts[0][0]}, "
+                          f"after the abort at cycle {mark} marked the job")
+        after = [(cycle - mark, offset) for cycle, offset, _, _, _ in bursts if cycle > mark]
+        if after:
+            cocotb.log.info("CB %d bursts taken after the abort (cycles after it, offset): %s",
+                            cb, after)
         written[cb] = seen
         stopped |= len(seen) < len(plan)
+        low = cb_address(params, cb)
         image = images.get(low)
         if image is None:
             errors.append(f"model has no image of CB {cb}")

@@ -104,9 +104,10 @@ async def prefetch_error_inside_one_cb(dut):
 async def abort_in_writeback(harness, contexts, draw, seed, shape, sb, cb, last_burst):
     """ABORT during the write-back of CB cb, or just after its last burst; True if it stopped.
 
-    Bursts raised before the abort complete, no later burst of the job is
-    raised, and the retransmission after it is new data with HARQ_LOST
-    exactly when some burst of the job's write-back was never issued.
+    The CB after the next one cannot have begun its write-back before the
+    mark, so it and every later CB must write nothing. The retransmission
+    after the job is new data with HARQ_LOST exactly when some burst of the
+    job's write-back was never issued.
     """
     block = harness.block
     victim = job_of(shape, contexts.take(), seed, sb)
@@ -135,7 +136,7 @@ async def abort_in_writeback(harness, contexts, draw, seed, shape, sb, cb, last_
         errors.append("the ABORT write came after the job retired")
     found, decoded = harness.check_aborted(victim)
     errors += found
-    found, written, stopped = aborted_writeback(harness, victim, mark)
+    found, written, stopped = aborted_writeback(harness, victim, mark, skipped_from=cb + 2)
     errors += found
     assert not errors, "\n".join(f"job {victim.number} ({victim.name}): {e}" for e in errors)
     cocotb.log.info("abort at cycle %d after burst %d of CB %d of %d: %d CBs decoded, bursts "

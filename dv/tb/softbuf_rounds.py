@@ -39,6 +39,8 @@ class SoftbufRounds:
     the context may hold after the round, so bytes past each CB's last line
     must keep what they held. seed(block, jobs), if given, is called after
     the jobs are placed and before the copy, to plant bytes of its own.
+    Without stale the driver's fill of a new-data job's buffers is left out,
+    so that the codes of an older TB stay in place.
     """
 
     def __init__(self, block, capture=None):
@@ -47,13 +49,13 @@ class SoftbufRounds:
         self.log = PortLog(block.dut).start()
         self.windows = {}
 
-    async def run(self, jobs, seed=None):
+    async def run(self, jobs, seed=None, stale=True):
         block = self.block
         contexts = [job.desc.ctx for job in jobs]
         assert len(set(contexts)) == len(contexts), f"one round holds contexts {contexts} twice"
 
         for job in jobs:
-            block.place(job)
+            block.place(job, stale=stale)
         if seed is not None:
             seed(block, jobs)
         before = {}

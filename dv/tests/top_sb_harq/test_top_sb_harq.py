@@ -205,10 +205,11 @@ GROWING = [
 ]
 
 
-def stale_tail(job):
-    """[start, end) of the last prefetched beat's bytes past line K_old - 1 of CB 0."""
+def stale_tail(job, hw=None):
+    """[start, end) of the bytes past line K - 1 in the last beat of CB 0, K from hw_old."""
     params = job.result.params
-    used = line_bytes(params.sb_fmt) * (params.hw_old - 1) * params.groups
+    hw = params.hw_old if hw is None else hw
+    used = line_bytes(params.sb_fmt) * (hw - 1) * params.groups
     end = -(-used // BEAT) * BEAT
     return job.desc.softbuf_addr + used, job.desc.softbuf_addr + end
 
@@ -272,14 +273,14 @@ async def older_tb_codes_read_as_zero(dut):
     errors += await rounds.run(short, stale=False)
     for job in short:
         errors += class_errors(job, new_data=True, lost=False)
+        begin, end = stale_tail(job, job.result.params.hw_new)
+        if not any(block.memory.read(begin, end - begin)):
+            errors.append(f"job {job.number} ({job.name}): no codes of the older TB past "
+                          f"its last line")
     again = [process.job(2) for process, _ in OLDER]
     errors += await rounds.run(again)
     for job in again:
         errors += growth_errors(job)
-        begin, end = stale_tail(job)
-        if not any(block.model.memory.read(begin, end - begin)):
-            errors.append(f"job {job.number} ({job.name}): no codes of the older TB past "
-                          f"line K_old - 1")
     finish(dut, capture, list(block.jobs), errors)
     await block.check_idle()
 

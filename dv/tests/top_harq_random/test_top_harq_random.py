@@ -6,17 +6,20 @@ import cocotb
 
 from alm_model import record, vectors
 from alm_model.basegraph import LIFTING_SIZES
-from alm_model.params import Descriptor, derive
+from alm_model.params import SB_FMT_4, SB_FMT_6, SB_FMT_8, Descriptor, derive
 from alm_model.scenario import Job
 from tb.cores import CoreMonitor
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
 from tb.seeds import rng
+from tb.softbuf_memory import SoftbufMirror
 
 P = 64
 CONTEXTS = 18
 JOBS = 56
 RV_ORDERS = ((0, 2, 3, 1), (0, 3, 0, 2), (0, 1, 2, 3), (2, 0, 3, 1), (0, 0, 2, 2), (3, 1, 0, 2))
+FORMATS = (SB_FMT_8, SB_FMT_6, SB_FMT_4)
+FORMAT_SALT = 4243
 
 
 # =============================================================================
@@ -40,10 +43,15 @@ def decoder_mix(draw):
 
 
 class Process:
-    """One HARQ process on one context: a TB, its RV order and its NDI."""
+    """One HARQ process on one context: a TB, its RV order, its NDI and its stored format.
 
-    def __init__(self, draw, ctx):
+    The format and shift come from their own generator, so the rest of the
+    traffic is what it was before the formats were drawn.
+    """
+
+    def __init__(self, draw, ctx, formats):
         self.draw = draw
+        self.formats = formats
         self.ctx = ctx
         self.ndi = draw.randint(0, 1)
         self.rnti = draw.getrandbits(16)
@@ -75,6 +83,22 @@ class Process:
         self.order = draw.choice(RV_ORDERS)
         self.step = 0
         self.new_ctx = first
+        self.sb_fmt = self.formats.choice(FORMATS)
+        self.sb_shift = self.formats.randint(0, 3)
+
+    def stored_format(self):
+        """The job's format and shift, now and then another one, which loses the context.
+
+        The 8-bit format ignores its shift, so that shift is drawn afresh.
+        """
+        formats = self.formats
+        roll = formats.random()
+        if roll < 0.06:
+            self.sb_fmt = formats.choice([f for f in FORMATS if f != self.sb_fmt])
+        elif roll < 0.12:
+            self.sb_shift = (self.sb_shift + formats.randint(1, 3)) % 4
+        shift = formats.randint(0, 3) if self.sb_fmt == SB_FMT_8 else self.sb_shift
+        return self.sb_fmt, shift
 
     def rejected(self, n_re, mod, layers):
         """More layers or a higher order raise E, which can break the E1 limit."""
@@ -103,22 +127,25 @@ class Process:
         if self.rejected(n_re, mod, layers):
             mod, layers = self.mod, self.layers
         iter_max, et_en = decoder_mix(draw)
+        sb_fmt, sb_shift = self.stored_format()
         tx = vectors.transmit(self.tb, n_re, mod, layers, rv, rnti=self.rnti, n_id=self.n_id,
                               snr_db=self.snr, seed=draw.getrandbits(24),
                               tbs_lbrm=self.tbs_lbrm, ndi=self.ndi, new_ctx=int(self.new_ctx),
-                              iter_max=iter_max, et_en=et_en, ctx=self.ctx)
+                              iter_max=iter_max, et_en=et_en, ctx=self.ctx, sb_fmt=sb_fmt,
+                              sb_shift=sb_shift)
         self.step += 1
         self.new_ctx = False
         self.sent += 1
         tb = self.tb
         return Job(tx.desc, tx.beats, f"ctx {self.ctx} A={tb.tbs} BG{2 if tb.bg2 else 1} "
                    f"Zc={tb.zc} Qm={2 * mod} NL={layers} RV{rv} NDI{self.ndi}"
-                   f"{' NEW_CTX' if tx.desc.new_ctx else ''} LBRM={self.tbs_lbrm}", tb=tb)
+                   f"{' NEW_CTX' if tx.desc.new_ctx else ''} LBRM={self.tbs_lbrm} "
+                   f"SB={8 - 2 * sb_fmt}/{sb_shift}", tb=tb)
 
 
-def traffic(draw):
+def traffic(draw, formats):
     """Jobs over CONTEXTS processes, often several in a row on one context."""
-    processes = [Process(draw, ctx) for ctx in draw.sample(range(64), CONTEXTS)]
+    processes = [Process(draw, ctx, formats) for ctx in draw.sample(range(64), CONTEXTS)]
     jobs = []
     while len(jobs) < JOBS:
         process = draw.choice(processes)
@@ -142,14 +169,15 @@ async def random_harq_traffic(dut):
     block = Block(dut, P, ring_size=draw.randint(9, 16), read_latency=draw.randint(1, 250),
                   write_latency=draw.randint(1, 250))
     await block.start(6_000_000)
+    mirror = SoftbufMirror(block).seed()
     capture = HarqCapture(dut).start()
     monitor = CoreMonitor(dut).start()
     block.memory.backpressure(draw.uniform(0.1, 0.5), salt=draw.getrandbits(16))
     block.stream.stall(draw.uniform(0.0, 0.4), salt=draw.getrandbits(16))
     await block.configure()
-    jobs = traffic(draw)
+    jobs = traffic(draw, rng(FORMAT_SALT))
     await block.run(jobs, ahead=8)
-    errors = capture.check(jobs)
+    errors = capture.check(jobs) + mirror.check()
     dut._log.info("%d write-back and %d prefetch bursts captured for %d jobs", len(capture.bursts),
                   len(capture.reads), len(jobs))
     assert not errors, "\n".join(errors[:30])
@@ -166,6 +194,9 @@ async def random_harq_traffic(dut):
     assert retx >= len(jobs) // 3, f"only {retx} retransmissions"
     assert 0 < lbrm < len(jobs), "limited buffer must be both on and off"
     assert count["HARQ_LOST"] > 0, "no retransmission lost its context"
+    combined = {job.desc.sb_fmt for job in jobs if not job.result.as_new}
+    dut._log.info("formats of combined retransmissions: %s", sorted(combined))
+    assert combined == set(FORMATS), f"retransmissions combine only in formats {sorted(combined)}"
     dut._log.info(monitor.summary())
     if monitor.scenarios():
         assert monitor.out_of_order(), "no CB ended on one core before an older CB on the other"

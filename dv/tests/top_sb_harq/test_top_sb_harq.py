@@ -11,7 +11,7 @@ from alm_model.params import SB_FMT_4, SB_FMT_6, SB_FMT_8, SB_FMT_BAD, line_byte
 from alm_model.scenario import Job
 from tb.driver import Block
 from tb.harq_capture import HarqCapture
-from tb.softbuf_rounds import BEAT, SoftbufRounds, span
+from tb.softbuf_rounds import BEAT, SoftbufRounds
 
 P = 64
 BITS = {SB_FMT_8: 8, SB_FMT_6: 6, SB_FMT_4: 4, SB_FMT_BAD: "bad"}
@@ -48,14 +48,16 @@ class Process:
             self.cache["tb"] = vectors.encode_tb(self.tbs, self.bg2, self.zc, seed=self.seed)
         return self.cache["tb"]
 
-    def job(self, rv, fmt=None, shift=None, new_ctx=None, snr_db="same", rate=None):
+    def job(self, rv, fmt=None, shift=None, new_ctx=None):
         fmt = self.fmt if fmt is None else fmt
         shift = self.shift if shift is None else shift
-        snr = self.snr_db if snr_db == "same" else snr_db
         tb = self.tb
-        n_re = vectors.n_re_for_rate(tb, rate or self.rate, self.mod, self.layers)
+        n_re = vectors.n_re_for_rate(tb, self.rate, self.mod, self.layers)
+
+        # the encoder refuses SB_FMT = 3, so such a packet is built in 4 bits
+        # and the descriptor field set afterwards
         tx = vectors.transmit(tb, n_re, self.mod, self.layers, rv, rnti=0x6A00 + self.ctx,
-                              n_id=(29 * self.ctx) % 1024, snr_db=snr,
+                              n_id=(29 * self.ctx) % 1024, snr_db=self.snr_db,
                               seed=self.seed * 100 + self.sent,
                               new_ctx=int(self.sent == 0) if new_ctx is None else new_ctx,
                               ndi=self.ndi, iter_max=self.iter_max, et_en=self.et_en,
@@ -63,13 +65,12 @@ class Process:
         tx.desc.sb_fmt = fmt
         self.sent += 1
         return Job(tx.desc, tx.beats, f"{self.name} tx {self.sent} RV{rv} {BITS[fmt]} bits "
-                   f"shift {shift}", tb=tb, noiseless=snr is None)
+                   f"shift {shift}", tb=tb, noiseless=self.snr_db is None)
 
-    def fresh(self, tbs=None, seed=None, rate=None):
+    def fresh(self, seed, rate):
         """A new TB on the same context with NDI toggled."""
-        self.tbs = tbs or self.tbs
-        self.seed = seed or self.seed + 1
-        self.rate = rate or self.rate
+        self.seed = seed
+        self.rate = rate
         self.cache.clear()
         self.ndi ^= 1
         return self

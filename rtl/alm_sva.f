@@ -9,6 +9,7 @@ common/alm_common_bind.sv
 job/alm_job_slots_sva.sv
 job/alm_job_ctrl_sva.sv
 job/alm_job_setup_sva.sv
+job/alm_harq_table_sva.sv
 job/alm_uci_setup_sva.sv
 job/alm_axi_rd_mux_sva.sv
 job/alm_axi_wr_mux_sva.sv
@@ -26,6 +27,8 @@ rr/alm_rr_input_sva.sv
 rr/alm_rr_row_start_sva.sv
 rr/alm_rr_row_sva.sv
 rr/alm_rr_bank_sva.sv
+rr/alm_sb_pack_sva.sv
+rr/alm_sb_unpack_sva.sv
 rr/alm_harq_prefetch_sva.sv
 rr/alm_harq_writeback_sva.sv
 rr/alm_harq_mgr_sva.sv

@@ -7,7 +7,6 @@ from alm_model.params import cb_stride, line_bytes
 from .axi import PortLog
 
 PREFETCH_ID = 1
-WRITEBACK_ID = 2
 BEAT = 32
 
 # bytes checked past the last CB of a context at its widest stride

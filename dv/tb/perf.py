@@ -4,16 +4,22 @@
 
 import os
 import re
-from dataclasses import dataclass
+from collections import deque
+from dataclasses import dataclass, field, fields
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from alm_model.params import Descriptor
 from alm_model.ratematch import cb_address
+from alm_model.scenario import tb_job
+from alm_model.vectors import segmentable_tbs, transmit
 
-from .driver import CONFIG
+from .driver import CONFIG, Block
 
 CLOCK_MHZ = 320
+P = 384
+MEMORY_LATENCY = 200
 
 # One 100 MHz carrier at 30 kHz spacing: 3,276 subcarriers at 28,000 symbols
 # per second is one RE per 3.5 cycles at 320 MHz
@@ -106,6 +112,14 @@ class InputTiming:
             else:
                 self.stalls.append(self.beats)
 
+    def restart(self):
+        """Count again from the next beat, for a later group of jobs."""
+        self.first = None
+        self.last = None
+        self.beats = 0
+        self.lead = 0
+        self.stalls = []
+
     def stall_cycles(self):
         return self.lead + len(self.stalls)
 
@@ -167,3 +181,466 @@ def record_cycles(block, jobs):
         assert address in responses, f"no write response seen for the record of job {job.number}"
         cycles.append(responses[address])
     return cycles
+
+
+# =============================================================================
+# Job shapes of the rate and latency runs
+# =============================================================================
+
+# TBS of eight CBs of 8,424 data bits each, on base graph 1 at Zc = 384
+RATE_TBS = segmentable_tbs(8 * 8424 - 24)
+RATE_TB_COUNT = int(os.environ.get("ALM_PERF_TBS", "4"))
+
+# 256-QAM on two layers: E = 9,392 (rate 0.90) and 25,344 (rate 1/3) per CB
+RATE_N_RE = {"high": 9392 * 8 // 16, "low": 25344 * 8 // 16}
+
+# The SNRs lie across the decoding threshold. A CB that does not converge
+# leaves a payload that depends on every row of all eight iterations, which a
+# noiseless TB would not show.
+RATE_SNR_DB = {"high": (24.2, 24.6, 25.0, 25.4), "low": (10.8, 11.1, 11.4, 11.7)}
+
+# TBS of four CBs of 8,424 data bits each, on base graph 1 at Zc = 384
+LATENCY_TBS = segmentable_tbs(4 * 8424 - 24)
+LATENCY_CBS = 4
+LATENCY_ITERATIONS = 8
+
+# 16-QAM on two layers: E = 25,344 per CB, rate 1/3
+LATENCY_N_RE = LATENCY_CBS * 25344 // (4 * 2)
+
+# Near the decoding threshold, so the payload depends on all eight iterations
+LATENCY_SNR_DB = 4.0
+
+
+def throughput_jobs(rate, count=None):
+    """First transmissions of the rate runs, TB n on context n."""
+    snrs = RATE_SNR_DB[rate]
+    return [tb_job(RATE_TBS, bg2=0, zc=384, mod=4, layers=2, n_re=RATE_N_RE[rate], iter_max=8,
+                   et_en=0, snr_db=snrs[number % len(snrs)], ctx=number, seed=7000 + number,
+                   rnti=0x3000 + number, n_id=number * 11)
+            for number in range(RATE_TB_COUNT if count is None else count)]
+
+
+def latency_job(seed):
+    return tb_job(LATENCY_TBS, bg2=0, zc=384, mod=2, layers=2, n_re=LATENCY_N_RE,
+                  iter_max=LATENCY_ITERATIONS, et_en=0, snr_db=LATENCY_SNR_DB, ctx=1, seed=seed,
+                  rnti=0x3100, n_id=29)
+
+
+# =============================================================================
+# Compressed soft-buffer storage
+# =============================================================================
+
+# Descriptor SB_FMT by stored bits per LLR, and the SB_SHIFT that the rate
+# runs use. The shift sets no timing, only the stored codes.
+SB_FMT = {8: 0, 6: 1, 4: 2}
+SB_SHIFT = {8: 0, 6: 2, 4: 3}
+
+# Rate 0.90 retransmissions in 6 and 4 bits against 8 bits (Block
+# architecture, section 17)
+RETX_MATCH = 0.02
+
+BEAT_BYTES = 32
+BURST_BEATS = 16
+PREFETCH_ID = 1
+WRITEBACK_ID = 2
+
+
+def store_as(job, bits):
+    """Set the job's soft-buffer format; 8 bits leaves both fields zero."""
+    if bits != 8:
+        names = {f.name for f in fields(Descriptor)}
+        assert {"sb_fmt", "sb_shift"} <= names, "the model's descriptor has no SB_FMT or SB_SHIFT"
+    job.desc.sb_fmt = SB_FMT[bits]
+    job.desc.sb_shift = SB_SHIFT[bits]
+    job.name += f" SB{bits}"
+    job.extra["sb_bits"] = bits
+    return job
+
+
+def retransmission(job, rv, seed, snr_db):
+    """The job's TB again with RV rv on the same context and NDI, noise from seed."""
+    desc = job.desc
+    tx = transmit(job.tb, desc.n_re, mod=desc.mod, layers=desc.layers, rv=rv, rnti=desc.rnti,
+                  n_id=desc.n_id, snr_db=snr_db, seed=seed, iter_max=desc.iter_max,
+                  et_en=desc.et_en, new_ctx=0, ndi=desc.ndi, ctx=desc.ctx)
+    again = type(job)(tx.desc, tx.beats, f"{job.name.split(' RV')[0]} RV{rv}", tb=job.tb)
+    return store_as(again, job.extra.get("sb_bits", 8))
+
+
+def stored_lines(params, hw):
+    """Lines of columns 2 to hw: (hw - 1) G."""
+    return (hw - 1) * -(-params.zc // 32)
+
+
+def stored_beats(bits, lines):
+    return -(-4 * bits * lines // BEAT_BYTES)
+
+
+def stored_stride(bits, params):
+    """CB_STRIDE: the CB's lines at 4b bytes each, rounded up to 512 bytes."""
+    columns = 50 if params.bg2 else 66
+    return -(-columns * -(-params.zc // 32) * 4 * bits // 512) * 512
+
+
+def last_strobe(bits, lines):
+    """Strobe of a CB's last write-back beat."""
+    tail = 4 * bits * lines % BEAT_BYTES
+    return (1 << (tail or BEAT_BYTES)) - 1
+
+
+@dataclass
+class StorageBurst:
+    address: int
+    length: int
+    beats: int = 0
+    strobes: list = field(default_factory=list)
+
+
+class StorageBeats:
+    """Prefetch R beats (ID 1) and write-back W beats (after an AW of ID 2) on the AXI4 master.
+
+    W carries no ID, so each W beat goes to the oldest AW whose data is not
+    complete, whatever its ID. R beats of one ID come in AR order.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.reads = []
+        self.writes = []
+        self.read_waiting = deque()
+        self.write_waiting = deque()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.reads = []
+        self.writes = []
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                self.read_waiting.clear()
+                self.write_waiting.clear()
+                continue
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) \
+                    and int(dut.m_axi_arid.value) == PREFETCH_ID:
+                burst = StorageBurst(int(dut.m_axi_araddr.value), int(dut.m_axi_arlen.value) + 1)
+                self.reads.append(burst)
+                self.read_waiting.append(burst)
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                burst = StorageBurst(int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value) + 1)
+                if int(dut.m_axi_awid.value) == WRITEBACK_ID:
+                    self.writes.append(burst)
+                    self.write_waiting.append(burst)
+                else:
+                    self.write_waiting.append(None)
+            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) \
+                    and int(dut.m_axi_rid.value) == PREFETCH_ID:
+                assert self.read_waiting, "prefetch R beat with no read address outstanding"
+                burst = self.read_waiting[0]
+                burst.beats += 1
+                if int(dut.m_axi_rlast.value):
+                    assert burst.beats == burst.length, \
+                        f"RLAST on beat {burst.beats} of a {burst.length}-beat prefetch"
+                    self.read_waiting.popleft()
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                assert self.write_waiting, "W beat before its write address"
+                burst = self.write_waiting[0]
+                last = int(dut.m_axi_wlast.value)
+                if burst is not None:
+                    burst.beats += 1
+                    burst.strobes.append(int(dut.m_axi_wstrb.value))
+                    if last:
+                        assert burst.beats == burst.length, \
+                            f"WLAST on beat {burst.beats} of a {burst.length}-beat write-back"
+                if last:
+                    self.write_waiting.popleft()
+
+    @staticmethod
+    def _within(bursts, start, end):
+        return [burst for burst in bursts if start <= burst.address < end]
+
+    def cb_bursts(self, job, cb):
+        """(prefetch, write-back) bursts that start inside the job's CB cb."""
+        bits = job.extra.get("sb_bits", 8)
+        start = job.desc.softbuf_addr + cb * stored_stride(bits, job.result.params)
+        end = start + stored_stride(bits, job.result.params)
+        return self._within(self.reads, start, end), self._within(self.writes, start, end)
+
+
+def burst_errors(bursts, beats, start, kind):
+    """Bursts of 16 beats from the CB base and a shorter last one."""
+    errors = []
+    address = start
+    for number, burst in enumerate(bursts):
+        length = min(BURST_BEATS, beats - (address - start) // BEAT_BYTES)
+        if (burst.address, burst.length) != (address, length):
+            errors.append(f"{kind} burst {number} at {burst.address:#x} x{burst.length}, "
+                          f"expected {address:#x} x{length}")
+            break
+        if burst.beats != burst.length:
+            errors.append(f"{kind} burst {number} at {burst.address:#x}: {burst.beats} of "
+                          f"{burst.length} beats")
+            break
+        address += burst.length * BEAT_BYTES
+    return errors
+
+
+def storage_beat_counts(monitor, jobs):
+    """R and W beats per CB of each job against ceil(4b K / 32), and the burst shapes.
+
+    Returns ({"R" or "W": (beats seen per CB, beats expected per CB)}, errors),
+    each a sorted list of the distinct counts. A CB's write-back strobes must
+    be full on every beat but a partial last one.
+    """
+    seen_counts = {"R": set(), "W": set()}
+    wanted_counts = {"R": set(), "W": set()}
+    errors = []
+    for job in jobs:
+        params = job.result.params
+        bits = job.extra.get("sb_bits", 8)
+        stride = stored_stride(bits, params)
+        directions = [("W", "write-back", params.hw_new)]
+        if not job.result.as_new:
+            directions.append(("R", "prefetch", params.hw_old))
+        for cb in range(params.c):
+            reads, writes = monitor.cb_bursts(job, cb)
+            start = job.desc.softbuf_addr + cb * stride
+            label = f"job {job.number} ({job.name}) CB {cb}"
+            if job.result.as_new and reads:
+                errors.append(f"{label}: {len(reads)} prefetch bursts for new data")
+            for kind, text, hw in directions:
+                bursts = writes if kind == "W" else reads
+                lines = stored_lines(params, hw)
+                beats = stored_beats(bits, lines)
+                seen = sum(burst.beats for burst in bursts)
+                seen_counts[kind].add(seen)
+                wanted_counts[kind].add(beats)
+                if seen != beats:
+                    errors.append(f"{label}: {seen} {text} beats, expected {beats} for {lines} lines")
+                errors += [f"{label}: {error}" for error in burst_errors(bursts, beats, start, text)]
+                if kind == "R" or seen != beats:
+                    continue
+                strobes = [strobe for burst in bursts for strobe in burst.strobes]
+                want = [(1 << BEAT_BYTES) - 1] * (beats - 1) + [last_strobe(bits, lines)]
+                if strobes != want:
+                    first = next(n for n, (a, b) in enumerate(zip(strobes, want)) if a != b)
+                    errors.append(f"{label}: write-back beat {first} strobe {strobes[first]:#x}, "
+                                  f"expected {want[first]:#x}")
+    counts = {kind: (sorted(seen_counts[kind]), sorted(wanted_counts[kind]))
+              for kind in seen_counts if seen_counts[kind] or wanted_counts[kind]}
+    return counts, errors
+
+
+def log_figure(log, name, value, unit, target, **details):
+    """One figure as a parseable line: FIGURE name=... value=... unit=... target=... key=value ..."""
+    words = [f"name={name}", f"value={value}", f"unit={unit}", f"target={target}"]
+    words += [f"{key}={item}" for key, item in details.items()]
+    log.info("FIGURE %s", " ".join(words))
+
+
+# =============================================================================
+# Rate and latency runs
+# =============================================================================
+
+RATE_NAMES = {"high": "0.90", "low": "1/3"}
+
+
+async def perf_block(dut, watchdog_cycles):
+    """The block at P = 384 with a 200-cycle memory, configured; returns (block, cores)."""
+    block = Block(dut, P, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY)
+    await block.start(watchdog_cycles)
+    await block.configure()
+    cores = await decoder_cores(block)
+    return block, cores
+
+
+async def run_rate_jobs(dut, block, timing, jobs, label, check=True):
+    """Jobs back to back at full input rate; cycles from their first beat to their last record.
+
+    With check cleared the jobs are not compared with the model here, so that
+    the caller can keep the figure of a run whose results differ.
+    """
+    block.monitor.restart()
+    timing.restart()
+    await block.run(jobs, ahead=len(jobs), check=check)
+    await block.check_idle()
+    passes = [cb.crc_ok for job in jobs for cb in job.result.cbs]
+    dut._log.info("model (%s): %d of %d CBs pass their CRC", label, sum(passes), len(passes))
+
+    monitor = block.monitor
+    assert monitor.first_beat is not None, f"no input beat seen ({label})"
+    records = record_cycles(block, jobs)
+    cycles = records[-1] - monitor.first_beat
+    dut._log.info("input (%s): %d beats from cycle %d to %d, %.3f beats per cycle, %d stall "
+                  "cycles after the first beat; records at %s cycles from the first beat", label,
+                  timing.beats, timing.first, timing.last, timing.busy(), len(timing.stalls),
+                  [cycle - monitor.first_beat for cycle in records])
+    return cycles
+
+
+async def measure_latency(dut, label, pace, seed, bits=8):
+    """Last input beat to record response of the latency TB; returns (cycles, cores)."""
+    block, cores = await perf_block(dut, 1_000_000)
+    block.stream.pace(pace)
+    timing = InputTiming(dut, block.monitor)
+
+    job = store_as(latency_job(seed), bits) if bits != 8 else latency_job(seed)
+    assert job.tb.c == LATENCY_CBS
+    await block.run([job], ahead=1)
+    await block.check_idle()
+
+    # eight iterations in the model, and the records' counts match it bit-exact
+    result = job.result
+    assert result.params.e0 == result.params.e1 == 25344, \
+        f"E {result.params.e0} and {result.params.e1}, expected 25,344"
+    assert result.iterations == [LATENCY_ITERATIONS] * LATENCY_CBS, \
+        f"model iterations {result.iterations}"
+    passes = sum(cb.crc_ok for cb in result.cbs)
+    dut._log.info("model: %d of %d CBs pass their CRC", passes, LATENCY_CBS)
+
+    assert timing.beats == LATENCY_N_RE, f"{timing.beats} input beats, expected {LATENCY_N_RE}"
+    input_cycles = timing.last - timing.first
+    cycles = record_cycles(block, [job])[0] - timing.last
+    dut._log.info("latency (%s, DEC_CORES = %d): input over %d cycles, %d stall cycles before "
+                  "the first beat and %d after it, last input beat to record response %d cycles, "
+                  "target %d cycles at carrier pace", label, cores, input_cycles, timing.lead,
+                  len(timing.stalls), cycles, TARGETS[cores].latency_cycles)
+    return cycles, cores
+
+
+@dataclass
+class StorageRun:
+    """Figures of one format's rate run: first transmissions, then RV 2."""
+    cores: int
+    first_cycles: int = None
+    first_gbps: float = None
+    retx_cycles: int = None
+    retx_gbps: float = None
+    beats: dict = field(default_factory=dict)       # (phase, R or W) -> (seen, expected)
+    errors: list = field(default_factory=list)      # results that differ from the model
+    beat_errors: list = field(default_factory=list)
+
+
+def rate_target(cores, rate):
+    targets = TARGETS[cores]
+    return targets.rate_090_gbps if rate == "high" else targets.rate_one_third_gbps
+
+
+def check_jobs(block, jobs):
+    try:
+        block.check_all(jobs)
+    except AssertionError as error:
+        return str(error).splitlines()
+    return []
+
+
+def keep_beats(dut, run, storage, jobs, rate, phase, bits):
+    counts, errors = storage_beat_counts(storage, jobs)
+    run.beat_errors += errors
+    for kind, (seen, expected) in counts.items():
+        run.beats[(phase, kind)] = (seen, expected)
+        log_figure(dut._log, f"beats_per_cb_rate_{rate}_{phase}_{kind}_sb{bits}",
+                   ",".join(map(str, seen)), "beats", ",".join(map(str, expected)))
+    storage.clear()
+
+
+async def storage_rate_run(dut, rate, bits, retransmit, figures):
+    """Four TBs of eight CBs in one soft-buffer format, then RV 2 of each on its context.
+
+    The run is kept in figures[bits] as soon as each group of jobs has
+    retired, and only then are the group's results compared with the model,
+    so a run whose results differ still gives its figures. The caller fails
+    the test if run.errors holds any difference.
+    """
+    block, cores = await perf_block(dut, 3_000_000)
+    run = figures[bits] = StorageRun(cores)
+    timing = InputTiming(dut, block.monitor)
+    storage = StorageBeats(dut)
+    name = RATE_NAMES[rate]
+    target = rate_target(cores, rate)
+
+    # first transmissions
+    jobs = [store_as(job, bits) for job in throughput_jobs(rate)]
+    for job in jobs:
+        assert job.tb.c == 8
+    label = f"rate {name}, {bits} bits, first transmissions"
+    run.first_cycles = await run_rate_jobs(dut, block, timing, jobs, label, check=False)
+    run.first_gbps = gbps(RATE_TBS * len(jobs), run.first_cycles)
+    log_figure(dut._log, f"rate_{rate}_first_sb{bits}", f"{run.first_gbps:.3f}", "Gb/s",
+               f">={target}", cycles=run.first_cycles, cores=cores, tbs=len(jobs))
+    run.errors += check_jobs(block, jobs)
+    keep_beats(dut, run, storage, jobs, rate, "first", bits)
+    if not retransmit:
+        return run
+
+    # RV 2 on the same contexts
+    snrs = RATE_SNR_DB[rate]
+    again = [retransmission(job, 2, 7100 + number, snrs[number % len(snrs)])
+             for number, job in enumerate(jobs)]
+    label = f"rate {name}, {bits} bits, RV 2 retransmissions"
+    run.retx_cycles = await run_rate_jobs(dut, block, timing, again, label, check=False)
+    run.retx_gbps = gbps(RATE_TBS * len(again), run.retx_cycles)
+    params = again[0].result.params
+    log_figure(dut._log, f"rate_{rate}_retx_sb{bits}", f"{run.retx_gbps:.3f}", "Gb/s",
+               f">={target}" if rate == "low" else "reported", cycles=run.retx_cycles,
+               cores=cores, tbs=len(again), hw_old=params.hw_old, hw_new=params.hw_new,
+               rows=params.rows)
+    for job in again:
+        if job.result.as_new:
+            run.errors.append(f"job {job.number} ({job.name}): the model takes it as new data")
+    run.errors += check_jobs(block, again)
+    keep_beats(dut, run, storage, again, rate, "retx", bits)
+    return run
+
+
+# =============================================================================
+# Judging the storage runs
+# =============================================================================
+
+# AXI beats per CB of 792 lines, the rate-1/3 CB (Block architecture, section 17)
+RATE_ONE_THIRD_BEATS = {8: 792, 6: 594, 4: 396}
+
+
+def storage_run(figures, bits, phase):
+    assert bits in figures, f"no {bits}-bit run"
+    run = figures[bits]
+    gbps_seen = run.first_gbps if phase == "first" else run.retx_gbps
+    assert gbps_seen is not None, f"no {bits}-bit {phase} figure"
+    return run, gbps_seen
+
+
+def judge_storage_rate(figures, bits, rate, phase):
+    """A figure of the run against the build's rate target."""
+    run, seen = storage_run(figures, bits, phase)
+    wanted = rate_target(run.cores, rate)
+    what = "first transmissions" if phase == "first" else "RV 2"
+    assert seen >= wanted, f"{what} at rate {RATE_NAMES[rate]} in {bits} bits: {seen:.3f} Gb/s " \
+        f"with DEC_CORES = {run.cores}, target {wanted} Gb/s"
+
+
+def judge_storage_match(figures, bits):
+    """RV 2 in a compressed format within 2 % of RV 2 in 8 bits."""
+    _, reference = storage_run(figures, 8, "retx")
+    _, seen = storage_run(figures, bits, "retx")
+    assert abs(seen - reference) <= RETX_MATCH * reference, \
+        f"RV 2 at {seen:.3f} Gb/s in {bits} bits against {reference:.3f} Gb/s in 8 bits, " \
+        f"{100 * (seen / reference - 1):+.2f} %, limit {100 * RETX_MATCH:.0f} %"
+
+
+def judge_storage_beats(figures, bits, expected=None):
+    """Beats, bursts and strobes of every CB; with expected, every count must also equal it."""
+    run, _ = storage_run(figures, bits, "retx")
+    errors = list(run.beat_errors)
+    phases = [("first", "W"), ("retx", "R"), ("retx", "W")]
+    for key in phases:
+        if key not in run.beats:
+            errors.append(f"no {key[1]} beats counted for {key[0]}")
+        elif expected is not None:
+            seen, formula = run.beats[key]
+            if seen != [expected] or formula != [expected]:
+                errors.append(f"{key[0]} {key[1]} beats per CB {seen}, formula {formula}, "
+                              f"specification {expected}")
+    assert not errors, "\n".join(errors[:20])

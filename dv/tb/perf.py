@@ -1,5 +1,5 @@
 # =============================================================================
-# perf.py : build targets and input timing for make perf
+# perf.py : targets, job shapes and port counts for make perf
 # =============================================================================
 
 import os

@@ -481,16 +481,30 @@ async def run_rate_jobs(dut, block, timing, jobs, label, check=True):
     return cycles
 
 
-async def measure_latency(dut, label, pace, seed, bits=8):
-    """Last input beat to record response of the latency TB; returns (cycles, cores)."""
+async def measure_latency(dut, label, pace, seed, measured, bits=8):
+    """Last input beat to record response of the latency TB, kept in measured[label].
+
+    The figure and DEC_CORES (measured["cores"]) are kept before the results
+    are compared with the model, so a run whose results differ still gives
+    its figure.
+    """
     block, cores = await perf_block(dut, 1_000_000)
+    measured["cores"] = cores
     block.stream.pace(pace)
     timing = InputTiming(dut, block.monitor)
 
     job = store_as(latency_job(seed), bits) if bits != 8 else latency_job(seed)
     assert job.tb.c == LATENCY_CBS
-    await block.run([job], ahead=1)
+    await block.run([job], ahead=1, check=False)
     await block.check_idle()
+
+    input_cycles = timing.last - timing.first
+    cycles = record_cycles(block, [job])[0] - timing.last
+    measured[label] = cycles
+    dut._log.info("latency (%s, DEC_CORES = %d): input over %d cycles, %d stall cycles before "
+                  "the first beat and %d after it, last input beat to record response %d cycles, "
+                  "target %d cycles at carrier pace", label, cores, input_cycles, timing.lead,
+                  len(timing.stalls), cycles, TARGETS[cores].latency_cycles)
 
     # eight iterations in the model, and the records' counts match it bit-exact
     result = job.result
@@ -500,15 +514,9 @@ async def measure_latency(dut, label, pace, seed, bits=8):
         f"model iterations {result.iterations}"
     passes = sum(cb.crc_ok for cb in result.cbs)
     dut._log.info("model: %d of %d CBs pass their CRC", passes, LATENCY_CBS)
-
     assert timing.beats == LATENCY_N_RE, f"{timing.beats} input beats, expected {LATENCY_N_RE}"
-    input_cycles = timing.last - timing.first
-    cycles = record_cycles(block, [job])[0] - timing.last
-    dut._log.info("latency (%s, DEC_CORES = %d): input over %d cycles, %d stall cycles before "
-                  "the first beat and %d after it, last input beat to record response %d cycles, "
-                  "target %d cycles at carrier pace", label, cores, input_cycles, timing.lead,
-                  len(timing.stalls), cycles, TARGETS[cores].latency_cycles)
-    return cycles, cores
+    block.check_all([job])
+    return cycles
 
 
 @dataclass

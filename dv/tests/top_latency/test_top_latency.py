@@ -9,14 +9,10 @@ from tb.perf import CARRIER_RE_PACE, TARGETS, measure_latency
 measured = {}
 
 
-async def measure(dut, case, pace, seed):
-    measured[case], measured["cores"] = await measure_latency(dut, case, pace, seed)
-
-
 @cocotb.test()
 async def carrier_pace_bit_exact(dut):
     """One TB of four CBs at rate 1/3, input at one RE per 3.5 cycles."""
-    await measure(dut, "carrier pace", CARRIER_RE_PACE, 9100)
+    await measure_latency(dut, "carrier pace", CARRIER_RE_PACE, 9100, measured)
 
 
 @cocotb.test()
@@ -31,6 +27,6 @@ async def carrier_pace_target(dut):
 @cocotb.test()
 async def full_rate_bit_exact(dut):
     """The same TB with input at one beat per cycle, reported only."""
-    await measure(dut, "full rate", 1.0, 9100)
+    await measure_latency(dut, "full rate", 1.0, 9100, measured)
     dut._log.info("full-rate figure %d cycles beside the %d-cycle target, not checked against it",
                   measured["full rate"], TARGETS[measured["cores"]].latency_cycles)

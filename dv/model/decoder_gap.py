@@ -32,7 +32,6 @@ a resample finds no crossing, it is undecided and counts as a failure.
 
 import argparse
 import functools
-import multiprocessing
 import sys
 import time
 from pathlib import Path
@@ -46,11 +45,9 @@ from alm_model import crc, ldpc, top, vectors  # noqa: E402
 from alm_model.basegraph import GRAPH_COLUMNS  # noqa: E402
 from alm_model.frontend import SAMPLE_ONE, component_levels, gold_sequence  # noqa: E402
 from alm_model.ratematch import deinterleave, filler_free_positions  # noqa: E402
+from bler_search import estimate, interval, judge, measure  # noqa: E402
 
 MOD_16QAM = 2
-TARGET = 0.1
-STEP = 0.125
-CHUNK = 50
 
 # py3gpp's sequence generator is a pure function that is called again for
 # every block and would take most of the run time at Zc = 64, so it is memoized
@@ -143,117 +140,6 @@ def run_blocks(work):
     return name, snr, first, failed
 
 
-# =============================================================================
-# Crossing and spread
-# =============================================================================
-
-
-def log_bler(errors, blocks):
-    """log10 of the error rate, with half an error where none was seen."""
-    return np.log10(np.maximum(errors, 0.5) / blocks)
-
-
-def crossing(snr_low, snr_high, low, high):
-    """SNR where the line through two log10(BLER) values meets the target."""
-    return snr_low + (np.log10(TARGET) - low) / (high - low) * (snr_high - snr_low)
-
-
-def first_crossing(snrs, errors, blocks):
-    """First fall through 10% along the grid for each row of errors
-    (rows, points), NaN in a row that never falls through."""
-    rate = errors / blocks
-    falls = (rate[:, :-1] >= TARGET) & (rate[:, 1:] < TARGET)
-    n = falls.argmax(axis=1)
-    rows = np.arange(len(rate))
-    snr = crossing(snrs[n], snrs[n + 1], log_bler(errors[rows, n], blocks[n]),
-                   log_bler(errors[rows, n + 1], blocks[n + 1]))
-    return np.where(falls.any(axis=1), snr, np.nan)
-
-
-def bracket(points, decoder):
-    """First pair of neighbouring grid points where BLER falls through 10%,
-    or the SNR of the next point to search when there is none."""
-    snrs = sorted(points)
-    bler = [points[s][:, decoder].mean() for s in snrs]
-    for n in range(1, len(snrs)):
-        if bler[n - 1] >= TARGET > bler[n]:
-            return snrs[n - 1], snrs[n]
-    if bler[-1] >= TARGET:
-        return round(snrs[-1] + STEP, 3)
-    return round(snrs[0] - STEP, 3)
-
-
-def estimate(points, resamples, rng):
-    """Crossings of both decoders and their bootstrap draws."""
-    snrs = np.array(sorted(points))
-    blocks = np.array([len(points[s]) for s in snrs])
-    errors = np.stack([points[s].sum(axis=0) for s in snrs], axis=-1)
-    draws = np.stack([points[s][rng.integers(0, len(points[s]), (resamples, len(points[s])))]
-                      .sum(axis=1) for s in snrs], axis=-1)
-    return [(first_crossing(snrs, errors[None, decoder], blocks)[0],
-             first_crossing(snrs, draws[:, decoder], blocks))
-            for decoder in range(len(DECODERS))]
-
-
-def interval(values):
-    return tuple(np.percentile(values, [2.5, 97.5]))
-
-
-# =============================================================================
-# Search
-# =============================================================================
-
-
-def plan(points, search_blocks, blocks):
-    """Block ranges still wanted at each SNR."""
-    wanted = {}
-    for decoder in range(len(DECODERS)):
-        found = bracket(points, decoder)
-        if isinstance(found, tuple):
-            low, high = found
-            for s in (round(low - STEP, 3), low, high, round(high + STEP, 3)):
-                wanted[s] = max(wanted.get(s, 0), blocks)
-        else:
-            wanted[found] = max(wanted.get(found, 0), search_blocks)
-    work = []
-    for s, count in wanted.items():
-        have = len(points.get(s, ()))
-        work += [(s, first, min(first + CHUNK, count)) for first in range(have, count, CHUNK)]
-    return work
-
-
-def report(points, started):
-    print(f"-- {(time.time() - started) / 60:.1f} min", flush=True)
-    for name, runs in points.items():
-        for snr in sorted(runs):
-            print(f"{name:9s} {snr:7.3f} dB  {len(runs[snr]):5d} blocks  "
-                  f"model {runs[snr][:, 0].mean():.3f}  float {runs[snr][:, 1].mean():.3f}",
-                  flush=True)
-
-
-def measure(cases, search_blocks, blocks, iterations, seed, workers):
-    started = time.time()
-    points = {name: {} for name in cases}
-    pieces = {name: {} for name in cases}
-    work = [(name, CASES[name][4], first, min(first + CHUNK, search_blocks), iterations, seed)
-            for name in cases for first in range(0, search_blocks, CHUNK)]
-    with multiprocessing.Pool(workers) as pool:
-        while work:
-            for name, snr, first, failed in pool.imap_unordered(run_blocks, work):
-                pieces[name].setdefault(snr, {})[first] = failed
-            for name in cases:
-                for snr, parts in pieces[name].items():
-                    points[name][snr] = np.concatenate([parts[k] for k in sorted(parts)])
-            work = []
-            for name in cases:
-                wanted = plan(points[name], search_blocks, blocks)
-                if len(points[name]) > 40:
-                    raise RuntimeError(f"{name}: no 10% crossing within 40 grid points")
-                work += [(name, s, first, last, iterations, seed) for s, first, last in wanted]
-            report(points, started)
-    return points
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("cases", nargs="*", default=list(CASES))
@@ -267,23 +153,16 @@ def main():
     args = parser.parse_args()
 
     started = time.time()
-    points = measure(args.cases, args.search_blocks, args.blocks, args.iterations,
-                               args.seed, args.workers)
+    centres = {name: CASES[name][4] for name in args.cases}
+    points = measure(run_blocks, centres, args.search_blocks, args.blocks,
+                     (args.iterations, args.seed), args.workers, DECODERS)
     rng = np.random.default_rng(args.seed)
     failed = 0
     for name in args.cases:
         (model, model_draws), (ref, ref_draws) = estimate(points[name], args.resamples, rng)
         gap_draws = model_draws - ref_draws
-        lost = int(np.isnan(gap_draws).sum())
+        verdict, lost = judge(gap_draws, args.limit)
         gap = interval(gap_draws)
-        if lost:
-            verdict = "UNDECIDED"
-        elif gap[1] <= args.limit:
-            verdict = "PASS"
-        elif gap[0] > args.limit:
-            verdict = "FAIL"
-        else:
-            verdict = "UNDECIDED"
         failed += verdict != "PASS"
         low, high = interval(model_draws)
         print(f"{verdict} {name}: model {model:.2f} dB [{low:.2f}, {high:.2f}], ", end="")

@@ -184,6 +184,12 @@ synth:
 decoder-gap:
 	python3 dv/model/decoder_gap.py --blocks 1000 --workers 2
 
+# Combining loss of 6- and 4-bit soft-buffer storage against 8 bits at 10% BLER,
+# outside CI
+.PHONY: sb-quality
+sb-quality:
+	python3 dv/model/sb_quality.py --blocks 500 --workers 2
+
 # The reference model's own checks against py3gpp and hand-worked values
 model:
 	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests

@@ -163,6 +163,8 @@ def run_blocks(work):
 
 
 def point_crossings(points):
+    if len(points) < 2:
+        return np.full(len(VARIANTS), np.nan)
     snrs = np.array(sorted(points))
     blocks = np.array([len(points[s]) for s in snrs])
     errors = np.stack([points[s].sum(axis=0) for s in snrs], axis=-1)

@@ -124,6 +124,13 @@ def test_summary_passes_equal_and_fails_distant_variants(capsys):
     assert "PASS 6-bit at shift 0" in capsys.readouterr().out
 
 
+def test_refine_keeps_shifts_near_the_best():
+    refine = sb_quality.refiner(0.3)
+    points = made_up_points([0, 0, 1, 2, 3, 8, 9, 10, 11])
+    assert refine("made-up", {0.0: points[0.0]}) == set(range(len(VARIANTS)))
+    assert refine("made-up", points) == {0, 1, 2, 3, 5, 6, 7}
+
+
 def test_quick_mode_runs(capsys):
     sb_quality.self_check(["bg2-high"], 1, ITERATIONS, SEED, 127, 2.0)
     out = capsys.readouterr().out

@@ -46,7 +46,7 @@ from alm_model import deseg, ldpc, vectors  # noqa: E402
 from alm_model.frontend import front_end  # noqa: E402
 from alm_model.harq import HarqTable  # noqa: E402
 from alm_model.params import SB_FMT_4, SB_FMT_6, SB_FMT_8, derive, sb_bits  # noqa: E402
-from alm_model.ratematch import LLR_MAX, combine  # noqa: E402
+from alm_model.ratematch import combine, quantize, read_back  # noqa: E402
 from bler_search import bracket, estimate, first_crossing, interval, judge, measure  # noqa: E402
 from decoder_gap import CASES, MOD_16QAM  # noqa: E402
 
@@ -74,13 +74,7 @@ LABELS = [f"{sb_bits(fmt)}" if fmt == SB_FMT_8 else f"{sb_bits(fmt)}s{shift}"
 
 def stored_readback(buffer, fmt, shift):
     """DRAIN values as FILL reads them back after storage in fmt and shift."""
-    v = np.asarray(buffer, dtype=np.int64)
-    if fmt == SB_FMT_8:
-        return v.copy()
-    top = (1 << (sb_bits(fmt) - 1)) - 1
-    half = (1 << (shift - 1)) if shift else 0
-    q = np.sign(v) * np.minimum((np.abs(v) + half) >> shift, top)
-    return np.sign(q) * np.minimum(np.abs(q) << shift, LLR_MAX)
+    return read_back(quantize(buffer, fmt, shift), fmt, shift)
 
 
 # =============================================================================

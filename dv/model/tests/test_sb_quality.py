@@ -2,6 +2,7 @@
 # test_sb_quality.py : soft-buffer quality measurement self-check
 # =============================================================================
 
+import dataclasses
 import sys
 from pathlib import Path
 
@@ -72,6 +73,22 @@ def test_eight_bit_path_matches_job_model(name):
     failed = run.failed()
     assert failed.shape == (len(VARIANTS),) and failed.dtype == bool
     assert failed[0] == (not second.tb_crc_ok)
+
+
+@pytest.mark.parametrize("name", ["bg1-high", "bg2-high"])
+def test_every_variant_matches_job_model(name):
+    run = failing_block(name)
+    failed = run.failed()
+    for n, (fmt, shift) in enumerate(VARIANTS):
+        model = top.DecoderModel()
+        jobs = [dataclasses.replace(tx.desc, sb_fmt=fmt, sb_shift=shift)
+                for tx in (run.first, run.second)]
+        model.run_job(jobs[0], run.first.beats)
+        second = model.run_job(jobs[1], run.second.beats, desc_index=1)
+        assert not second.as_new
+        for cb, buffer in zip(second.cbs, run.combined(fmt, shift)):
+            assert np.array_equal(cb.buffer, buffer), (fmt, shift)
+        assert failed[n] == (not second.tb_crc_ok), (fmt, shift)
 
 
 def test_compressed_variants_change_the_combined_buffer():

@@ -12,8 +12,9 @@ Design review record
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by reading the plan against the
 requirements. The extension of the plan for UCI on PUSCH was reviewed in
-the same way before its design work (rows 27 and 28), and so was the plan
-for a second decoder core (section 4). Each row gives the
+the same way before its design work (rows 27 and 28), and so were the plans
+for a second decoder core (section 4) and for compressed soft-buffer
+storage (section 5). Each row gives the
 failing case, its severity, the fix now in
 the specification (or the reason for none) and the test or run that covers
 it. A test named "not yet written" does not exist in the repository.
@@ -394,3 +395,63 @@ table, numbered on from the third table.
      - The two-core target of 4.0 Gb/s applies to two and four layers, and
        three layers are reported beside it.
      - top_four_layer_perf (``make perf``)
+
+5. Compressed soft-buffer storage
+=================================
+
+The plan for 6- and 4-bit soft-buffer storage was reviewed in the same way
+before its design work. The review checked the quantizer for every 8-bit
+value at both formats and all four shifts, the accumulator bound, the
+strides at several Zc, beat counts and strobes for odd line counts, a 6-bit
+line across a burst boundary, hw_old below hw_new, G = 1, format and shift
+changes, NDI toggles, NEW_CTX, reset, abort and prefetch errors, and found
+them consistent. Its findings are listed in the next table, numbered on from
+the fourth table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 34
+     - The retransmission throughput target cannot hold at rate 0.9 in any
+       format. On graph 1 at Zc = 384 with E = 9,392, RV 0 reaches column
+       26 and RV 2 starts at k0 = 12,672 and reaches column 59, so the
+       decoder schedules 38 rows instead of 5, about 3,180 cycles per CB
+       per core, which is 0.85 Gb/s on one core and 1.7 Gb/s on two.
+     - serious
+     - The throughput targets hold for first transmissions in every format
+       and for RV 2 retransmissions at rate 1/3, where RV 0 already covers
+       every column. At rate 0.9 the 6- and 4-bit retransmission figures
+       must equal the 8-bit figure of the same RV sequence within 2 %, and
+       the figure is reported.
+     - top_sb_throughput and top_sb_throughput_one_third (``make perf``):
+       first transmissions, RV 2 retransmissions and beats per CB in each
+       format
+   * - 35
+     - A half-written 6-bit line could be read. With a context in 6 bits,
+       job A (RV 2) and then job B (RV 3) are set up, and A's write-back
+       fails on its second burst. A took ownership at setup, so the owner
+       rule keeps the context valid, and B would combine lines of an older
+       TB and a spliced code.
+     - serious
+     - The block architecture cites the readable rule of the interface
+       specification (section 6.3), under which the last job past its first
+       fill must have written back completely, so B is new data with
+       HARQ_LOST and issues no prefetch.
+     - top_sb_errors: queued_retransmission_after_failed_second_burst and
+       write_back_error_on_a_cut_line; rr_stop; model:
+       test_write_error_then_retransmission_is_lost
+   * - 36
+     - The memory saving was given as three quarters and one half, but
+       CB_STRIDE rounds up to 512 bytes, so at G = 1 the 6- and 4-bit
+       strides of graph 1 are 2,048 and 1,536 bytes against 2,560.
+     - minor
+     - The traffic ratios and the memory per CB are given separately, the
+       memory through the stride rule and a table of strides (interface
+       specification, section 6.5).
+     - model: test_strides; job_ctrl: cb_stride_every_group_count_and_format

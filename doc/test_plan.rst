@@ -70,7 +70,21 @@ uci_map                     UCI RE map alone against the model's tags: random UC
                             4.3) on random symbols of 1 to 72 beats, back to back
                             and with each job set up after the one before
 rr                          rate recovery, CB buffers and HARQ manager against the
-                            model's circular buffer and soft-buffer memory
+                            model's circular buffer and soft-buffer memory, in
+                            every stored format and shift, with seeded memory whose
+                            bytes past each CB's last line must keep their content,
+                            stale bytes past line K_old - 1, a 6-bit write-back
+                            error on the burst that splits line 21 and a one-beat
+                            prefetch error in mid-CB
+rr_stop                     the rr bench with a compressed CB whose write-back is
+                            stopped by an error response while its lines are still
+                            being read
+sb_codec                    soft-buffer packer and unpacker alone and back to back
+                            against a reference written from the packing and
+                            read-back rules: every value at both formats and all
+                            shifts, line counts 1 to 9, 17, 33, 792 and random,
+                            formats mixed back to back, random R gaps, full-rate
+                            8-bit timing and the R rate at 6 and 4 bits
 ldpc                        decoder against the bit-exact model, cycles per iteration
 dec_dispatch                decoder dispatch against a model of its rules: hand-off
                             to the lowest-numbered idle core, one copy at a time,
@@ -226,7 +240,41 @@ top_harq_combine            top level at P = 64: TBs that fail their TB CRC at R
                             high rate, with a modulation change and a limited buffer
                             that the retransmissions wrap, each job's soft-buffer
                             write-back compared with the model
+top_sb_formats              top level at P = 64: noiseless first transmissions in
+                            every stored format and shift on both graphs at G = 1
+                            with odd line counts and at G = 2, one iteration with the
+                            TB CRC passing, once as is and once with stalls and a
+                            clip level of 50, every context compared byte for byte
+                            with the model after each round, bytes past the last
+                            line included, and the beats and last strobes checked
+                            against the layout rule
+top_sb_formats_p384         the same at P = 384: Zc = 384 on graph 1 and a two-CB
+                            TB on graph 2 in every format
+top_sb_harq                 top level at P = 64: RV 0, 2, 3, 1 in every format and
+                            shift, TBs that fail at RV 0 and pass after RV 2 in each
+                            format, hw_old below hw_new with nonzero bytes past
+                            line K_old - 1 and codes of an older TB there, format
+                            and shift changes (HARQ_LOST and no prefetch, an 8-bit
+                            shift change still combined), SB_FMT = 3 rejected
+top_sb_errors               top level at P = 64 in 6 bits: two queued
+                            retransmissions on one context, the first failing its
+                            write-back on the second burst (the second becomes
+                            HARQ_LOST with no prefetch), a write-back error on the
+                            burst that cuts a line, a prefetch error inside a CB,
+                            and abort during a compressed write-back, with the
+                            half-written line and every region against the model
+top_sb_errors_multi_cb      top level at P = 320 with four-CB jobs in compressed
+                            formats: a prefetch error inside one CB and abort
+                            during write-back
+top_sb_reset                reset during a 6-bit and a 4-bit write-back, an access
+                            in the first cycle after reset, and a compressed job
+                            that then decodes bit-exact
+top_sb_axi_errors           every top_axi_errors case with each job in a 6- or
+                            4-bit format drawn by seed
 top_harq_random             top level at P = 64: random HARQ traffic on 18 contexts
+                            in every stored format and shift, with about one job in
+                            eight changing its context's format or shift, seeded
+                            soft-buffer memory compared whole,
                             on one to four layers, with the layer count changing
                             between transmissions, random RV orders, NDI toggles,
                             NEW_CTX reuse, limited buffer on and off, eight jobs in
@@ -624,6 +672,24 @@ UCI write error in each class, abort in mid-job    uci_out
 EXOKAY taken as OKAY by every requester            top_axi_resp, top_uci_corners (UCI
                                                    writes)
 An error on one beat of a read burst                top_axi_errors, top_axi_resp
+Every stored format and shift, noiseless, one      sb_codec, rr, top_sb_formats,
+iteration, odd line counts at G = 1 and G = 2      top_sb_formats_p384
+Bytes past a CB's last line keeping their content  rr, top_sb_formats, top_sb_harq,
+                                                   top_harq_random
+Nonzero bytes past line K_old - 1 in the last      rr, top_sb_harq
+prefetched beat, read as zero
+Format or compressed shift changed between         job_ctrl, top_sb_harq, top_harq_random
+transmissions, and SB_FMT = 3
+Two queued retransmissions on a 6-bit context,     top_sb_errors
+the first failing its second burst (review
+finding 27)
+Write-back error on a burst that splits a 6-bit    rr, rr_stop, top_sb_errors
+line
+Prefetch error inside a compressed CB              rr, top_sb_errors, top_sb_errors_multi_cb
+Abort during a compressed write-back               top_sb_errors, top_sb_errors_multi_cb
+Reset during a compressed write-back               top_sb_reset
+RV 2 retransmissions in each format at rate 1/3    top_sb_throughput_one_third (perf),
+and 0.90 (review finding 26)                       top_sb_throughput (perf)
 =================================================  ==============================================
 
 3.1 UCI mapping cases

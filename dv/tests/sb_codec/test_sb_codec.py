@@ -117,17 +117,34 @@ def all_values_lines(draw, extra):
     return lines + random_lines(draw, extra)
 
 
+def scramble_fields(dut, draw):
+    """Random format, shift and line count on both units' ports, the rejected
+    format included. Both units must read them only with start."""
+    for name in ("pack_fmt", "pack_shift", "unpack_fmt", "unpack_shift"):
+        getattr(dut, name).value = draw.getrandbits(2)
+    dut.unpack_lines.value = draw.getrandbits(11)
+
+
 # =============================================================================
 # Packer
 # =============================================================================
 
 
-async def drive_pack(dut, cbs, draw, gap_rate, together_rate=0.0, unpack=False):
+async def drive_pack(dut, cbs, draw, gap_rate, together_rate=0.0, unpack=False,
+                     scramble=False):
     """Lines of each CB after a start, with random gaps. The next start comes
     one to three cycles after a CB's last line, and with probability
     together_rate in the cycle of its first line where the caller's rule
-    allows it. With unpack set, the unpacker is started with the packer."""
+    allows it. With unpack set, the unpacker is started with the packer, and
+    with scramble set, the format, shift and line count are random in every
+    cycle without a start."""
+
+    def idle_fields():
+        if scramble:
+            scramble_fields(dut, draw)
+
     await FallingEdge(dut.clk)
+    idle_fields()
     idle = 2
     for fmt, shift, lines in cbs:
         together = idle > 1 and draw.random() < together_rate
@@ -146,9 +163,11 @@ async def drive_pack(dut, cbs, draw, gap_rate, together_rate=0.0, unpack=False):
                 await FallingEdge(dut.clk)
                 dut.pack_start.value = 0
                 dut.unpack_start.value = 0
+                idle_fields()
                 while draw.random() < gap_rate:
                     dut.pack_line_valid.value = 0
                     await FallingEdge(dut.clk)
+                    idle_fields()
             dut.pack_line_valid.value = 1
             dut.pack_line_last.value = int(index == len(lines) - 1)
             dut.pack_line.value = ref.line_word(values)
@@ -157,12 +176,15 @@ async def drive_pack(dut, cbs, draw, gap_rate, together_rate=0.0, unpack=False):
         dut.unpack_start.value = 0
         dut.pack_line_valid.value = 0
         dut.pack_line_last.value = 0
+        idle_fields()
         idle = 1
         for _ in range(draw.randint(0, 2)):
             await FallingEdge(dut.clk)
+            idle_fields()
             idle += 1
     for _ in range(PACK_LATENCY + 3):
         await FallingEdge(dut.clk)
+        idle_fields()
 
 
 def check_pack(monitor, cbs):
@@ -240,6 +262,20 @@ async def pack_full_rate(dut):
     monitor.stop()
 
 
+@cocotb.test()
+async def pack_fields_only_at_start(dut):
+    """Format and shift are taken with start alone, and hold random values,
+    the rejected format included, in every other cycle."""
+    monitor = await bench(dut, 40_000)
+    draw = rng(4)
+    cbs = [(fmt, shift, random_lines(draw, count))
+           for fmt in FORMATS for shift in (0, 3) for count in (1, 2, 3, 5, 33)]
+    draw.shuffle(cbs)
+    await drive_pack(dut, cbs, draw, gap_rate=0.2, together_rate=0.3, scramble=True)
+    check_pack(monitor, cbs)
+    monitor.stop()
+
+
 # =============================================================================
 # Unpacker
 # =============================================================================
@@ -264,22 +300,33 @@ async def feed_beats(dut, beats, draw, gap_rate):
     dut.unpack_beat_valid.value = 0
 
 
-async def start_unpack(dut, monitor, cbs, draw, wait_rate):
-    """A start per CB, each once the previous CB's lines are all out."""
+async def start_unpack(dut, monitor, cbs, draw, wait_rate, scramble=False):
+    """A start per CB, each once the previous CB's lines are all out. With
+    scramble set, the format, shift and line count are random in every cycle
+    without a start."""
+
+    def idle_fields():
+        if scramble:
+            scramble_fields(dut, draw)
+
     total = 0
     for fmt, shift, count, _ in cbs:
         await FallingEdge(dut.clk)
+        idle_fields()
         while draw.random() < wait_rate:
             await FallingEdge(dut.clk)
+            idle_fields()
         dut.unpack_start.value = 1
         dut.unpack_fmt.value = fmt
         dut.unpack_shift.value = shift
         dut.unpack_lines.value = count
         await FallingEdge(dut.clk)
         dut.unpack_start.value = 0
+        idle_fields()
         total += count
         while len(monitor.lines_out) < total:
             await FallingEdge(dut.clk)
+            idle_fields()
 
 
 def unpack_cases(draw, cbs_lines):
@@ -322,10 +369,10 @@ def check_unpack(monitor, cases, full_rate=False):
                     f"{label}: beats {index} and {index + step} taken {taken[index + step] - taken[index]} cycles apart"
 
 
-async def run_unpack(dut, monitor, cases, draw, gap_rate, wait_rate):
+async def run_unpack(dut, monitor, cases, draw, gap_rate, wait_rate, scramble=False):
     beats = [beat for _, _, _, cb_beats in cases for beat in cb_beats]
     feeder = cocotb.start_soon(feed_beats(dut, beats, draw, gap_rate))
-    await start_unpack(dut, monitor, cases, draw, wait_rate)
+    await start_unpack(dut, monitor, cases, draw, wait_rate, scramble=scramble)
     await feeder
     for _ in range(8):
         await FallingEdge(dut.clk)
@@ -383,6 +430,21 @@ async def unpack_full_rate(dut):
     cases = unpack_cases(draw, cbs)
     await run_unpack(dut, monitor, cases, draw, gap_rate=0.0, wait_rate=0.0)
     check_unpack(monitor, cases, full_rate=True)
+    monitor.stop()
+
+
+@cocotb.test()
+async def unpack_fields_only_at_start(dut):
+    """Format, shift and line count are taken with start alone, and hold
+    random values, the rejected format included, in every other cycle."""
+    monitor = await bench(dut, 100_000)
+    draw = rng(14)
+    cbs = [(fmt, shift, random_lines(draw, count))
+           for fmt in FORMATS for shift in (0, 3) for count in (1, 2, 3, 5, 33)]
+    draw.shuffle(cbs)
+    cases = unpack_cases(draw, cbs)
+    await run_unpack(dut, monitor, cases, draw, gap_rate=0.25, wait_rate=0.3, scramble=True)
+    check_unpack(monitor, cases)
     monitor.stop()
 
 

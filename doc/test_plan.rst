@@ -1098,13 +1098,17 @@ its place. The line of m21 went with the single readout of the CRC and
 desegmentation unit, and no fault was drawn in its place. Six more (m43 to
 m48) were drawn later for the second decoder core, two from the decoder
 dispatch, one from the core queues and three from the per-core CRC and
-desegmentation unit. Three of the six are control logic. The 43 faults are
-kept in
+desegmentation unit. Three of the six are control logic. Eight more (m49 to
+m56) were drawn for the compressed soft-buffer storage, three each from the
+soft-buffer packer and unpacker and two from the HARQ write-back. Four of the
+eight are control logic. The 51 faults are kept in
 ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
 m31 did with the UCI change of the descrambler and m14 and m15 did when the
-UCI section of job setup moved to a module of its own. A row whose line
+UCI section of job setup moved to a module of its own, and as m13, m14 and
+m15 did again with the soft-buffer fields of job setup and the HARQ table.
+A row whose line
 moved to another file takes that file too, as m37 and m38 did when the UCI
 writer was split (m37 in ``alm_uci_segments``, m38 in ``alm_uci_issue``).
 ``make mutants`` plants each one in its own copy of the RTL under the build
@@ -1195,6 +1199,53 @@ m47    a core's fill half never toggled      crc_deseg             a_write_free
 m48    CB CRC length taken off the data      crc_deseg             a_job_bytes
        bits of a single-CB job too
 =====  ====================================  ====================  =========================
+
+The faults drawn for the compressed soft-buffer storage and their results
+are listed in the next table. The six codec faults run against the codec
+bench (``sb_codec``) and the two write-back faults against the rate recovery
+bench (``rr``). In a first run of ``make mutants`` with these rows and m13
+to m15 alone, seven were killed. The unpacker fault m53 survived, because the
+bench held the format and shift on the unpacker's ports until the next
+start, and in that case a format register loaded in every cycle but the
+start holds the same value whenever it is read. The port contract of the
+unpacker has it take the format, shift and line count with start alone, so
+the bench gained two cases that drive random values on those ports, the
+rejected format included, in every cycle without a start
+(``pack_fields_only_at_start`` and ``unpack_fields_only_at_start``). m53 is
+killed by the second of them. The table gives the check that failed first in
+the whole ``make mutants`` run that followed, in which every row was killed or
+proved equivalent except the two waived ones.
+
+=====  ====================================  ====================  =========================
+Fault  Change                                Test                  Caught by
+=====  ====================================  ====================  =========================
+m49    rounding bias of shift 2 given to     sb_codec              a_beat_data
+       shift 3
+m50    6-bit code limit of 30                sb_codec              a_beat_data
+m51    gearbox full at two 64-bit words      sb_codec              a_beat_due
+m52    a line from the rest emitted only     sb_codec              a_ready_room
+       behind a held beat
+m53    format and shift loaded in every      sb_codec              a_line_data
+       cycle but the start                                         (unpack_fields_only_at_start)
+m54    line valid and last held at zero      sb_codec              a_stream_room
+       out of reset
+m55    write-back sequence advanced only     rr                    soft-buffer bytes
+       for skipped CBs                                             (prefetch_and_write_back_errors)
+m56    lane mask read one stage past the     rr                    soft-buffer bytes
+       end of its pipeline                                         (new_data_random_geometry)
+=====  ====================================  ====================  =========================
+
+The mask pipeline of m56 has two stages, so the mutated index lies outside
+the array. The simulator reads such an index as zero, every lane is masked,
+and the 8-bit soft buffer is written as zeros. The moved rows m13, m14 and
+m15 were killed by job_ctrl in both runs, m13 by a_fill_held, m14 by
+``cb_stride_every_group_count_and_format`` and m15 by
+``segmentation_boundary``.
+
+That whole run of ``make mutants`` used three jobs and ran its own unmutated
+tests, without ``MUTANT_BASE``. It took 977 s of wall time and 1,772 s of CPU
+on the eight-core machine while other jobs kept it loaded, so it is not
+comparable with the CI figures of section 8.
 
 The timing checks of ``uci_map`` and ``top_uci_waits`` were each run once
 against copies of the RTL with a delay planted by hand, in the same way as

@@ -31,6 +31,13 @@ The best shift of a format is the one with the lowest crossing. Its gap to
 limit (0.1 dB at 6 bits, 0.5 dB at 4 bits) and fails when the lower end is
 beyond it. Anything else is undecided and counts as a failure. The interval
 does not cover the choice of the best shift among shifts that tie.
+
+Note that the demapper scale is an integer, and near the crossings after
+combining it is only 1 to 5. It steps from 1 to 2 near 0.7 dB, where the
+BLER of several variants drops by a decade within one grid step, so
+crossings next to that step rest on the interpolation. With so small a
+scale the DRAIN values seldom exceed 31, the largest 6-bit code at shift 0,
+and the best shifts found hold for this scale only.
 """
 
 import argparse

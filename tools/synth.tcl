@@ -44,6 +44,7 @@ set filelist [setting ALM_SYNTH_FILELIST]
 set sdc      [setting ALM_SYNTH_SDC]
 set units    [setting ALM_SYNTH_UNITS]
 set defines  [setting ALM_SYNTH_DEFINES {}]
+set resets   [setting ALM_SYNTH_RESET rst_n]
 file mkdir $out
 
 # -----------------------------------------------------------------------------
@@ -63,7 +64,7 @@ set_dont_use -quiet [setting ALM_SYNTH_DONT_USE]
 set_flatten_separator /
 set_design_rules -same_polarity
 set_memory_limit [setting ALM_SYNTH_MEMORY_MAX_BITS 4096]
-set_reset_inputs [setting ALM_SYNTH_RESET rst_n]
+set_reset_inputs $resets
 
 set read_options [list -top $top -ignore_assertions]
 foreach define $defines {
@@ -83,8 +84,22 @@ report_results                                 > $out/results.rpt
 report_cell_usage -flat                        > $out/cells.rpt
 report_memories                                > $out/memories.rpt
 report_check_types -violators                  > $out/design_rules.rpt
-report_checks -path_count 20 -format full      > $out/worst_paths.rpt
 report_checks -path_count 10000000 -format end > $out/endpoints.rpt
+
+# The reset input reaches the registers on a net that is buffered only in
+# layout, so its paths are reported apart from those that start at a register,
+# a macro or another input, which are the ones judged before placement.
+set reset_ports [get_ports $resets]
+set data_starts [all_registers -clock_pins]
+foreach input [all_inputs -no_clocks] {
+  if {[lsearch -exact $resets [get_full_name $input]] < 0} {
+    lappend data_starts $input
+  }
+}
+report_checks -from $data_starts -path_count 20 -format full        > $out/worst_paths.rpt
+report_checks -from $data_starts -path_count 10000000 -format end   > $out/data_endpoints.rpt
+report_checks -from $reset_ports -path_count 20 -format full        > $out/reset_paths.rpt
+report_checks -from $reset_ports -path_count 10000000 -format end   > $out/reset_endpoints.rpt
 
 # Cells, registers and area of each top-level instance, macros included. In
 # the flat netlist only registers and macros carry their instance path, so a
@@ -160,14 +175,14 @@ foreach unit [dict keys $unit_cells] {
 puts $channel "units [dict size $unit_cells]"
 close $channel
 
-# Worst paths into each top-level instance. A generate-loop instance is named
-# with its index in brackets (g_core[0].u_ldpc), which a query would read as a
-# character class, so every bracket and wildcard of the name is escaped. The
-# report file takes the name with brackets as underscores.
+# Worst data paths into each top-level instance. A generate-loop instance is
+# named with its index in brackets (g_core[0].u_ldpc), which a query would read
+# as a character class, so every bracket and wildcard of the name is escaped.
+# The report file takes the name with brackets as underscores.
 foreach unit $units {
   set pattern [string map {\[ \\\[ \] \\\] * \\* ? \\?} $unit]/*
   set report [string map {\[ _ \] _} $unit]
-  report_checks -to $pattern -path_count 3 -format full > $out/paths_$report.rpt
+  report_checks -from $data_starts -to $pattern -path_count 3 -format full > $out/paths_$report.rpt
 }
 
 # -----------------------------------------------------------------------------

@@ -4,14 +4,22 @@
 # =============================================================================
 """Summarize a gatesyn run of alm_top by top-level instance.
 
-Reads results.rpt, units.rpt, endpoints.rpt, paths_<unit>.rpt, memories.rpt,
-port_paths.rpt, port_timing.rpt and the run's log from the synthesis folder.
-An instance in a generate loop is a unit of its own under its netlist name
-(g_core[0].u_ldpc). Exits non-zero if a report is missing or a line cannot be
-read, if a listed unit has no cell in the netlist, if any endpoint misses the
-clock, if an array over 4,096 bits was built from registers outside the RAM
-wrappers, and if any path runs from an input port to an output port without a
-register.
+Reads results.rpt, units.rpt, endpoints.rpt, data_endpoints.rpt,
+reset_endpoints.rpt, worst_paths.rpt, reset_paths.rpt, paths_<unit>.rpt,
+memories.rpt, port_paths.rpt, port_timing.rpt and the run's log from the
+synthesis folder. An instance in a generate loop is a unit of its own under its
+netlist name (g_core[0].u_ldpc).
+
+Data paths start at a register, a macro or an input other than the reset, and
+give the headline slack. Reset paths start at the reset input, whose net is
+buffered only in layout, and are listed apart without being judged. Every
+endpoint of the whole design must show the lower of its data and reset slacks,
+so a path that falls in neither class is an error.
+
+Exits non-zero if a report is missing or a line cannot be read, if a listed
+unit has no cell in the netlist, if any data path misses the clock, if an array
+over 4,096 bits was built from registers outside the RAM wrappers, and if any
+path runs from an input port to an output port without a register.
 """
 
 import argparse
@@ -35,6 +43,9 @@ PORT_PATH = re.compile(r"^path (\S+) -> (\S+)$")
 PORT_TOTAL = re.compile(r"^inputs (\d+) paths (\d+)$")
 PORT_TIMED = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 NO_PATH = "no path is found"
+
+# Reports give four decimals, so a split slack may differ from the whole by rounding
+SLACK_TOLERANCE = 0.001
 
 
 class ReportError(Exception):
@@ -92,20 +103,57 @@ def read_units(folder):
     return units
 
 
-def read_endpoints(folder):
-    units = defaultdict(lambda: {"count": 0, "failing": 0, "worst": None})
-    for line in read_lines(folder / "endpoints.rpt"):
+def read_endpoints(path, empty_ok=False):
+    """Return the slack and start of each endpoint's worst path in a report."""
+    endpoints = {}
+    lines = read_lines(path)
+    if empty_ok and len(lines) == 1 and lines[0].strip() == NO_PATH:
+        return endpoints
+    for line in lines:
         match = ENDPOINT_LINE.match(line)
         if not match:
-            raise ReportError(f"endpoints.rpt: cannot read '{line}'")
-        endpoint, slack, start = match.group(1), float(match.group(2)), match.group(3)
-        unit = units[unit_of(endpoint)]
+            raise ReportError(f"{path.name}: cannot read '{line}'")
+        endpoint = match.group(1)
+        if endpoint in endpoints:
+            raise ReportError(f"{path.name}: endpoint {endpoint} given twice")
+        endpoints[endpoint] = (float(match.group(2)), match.group(3))
+    if not endpoints and not empty_ok:
+        raise ReportError(f"{path.name} holds no endpoint")
+    return endpoints
+
+
+def check_split(every, data, reset):
+    """Each endpoint's slack over all paths must be the lower of its two classes."""
+    for endpoint, (slack, start) in every.items():
+        parts = [data[endpoint][0]] if endpoint in data else []
+        parts += [reset[endpoint][0]] if endpoint in reset else []
+        if not parts:
+            raise ReportError(f"endpoint {endpoint} is neither in the data nor in the reset paths")
+        if abs(min(parts) - slack) > SLACK_TOLERANCE:
+            raise ReportError(f"endpoint {endpoint}: slack {slack} over all paths (from {start}), "
+                              f"but {min(parts)} by class")
+    extra = (set(data) | set(reset)) - set(every)
+    if extra:
+        raise ReportError(f"{len(extra)} endpoints of the data or reset paths are missing from "
+                          f"endpoints.rpt, such as {sorted(extra)[0]}")
+
+
+def check_worst(name, path, endpoints):
+    """The first path of a full report must be the worst of its endpoint report."""
+    slack, start = min(endpoints.values())
+    if path[2] is None or abs(path[2] - slack) > SLACK_TOLERANCE:
+        raise ReportError(f"{name}: worst path slack {path[2]}, its endpoints give {slack} (from {start})")
+
+
+def by_unit(endpoints, unit_of_endpoint):
+    """Return count, failing endpoints and worst (slack, start, end) by unit."""
+    units = defaultdict(lambda: {"count": 0, "failing": 0, "worst": None})
+    for endpoint, (slack, start) in endpoints.items():
+        unit = units[unit_of_endpoint(endpoint)]
         unit["count"] += 1
         unit["failing"] += slack < 0
         if unit["worst"] is None or slack < unit["worst"][0]:
             unit["worst"] = (slack, start, endpoint)
-    if not units:
-        raise ReportError("endpoints.rpt holds no endpoint")
     return units
 
 
@@ -207,7 +255,22 @@ def main():
     try:
         results = read_results(args.folder)
         period, estimate = read_estimate(args.folder)
-        endpoints = read_endpoints(args.folder)
+        every = read_endpoints(args.folder / "endpoints.rpt")
+        data = read_endpoints(args.folder / "data_endpoints.rpt")
+        reset = read_endpoints(args.folder / "reset_endpoints.rpt", empty_ok=True)
+        check_split(every, data, reset)
+        worst_data = read_worst_path(args.folder / "worst_paths.rpt")
+        check_worst("worst_paths.rpt", worst_data, data)
+        worst_reset = None
+        if reset:
+            worst_reset = read_worst_path(args.folder / "reset_paths.rpt")
+            check_worst("reset_paths.rpt", worst_reset, reset)
+        if abs(min(every.values())[0] - float(results["worst slack"])) > SLACK_TOLERANCE:
+            raise ReportError(f"results.rpt gives a worst slack of {results['worst slack']}, "
+                              f"endpoints.rpt {min(every.values())[0]}")
+        endpoints = by_unit(every, unit_of)
+        data_units = by_unit(data, unit_of)
+        reset_units = by_unit(reset, unit_of)
         sizes = read_units(args.folder)
         for index, figure in enumerate(("cells", "registers")):
             total = sum(size[index] for size in sizes.values())
@@ -217,43 +280,59 @@ def main():
         inputs, port_paths, port_timed = read_port_paths(args.folder)
         paths = {}
         for unit in args.units:
-            if unit in endpoints:
+            if unit in data_units:
                 paths[unit] = read_worst_path(args.folder / report_name(unit))
     except ReportError as error:
         print(f"error: {error}")
         print("FAIL synthesis summary")
         return 1
 
-    print(f"clock period            {period:10.1f} ps")
-    print(f"cells                   {int(results['cells']):10d}")
-    print(f"registers               {int(results['registers']):10d}")
-    print(f"area                    {float(results['area']):10.1f} um2")
-    print(f"worst setup slack       {float(results['worst slack']):10.1f} ps")
-    print(f"total negative slack    {float(results.get('total negative slack', 0)):10.1f} ps")
-    print(f"slack by layout estimate{estimate:10.1f} ps")
+    data_failing = [slack for slack, _ in data.values() if slack < 0]
+    reset_failing = [slack for slack, _ in reset.values() if slack < 0]
+
+    print(f"clock period              {period:10.1f} ps")
+    print(f"cells                     {int(results['cells']):10d}")
+    print(f"registers                 {int(results['registers']):10d}")
+    print(f"area                      {float(results['area']):10.1f} um2")
+    print(f"worst data setup slack    {worst_data[2]:10.1f} ps  {worst_data[0]} -> {worst_data[1]} "
+          f"({worst_data[3]} levels)")
+    print(f"data endpoints            {len(data):10d}, {len(data_failing)} failing")
+    print(f"data total negative slack {sum(data_failing):10.1f} ps")
+    print(f"slack by layout estimate  {estimate:10.1f} ps")
+    print()
+    print("Reset paths, from the reset input on a net that is buffered only in layout, not judged")
+    if worst_reset is None:
+        print("worst reset setup slack            -     no reset path is timed")
+    else:
+        print(f"worst reset setup slack   {worst_reset[2]:10.1f} ps  {worst_reset[0]} -> {worst_reset[1]} "
+              f"({worst_reset[3]} levels)")
+    print(f"reset endpoints           {len(reset):10d}, {len(reset_failing)} failing")
+    print(f"worst slack of all paths  {float(results['worst slack']):10.1f} ps")
     print()
 
     rows = list(args.units) + sorted((set(endpoints) | set(sizes)) - set(args.units))
     width = max(16, *(len(unit) for unit in rows))
     print(f"{'unit':{width}s} {'cells':>8s} {'registers':>9s} {'area um2':>10s} {'endpoints':>9s} "
-          f"{'failing':>7s} {'slack ps':>9s} {'levels':>6s}  worst path")
+          f"{'failing':>7s} {'slack ps':>9s} {'levels':>6s} {'reset ps':>9s}  worst data path")
     for unit in rows:
         if unit in sizes:
             cells, registers, area = sizes[unit]
             size = f"{cells:8d} {registers:9d} {area:10.1f}"
         else:
             size = f"{'-':>8s} {'-':>9s} {'-':>10s}"
-        if unit not in endpoints:
-            note = "no cell" if unit not in sizes else "no timed endpoint"
-            print(f"{unit:{width}s} {size} {'-':>9s} {'-':>7s} {'-':>9s} {'-':>6s}  {note}")
+        reset_slack = f"{reset_units[unit]['worst'][0]:9.1f}" if unit in reset_units else f"{'-':>9s}"
+        if unit not in data_units:
+            note = "no cell" if unit not in sizes else "no timed data endpoint"
+            count = endpoints[unit]["count"] if unit in endpoints else "-"
+            print(f"{unit:{width}s} {size} {count!s:>9s} {'-':>7s} {'-':>9s} {'-':>6s} {reset_slack}  {note}")
             continue
-        figures = endpoints[unit]
+        figures = data_units[unit]
         slack, start, end = figures["worst"]
         levels = paths[unit][3] if unit in paths else "-"
-        print(f"{unit:{width}s} {size} {figures['count']:9d} {figures['failing']:7d} {slack:9.1f} "
-              f"{levels!s:>6s}  {start} -> {end}")
+        print(f"{unit:{width}s} {size} {endpoints[unit]['count']:9d} {figures['failing']:7d} {slack:9.1f} "
+              f"{levels!s:>6s} {reset_slack}  {start} -> {end}")
 
-    failing = sum(figures["failing"] for figures in endpoints.values())
+    failing = len(data_failing)
     absent = [unit for unit in args.units if unit not in sizes]
     print()
     if absent:
@@ -265,9 +344,12 @@ def main():
     else:
         print(f"PASS memories: no array over {MACRO_LIMIT_BITS} bits outside the RAM wrappers")
     if failing:
-        print(f"FAIL timing: {failing} endpoints miss the clock")
+        print(f"FAIL timing: {failing} data endpoints miss the clock")
     else:
-        print("PASS timing")
+        print("PASS timing: every data path meets the clock")
+    if reset_failing:
+        print(f"NOTE reset paths: {len(reset_failing)} endpoints miss the clock before the reset net is "
+              f"buffered, not judged here")
     through = port_paths | port_timed
     if through:
         print(f"FAIL port paths: {len(through)} paths from an input port to an output port "

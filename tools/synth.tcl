@@ -43,6 +43,7 @@ set top      [setting ALM_SYNTH_TOP alm_top]
 set filelist [setting ALM_SYNTH_FILELIST]
 set sdc      [setting ALM_SYNTH_SDC]
 set units    [setting ALM_SYNTH_UNITS]
+set inner    [setting ALM_SYNTH_INNER_UNITS {}]
 set defines  [setting ALM_SYNTH_DEFINES {}]
 set resets   [setting ALM_SYNTH_RESET rst_n]
 file mkdir $out
@@ -155,11 +156,13 @@ foreach cell [get_cells *] {
 }
 # all_registers also returns the RAM macros, which the design totals do not
 # count as registers
+set registers [dict create]
 foreach cell [all_registers -cells] {
   if {[get_property $cell is_macro] || [get_property $cell is_memory]} {
     continue
   }
   set name [get_full_name $cell]
+  dict set registers $name 1
   set unit (top)
   if {[dict exists $owner $name]} {
     set unit [dict get $owner $name]
@@ -175,6 +178,50 @@ foreach unit [dict keys $unit_cells] {
 puts $channel "units [dict size $unit_cells]"
 close $channel
 
+# Inner instances (u_rr/u_harq_mgr/u_writeback) take their own registers and
+# macros and the made-up cells in their fan-in that the top-level count gave
+# to their unit. Logic that feeds two inner instances of one unit counts in
+# both, so these rows do not add up to the unit.
+set channel [open $out/inner_units.rpt w]
+foreach unit $inner {
+  set prefix $unit/
+  set parent [unit_of $unit]
+  set cells {}
+  if {[dict exists $named $parent]} {
+    foreach cell [dict get $named $parent] {
+      if {[string first $prefix [get_full_name $cell]] == 0} {
+        lappend cells $cell
+      }
+    }
+  }
+  set count 0
+  set register_count 0
+  set area 0.0
+  if {[llength $cells] > 0} {
+    set inputs [get_pins -of_objects $cells -filter "direction == input"]
+    set seen [dict create]
+    foreach cell [concat $cells [get_fanin -to $inputs -only_cells]] {
+      set name [get_full_name $cell]
+      if {[dict exists $seen $name]} {
+        continue
+      }
+      dict set seen $name 1
+      if {[string first $prefix $name] == 0} {
+        if {[dict exists $registers $name]} {
+          incr register_count
+        }
+      } elseif {[unit_of $name] ne "" || ![dict exists $owner $name] || [dict get $owner $name] ne $parent} {
+        continue
+      }
+      incr count
+      set area [expr {$area + [get_property $cell area]}]
+    }
+  }
+  puts $channel [format "inner %s cells %d registers %d area %.3f" $unit $count $register_count $area]
+}
+puts $channel "inner units [llength $inner]"
+close $channel
+
 # Worst data paths into each top-level instance. A generate-loop instance is
 # named with its index in brackets (g_core[0].u_ldpc), which a query would read
 # as a character class, so every bracket and wildcard of the name is escaped.
@@ -182,6 +229,11 @@ close $channel
 foreach unit $units {
   set pattern [string map {\[ \\\[ \] \\\] * \\* ? \\?} $unit]/*
   set report [string map {\[ _ \] _} $unit]
+  report_checks -from $data_starts -to $pattern -path_count 3 -format full > $out/paths_$report.rpt
+}
+foreach unit $inner {
+  set pattern [string map {\[ \\\[ \] \\\] * \\* ? \\?} $unit]/*
+  set report [string map {\[ _ \] _ / .} $unit]
   report_checks -from $data_starts -to $pattern -path_count 3 -format full > $out/paths_$report.rpt
 }
 

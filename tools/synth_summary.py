@@ -39,6 +39,8 @@ ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of ([\d.]+) ps is (met with|mis
 MEMORY_LINE = re.compile(r"^\S+ (\S+): (\d+) x (\d+) = (\d+) bits")
 UNIT_LINE = re.compile(r"^unit (\S+) cells (\d+) registers (\d+) area ([\d.]+)$")
 UNIT_TOTAL = re.compile(r"^units (\d+)$")
+INNER_LINE = re.compile(r"^inner (\S+) cells (\d+) registers (\d+) area ([\d.]+)$")
+INNER_TOTAL = re.compile(r"^inner units (\d+)$")
 PORT_PATH = re.compile(r"^path (\S+) -> (\S+)$")
 PORT_TOTAL = re.compile(r"^inputs (\d+) paths (\d+)$")
 PORT_TIMED = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
@@ -64,7 +66,7 @@ def unit_of(name):
 
 def report_name(unit):
     """Report file of a unit, as synth.tcl names it (g_core[0].u_ldpc gives g_core_0_.u_ldpc)."""
-    return f"paths_{unit.replace('[', '_').replace(']', '_')}.rpt"
+    return f"paths_{unit.replace('[', '_').replace(']', '_').replace('/', '.')}.rpt"
 
 
 # -----------------------------------------------------------------------------
@@ -100,6 +102,27 @@ def read_units(folder):
         total = int(match.group(1))
     if total is None or total != len(units) or not units:
         raise ReportError(f"units.rpt: {len(units)} units listed, total says {total}")
+    return units
+
+
+def read_inner_units(folder, names):
+    """Return cells, registers and area of each inner instance, in the order listed."""
+    units = {}
+    total = None
+    for line in read_lines(folder / "inner_units.rpt"):
+        if total is not None:
+            raise ReportError(f"inner_units.rpt: line after the total '{line}'")
+        match = INNER_LINE.match(line)
+        if match:
+            units[match.group(1)] = (int(match.group(2)), int(match.group(3)), float(match.group(4)))
+            continue
+        match = INNER_TOTAL.match(line)
+        if not match:
+            raise ReportError(f"inner_units.rpt: cannot read '{line}'")
+        total = int(match.group(1))
+    if total is None or total != len(units) or set(units) != set(names):
+        raise ReportError(f"inner_units.rpt: {len(units)} units listed, total says {total}, "
+                          f"{len(names)} asked for")
     return units
 
 
@@ -250,6 +273,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folder", type=Path, help="synthesis output folder")
     parser.add_argument("units", nargs="+", help="top-level instance names")
+    parser.add_argument("--inner", nargs="*", default=[],
+                        help="inner instances by path (u_rr/u_harq_mgr/u_writeback)")
     args = parser.parse_args()
 
     try:
@@ -282,6 +307,14 @@ def main():
         for unit in args.units:
             if unit in data_units:
                 paths[unit] = read_worst_path(args.folder / report_name(unit))
+        inner_sizes = read_inner_units(args.folder, args.inner)
+        inner_data = {unit: {end: figures for end, figures in data.items() if end.startswith(unit + "/")}
+                      for unit in args.inner}
+        inner_paths = {}
+        for unit in args.inner:
+            if inner_data[unit]:
+                inner_paths[unit] = read_worst_path(args.folder / report_name(unit))
+                check_worst(report_name(unit), inner_paths[unit], inner_data[unit])
     except ReportError as error:
         print(f"error: {error}")
         print("FAIL synthesis summary")
@@ -332,8 +365,32 @@ def main():
         print(f"{unit:{width}s} {size} {endpoints[unit]['count']:9d} {figures['failing']:7d} {slack:9.1f} "
               f"{levels!s:>6s} {reset_slack}  {start} -> {end}")
 
+    if args.inner:
+        print()
+        print("Inner instances, each with the logic before its registers and macros")
+        width = max(16, *(len(unit) for unit in args.inner))
+        print(f"{'inner unit':{width}s} {'cells':>8s} {'registers':>9s} {'area um2':>10s} {'endpoints':>9s} "
+              f"{'failing':>7s} {'slack ps':>9s} {'levels':>6s} {'reset ps':>9s}  worst data path")
+    for unit in args.inner:
+        cells, registers, area = inner_sizes[unit]
+        size = f"{cells:8d} {registers:9d} {area:10.1f}"
+        inside = inner_data[unit]
+        reset_inside = [slack for end, (slack, _) in reset.items() if end.startswith(unit + "/")]
+        count = sum(1 for end in every if end.startswith(unit + "/"))
+        reset_slack = f"{min(reset_inside):9.1f}" if reset_inside else f"{'-':>9s}"
+        if not inside:
+            note = "no cell" if cells == 0 else "no timed data endpoint"
+            print(f"{unit:{width}s} {size} {count:9d} {'-':>7s} {'-':>9s} {'-':>6s} {reset_slack}  {note}")
+            continue
+        end, (slack, start) = min(inside.items(), key=lambda item: item[1][0])
+        failing_inside = sum(1 for figures in inside.values() if figures[0] < 0)
+        levels = inner_paths[unit][3]
+        print(f"{unit:{width}s} {size} {count:9d} {failing_inside:7d} {slack:9.1f} {levels:6d} {reset_slack}  "
+              f"{start} -> {end}")
+
     failing = len(data_failing)
     absent = [unit for unit in args.units if unit not in sizes]
+    absent += [unit for unit in args.inner if inner_sizes[unit][0] == 0]
     print()
     if absent:
         print(f"FAIL units: {len(absent)} listed units have no cell in the netlist: {' '.join(absent)}")

@@ -30,8 +30,9 @@ SYNTH_CMD = rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR) && \
   env ALM_ROOT=$(ROOT) ALM_SYNTH_OUT=$(SYNTH_DIR) ALM_SYNTH_TOP=$(SYNTH_TOP) \
       ALM_SYNTH_FILELIST=$(SYNTH_FILELIST) ALM_SYNTH_SDC=$(SYNTH_SDC) \
       ALM_SYNTH_LIBS="$(LIB_FILES) $(ADDITIONAL_LIBS)" ALM_SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
-      ALM_SYNTH_UNITS="$(SYNTH_UNITS)" ALM_SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
-      ALM_SYNTH_THREADS=$(JOBS) \
+      ALM_SYNTH_UNITS="$(SYNTH_UNITS)" ALM_SYNTH_INNER_UNITS="$(SYNTH_INNER_UNITS)" \
+      ALM_SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) ALM_SYNTH_THREADS=$(JOBS) \
     gatesyn $(TOOLS_DIR)/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 \
     || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "FAIL synthesis, log in $(SYNTH_DIR)/synth.log"; exit 1; }; \
-  python3 $(TOOLS_DIR)/synth_summary.py $(SYNTH_DIR) $(SYNTH_UNITS) | tee $(SYNTH_DIR)/summary.txt
+  python3 $(TOOLS_DIR)/synth_summary.py $(SYNTH_DIR) $(SYNTH_UNITS) --inner $(SYNTH_INNER_UNITS) \
+    | tee $(SYNTH_DIR)/summary.txt

@@ -58,3 +58,12 @@ SYNTH_UNITS           =  $(shell awk ' \
     if (count == "?") { print scope "[?]." $$(NF-1); next } \
     for (i = 0; i < count; i++) print scope "[" i "]." $$(NF-1); \
   }' $(ROOT)/rtl/common/alm_pkg.sv $(ROOT)/rtl/alm_top.sv)
+
+# Inner instances with rows of their own in the summary, by path below the top
+SYNTH_INNER_UNITS     =  u_rr/u_harq_mgr \
+                         u_rr/u_harq_mgr/u_writeback \
+                         u_rr/u_harq_mgr/u_writeback/u_pack \
+                         u_rr/u_harq_mgr/u_prefetch \
+                         u_rr/u_harq_mgr/u_prefetch/u_unpack \
+                         u_job_ctrl/u_job_setup \
+                         u_job_ctrl/u_harq_table

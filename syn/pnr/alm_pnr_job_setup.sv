@@ -26,6 +26,8 @@ module alm_pnr_job_setup
     output logic       [     CB_CNT_W-1:0] classify_c,
     output logic       [        NCB_W-1:0] classify_ncb,
     output logic       [        COL_W-1:0] classify_hw,
+    output sb_fmt_t                        classify_sb_fmt,
+    output logic       [   SB_SHIFT_W-1:0] classify_sb_shift,
     input  logic                           classify_done,
     input  logic                           classify_retx,
     input  logic                           classify_lost,

@@ -13,7 +13,7 @@ PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))
 PNR_UNITS       ?= ldpc_dp job_slots out_dma crc_deseg soft_demap uci_store harq_table harq_mgr \
                    cb_buffer ldpc_seq descrambler uci_out job_setup uci_segments uci_map rr_row \
                    rr_bank uci_setup cb_split desc_fetch axi_rd_mux rr_input uci_demux layer_demap \
-                   rr_row_start uci_issue dec_dispatch regs axi_wr_mux
+                   rr_row_start uci_issue dec_dispatch regs axi_wr_mux sb_unpack sb_pack
 PNR_P           ?= 64
 PNR_P_ldpc_dp   ?= 32
 PNR_CORES       ?= 2

@@ -924,8 +924,9 @@ convert between lines and beats, and both restart at every CB base. With
 
 ``alm_sb_pack`` sits between the write-back unit's line reads and its burst
 buffer. One register stage compresses the 32 values of a line. A negative
-value is rounded as (v + h - 1) >>> s, which equals the specification's
-rounding of the magnitude, so each lane needs one adder ahead of its clamp.
+value is rounded as (v + h - 1) >>> s for s > 0, and kept as it is for
+s = 0, which equals the specification's rounding of the magnitude, so each
+lane needs one adder ahead of its clamp.
 A gearbox then joins the codes into beats in 64-bit words: a line is four
 words at 8 bits, three at 6 bits and two at 4 bits, so the carry never holds
 more than three words. When the CB's last line completes a beat and leaves a

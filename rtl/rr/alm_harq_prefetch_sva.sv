@@ -106,6 +106,11 @@ module alm_harq_prefetch_sva
                                                          && r_beats == cb_beats
                                                          && lines_out == cb_lines);
   a_r_ready    : assert property (r_ready |-> reading);
+
+  // R is held back only while the unpacker still has a whole line to give,
+  // so a held beat is followed by a line
+  a_r_held     : assert property (reading && r_valid && !r_ready && r_beats < cb_beats
+                                  |=> line_valid);
   a_line_read  : assert property (line_valid |-> reading);
   a_line_write : assert property (line_write |-> line_valid);
 

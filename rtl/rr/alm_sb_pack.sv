@@ -24,9 +24,9 @@ module alm_sb_pack
   localparam int CODE6_W    = GROUP_LANES * 6;
   localparam int CODE4_W    = GROUP_LANES * 4;
 
-  // Code of one value: sign(v) * min((|v| + h) >> s, limit). A negative value
-  // is rounded as (v + h - 1) >>> s, which equals the rule above without
-  // taking |v| first, so one adder sits ahead of the clamp.
+  // Code of one value: sign(v) * min((|v| + h) >> s, limit). For s > 0 a
+  // negative value is rounded as (v + h - 1) >>> s, which equals the rule
+  // above without taking |v| first, so one adder sits ahead of the clamp.
   function automatic logic [5:0] compress(logic [LLR_W-1:0] value, logic four,
                                           logic [SB_SHIFT_W-1:0] shift_by);
     logic signed [9:0] bias;

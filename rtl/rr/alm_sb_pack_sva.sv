@@ -192,6 +192,54 @@ module alm_sb_pack_sva
     end
   end
 
+  // ===========================================================================
+  // Beats per CB at the output
+  // ===========================================================================
+
+  // The formula's count of each closed CB waits in a queue until that CB's
+  // last beat leaves. A start that ends a stopped CB lets the stopped CB's
+  // beats in flight mix with the next CB's, so the count after it is not
+  // judged.
+  int unsigned beats_due[$];
+  int unsigned beats_seen;
+  logic        closed;
+  logic        mixed;
+  logic        count_wrong;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed <= 1'b0;
+    end else begin
+      closed <= line_valid && line_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    count_wrong <= 1'b0;
+    if (!rst_n) begin
+      beats_due.delete();
+      beats_seen <= 0;
+      mixed      <= 1'b0;
+    end else begin
+      if (closed) begin
+        beats_due.push_back(expected_beats);
+      end
+      if (start && cb_open) begin
+        mixed <= 1'b1;
+      end
+      if (beat_valid && beat_last) begin
+        count_wrong <= !mixed && (beats_due.size() != 0) && (beats_seen + 1 != beats_due[0]);
+        if (beats_due.size() != 0) begin
+          void'(beats_due.pop_front());
+        end
+        beats_seen <= 0;
+        mixed      <= start && cb_open;
+      end else if (beat_valid) begin
+        beats_seen <= beats_seen + 1;
+      end
+    end
+  end
+
   // verilog_format: off
 
   // Caller's rules: lines only after a start, and a free cycle after every
@@ -210,8 +258,9 @@ module alm_sb_pack_sva
   a_beat_data     : assert property (beat_valid |-> beat_data == expected.data);
   a_beat_last     : assert property (beat_valid |-> beat_last == expected.last);
 
-  // Beats per CB by the formula ceil(4b * K / 32)
-  a_beats_per_cb  : assert property (line_valid && line_last |=> cb_beats == expected_beats);
+  // Beats per CB by the formula ceil(4b * K / 32), counted at the output
+  a_beats_per_cb  : assert property (!count_wrong);
+  a_beat_counted  : assert property (beat_valid && beat_last |-> beats_due.size() != 0 || closed);
 
   // verilog_format: on
 

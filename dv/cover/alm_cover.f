@@ -1,2 +1,3 @@
 alm_unit_cover.sv
 alm_top_cover.sv
+alm_sb_cover.sv

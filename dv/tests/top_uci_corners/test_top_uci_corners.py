@@ -273,7 +273,7 @@ def wrapping_jobs():
 
 # Reserved bits of each descriptor word, and the low byte of RECORD_ADDR, which
 # the block ignores (Interface specification, section 4)
-RESERVED = {0: 0xFF00_0000, 2: 0xFFC0_FE00, 3: 0xFF00_0000, 4: 0xFC00_0000, 6: 0xFFFF_FF00,
+RESERVED = {0: 0xFF00_0000, 2: 0xF0C0_FE00, 3: 0xFF00_0000, 4: 0xFC00_0000, 6: 0xFFFF_FF00,
             8: 0xFFFF_FF00, 9: 0x0000_00FF, 10: 0xFFFF_FF00, 12: 0xFF00_0000, 13: 0xFFFF_FFFF,
             14: 0xFFFF_FFFF, 15: 0xFFFF_FFFF, 16: 0xFFFF_000C, 20: 0xFFFF_FF00,
             28: 0xFFFF_FFFF, 29: 0xFFFF_FFFF, 30: 0xFFFF_FFFF, 31: 0xFFFF_FFFF}

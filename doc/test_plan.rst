@@ -856,6 +856,46 @@ Point (module)                Hit when                                    Reache
 (UCI writer)                  segments or bursts is outstanding
 ============================  ==========================================  ==================
 
+The soft-buffer points are given in the next table with a test of the
+regular suite that reaches each. They are bound into the write-back, the
+prefetch, the HARQ table and job setup, so the rate recovery benches count as
+well as the top-level runs. A format point is taken when a CB's write-back is
+set up or its prefetch reads start, and the beat points when the packer sends
+the CB's last beat. The two HARQ points need a retransmission whose NDI and
+geometry (RNTI, BG, Zc, C, Ncb) match its context entry, so the stored format
+alone makes it new data.
+
+=================================  ==========================================  ==================
+Point (module)                     Hit when                                    Reached by
+=================================  ==========================================  ==================
+``c_wb_fmt_<b>``,                  a CB is written back, and a CB is           top_sb_harq
+``c_prefetch_fmt_<b>``             prefetched, in each stored format b of 8,
+(write-back, prefetch)             6 and 4 bits (6 points)
+``c_wb_line_split_6``              a 6-bit line is read whose bytes straddle   top_sb_formats
+(write-back)                       a 512-byte burst boundary
+``c_wb_partial_beat_6``            a 6-bit CB ends a quarter or half into its  top_sb_formats
+(write-back)                       last beat, so its last line also completes
+                                   the beat before and the partial beat is
+                                   flushed a cycle later
+``c_wb_three_quarter_beat_6``      a 6-bit CB ends three quarters into its     top_sb_formats
+(write-back)                       last beat
+``c_wb_partial_beat_4``            a 4-bit CB ends half into its last beat     top_sb_formats
+(write-back)
+``c_wb_stop_compressed``           an error response stops the write-back of   top_sb_errors
+(write-back)                       a 6- or 4-bit CB that still has bursts to
+                                   start
+``c_prefetch_error_compressed``    a prefetch read beat of a 6- or 4-bit CB    top_sb_errors
+(prefetch)                         returns SLVERR or DECERR
+``c_prefetch_r_held`` (prefetch)   RVALID waits while the unpacker holds a     top_sb_harq
+                                   beat and a whole line and keeps RREADY low
+``c_lost_for_format``,             a retransmission is classed as new data     top_sb_harq
+``c_lost_for_shift``               with HARQ_LOST because SB_FMT differs from
+(HARQ table)                       its entry, or because SB_SHIFT differs at
+                                   the same compressed format
+``c_sb_fmt_rejected`` (setup)      a job with SB_FMT = 3 is rejected with      top_sb_harq
+                                   PARAM_ERR
+=================================  ==========================================  ==================
+
 The checkers carry cover points of their own (stalls, short and long
 packets, skipped CBs, punctured REs in the UCI demultiplexer and others),
 which are reported and judged the same way.

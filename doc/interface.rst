@@ -623,6 +623,14 @@ and below. No byte past line K - 1 is written, and those bytes keep what
 memory held. At rate 1/3 on graph 1 at Zc = 384 (K = 792) a CB takes 792,
 594 or 396 beats.
 
+Measured in the reference model with LLRs scaled as in the decoder-gap
+measurement (16-QAM on AWGN, largest LLR about 45), 6-bit storage at
+SB_SHIFT = 0 loses nothing against 8 bits after an RV 2 retransmission and
+4-bit storage at most 0.03 dB, and every larger shift loses more. SB_SHIFT
+= 0 with LLR_CLIP = 127 is therefore recommended at both formats for LLRs
+of that range. LLRs that use more of the 8-bit range call for a larger
+shift.
+
 A retransmission reads columns 2 to hw_old, which are K_old = (hw_old - 1) * G
 lines, as ceil(4b * K_old / 32) beats in bursts of 16 and a shorter last
 burst. Bytes past line K_old - 1 in the last beat are discarded, because they

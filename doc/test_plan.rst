@@ -1187,6 +1187,20 @@ Every gap is within the 0.3 dB target. The run takes about 22 minutes with
 two worker processes, and the seed is fixed, so a rerun gives the same
 figures.
 
+The loss of compressed soft-buffer storage is measured by
+``make sb-quality`` on the same cases, seeds and demapper scale. Each block
+is sent at RV 0. A block whose RV 0 decodes is a success in every variant.
+Otherwise the DRAIN values of its CB are stored in each format and shift,
+read back, combined with an RV 2 transmission at the same SNR and decoded
+again, and the block is an error when that decode fails. Every variant sees
+the same blocks, so the gaps to 8-bit storage are paired. The search,
+crossing and bootstrap are those of the decoder gap, shared in
+``dv/model/bler_search.py``, with 500 blocks at the points next to each
+crossing. The quick mode of the script runs under ``make model``, where the
+combined buffers of every variant are also checked against two jobs of the
+job model. The results and the recommended shift are given in the README,
+section 4, and the full run took 68 minutes with two worker processes.
+
 6. Planted faults
 =================
 

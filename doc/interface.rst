@@ -591,6 +591,14 @@ same code, so a position that receives no LLR keeps its stored value over
 any number of transmissions. The largest code is 31
 at 6 bits and 7 at 4 bits, so only 6 bits with s = 3 meet the clamp at 127.
 
+Measured in the reference model with LLRs scaled as in the decoder-gap
+measurement (16-QAM on AWGN, largest LLR about 45), 6-bit storage at
+SB_SHIFT = 0 loses nothing against 8 bits after an RV 2 retransmission and
+4-bit storage at most 0.03 dB, and every larger shift loses more. SB_SHIFT
+= 0 with LLR_CLIP = 127 is therefore recommended at both formats for LLRs
+of that range. LLRs that use more of the 8-bit range call for a larger
+shift.
+
 The buffer is organized in lines of 32 positions. Line k = (c - 2) * G + g
 holds lane group g (lanes 32 g to 32 g + 31) of buffer column c, with
 G = ceil(Zc / 32), and takes 4b bytes (32, 24 or 16). Lane j of a line sits
@@ -622,14 +630,6 @@ strobes cover only its first (4b * K) mod 32 bytes, the bytes of line K - 1
 and below. No byte past line K - 1 is written, and those bytes keep what
 memory held. At rate 1/3 on graph 1 at Zc = 384 (K = 792) a CB takes 792,
 594 or 396 beats.
-
-Measured in the reference model with LLRs scaled as in the decoder-gap
-measurement (16-QAM on AWGN, largest LLR about 45), 6-bit storage at
-SB_SHIFT = 0 loses nothing against 8 bits after an RV 2 retransmission and
-4-bit storage at most 0.03 dB, and every larger shift loses more. SB_SHIFT
-= 0 with LLR_CLIP = 127 is therefore recommended at both formats for LLRs
-of that range. LLRs that use more of the 8-bit range call for a larger
-shift.
 
 A retransmission reads columns 2 to hw_old, which are K_old = (hw_old - 1) * G
 lines, as ceil(4b * K_old / 32) beats in bursts of 16 and a shorter last

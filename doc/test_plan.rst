@@ -860,7 +860,7 @@ The soft-buffer points are given in the next table with a test of the
 regular suite that reaches each. They are bound into the write-back, the
 prefetch, the HARQ table and job setup, so the rate recovery benches count as
 well as the top-level runs. A format point is taken when a CB's write-back is
-set up or its prefetch reads start, and the beat points when the packer sends
+set up or its prefetch reads start, and the beat points when the packer forms
 the CB's last beat. The two HARQ points need a retransmission whose NDI and
 geometry (RNTI, BG, Zc, C, Ncb) match its context entry, so the stored format
 alone makes it new data.

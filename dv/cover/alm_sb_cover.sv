@@ -9,14 +9,15 @@
 module alm_harq_writeback_cover
   import alm_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cb_start,
-    input sb_fmt_t    fmt,
-    input logic       line_split,
-    input logic       last_beat,
-    input logic [4:0] tail_bytes,
-    input logic       stopped
+    input logic    clk,
+    input logic    rst_n,
+    input logic    cb_start,
+    input sb_fmt_t fmt,
+    input logic    line_split,
+    input logic    flush_beat,
+    input logic    three_quarter_beat,
+    input logic    half_beat_4,
+    input logic    stopped
 );
 
   default clocking cb @(posedge clk);
@@ -33,10 +34,9 @@ module alm_harq_writeback_cover
 
   // Lines and beats
   c_wb_line_split_6         : cover property (line_split && fmt == SB_FMT_6);
-  c_wb_partial_beat_6       : cover property (last_beat && fmt == SB_FMT_6
-                                              && (tail_bytes == 5'd8 || tail_bytes == 5'd16));
-  c_wb_three_quarter_beat_6 : cover property (last_beat && fmt == SB_FMT_6 && tail_bytes == 5'd24);
-  c_wb_partial_beat_4       : cover property (last_beat && fmt == SB_FMT_4 && tail_bytes == 5'd16);
+  c_wb_partial_beat_6       : cover property (flush_beat);
+  c_wb_three_quarter_beat_6 : cover property (three_quarter_beat);
+  c_wb_partial_beat_4       : cover property (half_beat_4);
 
   // Errors
   c_wb_stop_compressed      : cover property (stopped && fmt != SB_FMT_8);
@@ -45,20 +45,28 @@ module alm_harq_writeback_cover
 
 endmodule
 
-// A line is split when its bytes run past the bursts started so far. A 6-bit
-// CB that ends a quarter or half into its last beat has a last line that also
-// completes the beat before, so the partial beat is flushed a cycle later.
-// One that ends three quarters in sends the partial beat with its last line.
+// A line is split when it starts inside the bursts started before its read
+// and runs past their end, whether or not the next burst starts with it.
+//
+// The beat points are taken in the packer, whose format holds until its next
+// start, because the write-back samples the next CB's fields while the last
+// beats are still leaving. Only a 6-bit line leaves three words, or a carry
+// to flush, and only a 4-bit CB ends on two. A 6-bit CB that ends a quarter
+// or half into its last beat flushes the partial beat a cycle after the full
+// one, and one that ends three quarters in sends it with its last line.
+//
 // A stop counts while the CB still has bursts to start.
 bind alm_harq_writeback alm_harq_writeback_cover u_alm_harq_writeback_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cb_start  (wb_state == WB_SETUP),
-    .fmt       (wb_fmt),
-    .line_split(wb_read_fire && ((wb_room + (wb_burst_start ? BURST_BYTES : 0)) < int'(wb_line_bytes))),
-    .last_beat (pack_valid && pack_last),
-    .tail_bytes(5'(cb_bytes)),
-    .stopped   ((wb_state == WB_READ) && wb_stop && (wb_bytes_left != '0))
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .cb_start          (wb_state == WB_SETUP),
+    .fmt               (wb_fmt),
+    .line_split        (wb_read_fire && (int'(wb_room) > 0)
+                        && (int'(wb_room) < int'(wb_line_bytes))),
+    .flush_beat        (u_pack.flush),
+    .three_quarter_beat(u_pack.code_valid && u_pack.code_last && (u_pack.total == 3'd3)),
+    .half_beat_4       (u_pack.code_valid && u_pack.code_last && (u_pack.total == 3'd2)),
+    .stopped           ((wb_state == WB_READ) && wb_stop && (wb_bytes_left != '0))
 );
 
 // =============================================================================

@@ -45,8 +45,9 @@ module alm_harq_writeback_cover
 
 endmodule
 
-// A line is split when it starts inside the bursts started before its read
-// and runs past their end, whether or not the next burst starts with it.
+// A line is split when it starts inside the bursts started so far and runs
+// past their end. A burst starts only once the room is used up, so the room
+// at a split read is the part of the line before the boundary.
 //
 // The beat points are taken in the packer, whose format holds until its next
 // start, because the write-back samples the next CB's fields while the last

@@ -972,19 +972,21 @@ A point that no test reaches is listed with its reason in
 -----------
 
 The figures of the last ``make coverage`` run on the current RTL are given
-in the next table. The run merged 52 passing runs of 51 folders, made with
-two jobs, and no run failed. Seed 2 of ``top_uci_noiseless`` was run after
-the others under the same models, when it joined ``dv/coverage_seeds.txt``,
-and the report was then merged again from all runs. Merged with the later
-seeds of every multi-seed folder as well, the data gave the same figures and
-the same missed lines and branches (section 8.6).
+in the next table. The run merged 79 passing runs, made with three jobs,
+and no run failed. ``top_sb_errors_multi_cb`` is left out like the other
+folders at P = 320 (``dv/coverage_skips.txt``), and merging the runs with
+and without it gave the same figures. The soft-buffer packer and unpacker
+reach every line and branch. Verilator records no hits inside the small
+width functions of the HARQ write-back and prefetch (``line_bytes``,
+``group_bytes`` and ``beat_count``), which are in use, and those lines are
+counted as missed, not excluded.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.2 % (4032/4106)  90 %        make coverage
-Branch coverage        97.2 % (2327/2393)  90 %        make coverage
-Cover points           132 of 132 hit      all         make coverage
+Line coverage          98.1 % (4436/4523)  90 %        make coverage
+Branch coverage        97.0 % (2533/2610)  90 %        make coverage
+Cover points           160 of 160 hit      all         make coverage
 =====================  ==================  ==========  ==============
 
 5. Measurements

@@ -1469,9 +1469,29 @@ alm_dec_order_cover        The environment of alm_dec_order reaches six     boun
                            core with two queued entries while the other
                            core holds the oldest token, and a reset with
                            tokens in flight
+alm_sb_codec               The soft-buffer unpacker behind the packer       bounded, depth 20
+                           returns every line of every CB once, in order,
+                           with the read-back of its codes (one lane),
+                           takes exactly the CB's beats and ends with its
+                           last line
+alm_sb_codec_lanes         The same for every lane                          bounded, depth 12
+alm_sb_codec_cover         The environment reaches two CBs of different     bounded, depth 22
+                           line counts, a value picked in the second CB,
+                           each format, and a start of the next CB while
+                           the unpacker still gives lines
 =========================  ===============================================  ==========================
 
 The sizes and environment of the new jobs are as follows.
+
+* ``alm_sb_codec`` connects the packer's beats to the unpacker through a
+  FIFO of ten beats, whose output the unpacker may stall. CBs have one to
+  five lines in a format and shift drawn at each start, lines enter at one
+  per cycle and both units start as soon as the contract allows. One value
+  of a chosen lane and CB is followed through, so the proof at depth 20
+  covers one lane and ``alm_sb_codec_lanes`` repeats it for any lane to
+  depth 12. An unbounded run proved four of the seven assertions in 15
+  minutes and did not close. The job may take up to 600 s (``# limit:`` in
+  its ``.sby`` file), because it took 113 s on a quiet machine.
 
 * ``alm_cb_buffer`` is built at P = 32 (one lane group) with three buffers of
   66 words. The banks are replaced by a free read port, because no property

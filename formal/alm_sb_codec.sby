@@ -1,4 +1,5 @@
 # asserts: 7
+# limit: 600
 [options]
 mode bmc
 depth 20

@@ -70,7 +70,11 @@ for job in "${jobs[@]}"; do
     continue
   fi
 
-  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$file.sby" $task) > "$build/$name.log" 2>&1
+  # A job may raise its own limit with a "# limit: SECONDS" line
+  job_limit=$(awk '/^# limit:/ {print $3}' "$here/$file.sby")
+  job_limit=${job_limit:-$limit}
+
+  (cd "$here" && timeout "$job_limit" sby -f -d "$dir" "$file.sby" $task) > "$build/$name.log" 2>&1
   rc=$?
   seconds=$((SECONDS - start))
 
@@ -86,7 +90,7 @@ for job in "${jobs[@]}"; do
   found=$(grep -c 'FLAVOR "assert"' "$dir/model/design.il" 2> /dev/null || echo 0)
 
   if [ $rc -eq 124 ]; then
-    echo "FAIL $name: timed out after $limit s"
+    echo "FAIL $name: timed out after $job_limit s"
     failed=$((failed + 1))
   elif [ -z "$expected" ] || [ "$found" != "$expected" ]; then
     echo "FAIL $name: $found of ${expected:-?} assertions reached the model"

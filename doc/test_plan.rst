@@ -1676,29 +1676,33 @@ total adds the steps' CPU times.
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       42        50       0.3 min
-test       4,198     552      35 min
-elab       3         4        0.0 min
-model      41        49       0.3 min
-coverage   2,248     349      19 min
-formal     358       425      3 min
-mutants    669       181      6 min
-total      7,564     1,088    63 min
+lint       52        63       0.4 min
+test       7,213     944      60 min
+elab       4         6        0.0 min
+model      54        67       0.5 min
+coverage   3,161     459      26 min
+formal     666       788      6 min
+mutants    906       169      8 min
+total      12,061    1,576    100 min
 =========  ========  =======  ========
 
-The whole run took 18 minutes on eight cores, and every step passed. The
-estimate for two cores, about 63 minutes, is inside the 70-minute aim and
-the 120-minute limit. The run before the second decoder core took 6,278 s
-of CPU. The test step grew from 3,428 to 4,198 s with the two-core and
-one-core folders (about 830 s of CPU at two jobs), and the coverage step
-from 1,861 to 2,248 s with the one-core model and the new folders. Lint
-and elaboration now also build the one-core top, and the formal step runs
-the decoder-core order proof and its cover job. The folders at P = 288 and
-P = 320 run in the test step only (section 4), and the three-CB recovery
-runs, the random runs at P = 96, the full-size decoder unit run, the UCI
-measurements (``top_uci_throughput``, ``top_uci_input_stall`` and
+The whole run took 26 minutes on eight cores, inside the 45-minute limit of
+release 1.4, and every step passed. The estimate for two cores, about 100
+minutes, is inside the 120-minute limit but above the 70-minute aim. It is
+taken from CPU times measured with eight jobs on eight cores, which run
+slower per job than two jobs on two cores would, so it is likely high, but
+it was not measured on two cores. The run of release 1.3 took 7,564 s of
+CPU. Release 1.4 added the soft-buffer folders (``sb_codec``, ``rr_stop``,
+``gate_sb`` and the eight ``top_sb_*`` folders of the regular suite, about
+1,000 s of run CPU with their builds on top), more cases in ``rr``,
+``job_ctrl`` and ``top_harq_random``, the codec proofs (about 170 s) and
+eight planted faults. The folders at P = 288 and P = 320 run in the test
+step only (section 4), and the three-CB recovery runs, the random runs at
+P = 96, the full-size decoder unit run, the UCI measurements
+(``top_uci_throughput``, ``top_uci_input_stall`` and
 ``top_uci_stall_sweep``), the UCI soak (``top_uci_soak``) and every rate,
-latency and carrier-pace folder of both builds are in the perf suite.
+latency and carrier-pace folder of both builds, the soft-buffer ones
+included, are in the perf suite.
 
 8.2 Hangs
 ---------

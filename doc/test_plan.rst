@@ -1696,7 +1696,8 @@ CPU. Release 1.4 added the soft-buffer folders (``sb_codec``, ``rr_stop``,
 ``gate_sb`` and the eight ``top_sb_*`` folders of the regular suite, about
 1,000 s of run CPU with their builds on top), more cases in ``rr``,
 ``job_ctrl`` and ``top_harq_random``, the codec proofs (about 170 s) and
-eight planted faults. The folders at P = 288 and P = 320 run in the test
+eight planted faults. The rest of the test step's growth from 4,198 s was
+not traced folder by folder. The folders at P = 288 and P = 320 run in the test
 step only (section 4), and the three-CB recovery runs, the random runs at
 P = 96, the full-size decoder unit run, the UCI measurements
 (``top_uci_throughput``, ``top_uci_input_stall`` and

@@ -113,6 +113,11 @@ uci_out                     UCI buffer layout of every class against the
                             class, abort in mid-job, jobs without UCI and rejected
                             jobs reported in order, AW, W and B backpressure
 top_regs                    register access through the top, first cycle after reset
+gate_sb                     one TB sent at RV 0 and RV 2 in 6-bit storage with shift
+                            1, payload, record, soft-buffer bytes and strobes
+                            against the model, sized for the synthesized netlist,
+                            which ``make pnr`` runs it on (section 4.1 of the
+                            README); it also runs on the RTL in ``make test``
 top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             every modulation, RV and layer count, noisy TBs, jobs
                             in flight with AXI and stream backpressure, short and

@@ -148,6 +148,30 @@ package alm_pkg;
   localparam sb_fmt_t SB_FMT_4   = 2'd2;
   localparam sb_fmt_t SB_FMT_BAD = 2'd3;
 
+  localparam int SB_LINES_W = 11;
+
+  // Width of one stored line in 64-bit words. A rejected format never
+  // reaches the soft-buffer units and is taken as 8 bits.
+  function automatic logic [2:0] sb_line_words(sb_fmt_t format);
+    unique case (format)
+      SB_FMT_6:             return 3'd3;
+      SB_FMT_4:             return 3'd2;
+      SB_FMT_8, SB_FMT_BAD: return 3'd4;
+    endcase
+  endfunction
+
+  // Beats of a stored CB of the given lines, ceil(b * lines / 8)
+  function automatic logic [SB_LINES_W-1:0] sb_beat_count(logic [SB_LINES_W-1:0] lines,
+                                                          sb_fmt_t format);
+    logic [SB_LINES_W+1:0] triple;
+    triple = (SB_LINES_W + 2)'(lines) + {lines, 1'b0} + (SB_LINES_W + 2)'(3);
+    unique case (format)
+      SB_FMT_6: return SB_LINES_W'(triple >> 2);
+      SB_FMT_4: return SB_LINES_W'(((SB_LINES_W + 1)'(lines) + 1'b1) >> 1);
+      default:  return lines;
+    endcase
+  endfunction
+
   typedef logic [CRC_W-1:0][CRC_W-1:0] crc_matrix_t;
 
   typedef struct packed {

@@ -47,17 +47,6 @@ module alm_harq_prefetch
                                                 : AXI_LEN_W'(beats_left - 1'b1);
   endfunction
 
-  // Beats of a CB of the given lines, which take 32, 24 or 16 bytes each
-  function automatic logic [LINES_W-1:0] beat_count(logic [LINES_W-1:0] lines, sb_fmt_t fmt);
-    logic [LINES_W+1:0] three_lines;
-    three_lines = (LINES_W + 2)'(lines) + (LINES_W + 2)'({lines, 1'b0}) + (LINES_W + 2)'(3);
-    unique case (fmt)
-      SB_FMT_6: return LINES_W'(three_lines >> 2);
-      SB_FMT_4: return LINES_W'(((LINES_W + 1)'(lines) + 1'b1) >> 1);
-      default:  return lines;
-    endcase
-  endfunction
-
   // RLAST and the flag queue's count are not needed here
   // verilator lint_off UNUSEDSIGNAL
   logic                          r_last_unused;
@@ -188,7 +177,7 @@ module alm_harq_prefetch
       fill_cb     <= '0;
     end
     if (fill_state == FILL_CLASS) begin
-      fill_beats <= beat_count(fill_lines, fill_fmt);
+      fill_beats <= sb_beat_count(fill_lines, fill_fmt);
     end
     if (fill_state == FILL_CLASS && harq.fill_ack) begin
       fill_prefetch <= !harq.fill_as_new && fill_param.harq_retx && fill_param.hw_old_valid

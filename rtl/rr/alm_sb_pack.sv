@@ -50,16 +50,6 @@ module alm_sb_pack
     return scaled[5:0];
   endfunction
 
-  // Line width in 64-bit words
-  function automatic logic [2:0] line_words(sb_fmt_t format);
-    unique case (format)
-      SB_FMT_6: line_words = 3'd3;
-      SB_FMT_4: line_words = 3'd2;
-      // A rejected format never reaches the unit and is taken as 8 bits
-      SB_FMT_8, SB_FMT_BAD: line_words = 3'd4;
-    endcase
-  endfunction
-
   // ===========================================================================
   // Format and shift of the CB
   // ===========================================================================
@@ -123,7 +113,7 @@ module alm_sb_pack
   always_ff @(posedge clk) begin
     if (line_valid) begin
       code_line  <= coded;
-      code_words <= line_words(code_fmt);
+      code_words <= sb_line_words(code_fmt);
     end
   end
 

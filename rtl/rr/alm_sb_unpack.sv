@@ -40,27 +40,6 @@ module alm_sb_unpack
     return scaled[LLR_W-1:0];
   endfunction
 
-  // Line width in 64-bit words
-  function automatic logic [2:0] line_words(sb_fmt_t format);
-    unique case (format)
-      SB_FMT_6: line_words = 3'd3;
-      SB_FMT_4: line_words = 3'd2;
-      // A rejected format never reaches the unit and is taken as 8 bits
-      SB_FMT_8, SB_FMT_BAD: line_words = 3'd4;
-    endcase
-  endfunction
-
-  // Beats of a CB: ceil(b * lines / 8)
-  function automatic logic [LINES_W-1:0] beat_count(logic [LINES_W-1:0] count, sb_fmt_t format);
-    logic [LINES_W+1:0] triple;
-    triple = (LINES_W + 2)'(count) + {count, 1'b0} + (LINES_W + 2)'(3);
-    unique case (format)
-      SB_FMT_6: beat_count = LINES_W'(triple >> 2);
-      SB_FMT_4: beat_count = LINES_W'(((LINES_W + 1)'(count) + 1'b1) >> 1);
-      default:  beat_count = count;
-    endcase
-  endfunction
-
   // ===========================================================================
   // CB state
   // ===========================================================================
@@ -87,7 +66,7 @@ module alm_sb_unpack
   logic [    REST_W-1:0] rest_split;
   logic [           1:0] rest_split_words;
 
-  assign words     = line_words(cb_fmt);
+  assign words     = sb_line_words(cb_fmt);
   assign beat_take = beat_valid && beat_ready;
   assign from_rest = (3'(rest_words) == words);
   assign emit      = (lines_left != '0) && (from_rest || held_valid);
@@ -118,7 +97,7 @@ module alm_sb_unpack
       beats_left <= '0;
     end else if (start) begin
       lines_left <= lines;
-      beats_left <= beat_count(lines, fmt);
+      beats_left <= sb_beat_count(lines, fmt);
     end else begin
       lines_left <= lines_left - LINES_W'(emit);
       beats_left <= beats_left - LINES_W'(beat_take);
@@ -171,7 +150,7 @@ module alm_sb_unpack
     if (!rst_n) begin
       beat_ready <= 1'b0;
     end else if (start) begin
-      beat_ready <= (beat_count(lines, fmt) != '0);
+      beat_ready <= (sb_beat_count(lines, fmt) != '0);
     end else begin
       beat_ready <= (beats_next != '0) && (!held_next || 3'(rest_words_next) != words);
     end

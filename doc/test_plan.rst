@@ -977,20 +977,21 @@ A point that no test reaches is listed with its reason in
 -----------
 
 The figures of the last ``make coverage`` run on the current RTL are given
-in the next table. The run merged 79 passing runs, made with three jobs,
+in the next table. The run merged 80 passing runs, made with eight jobs,
 and no run failed. ``top_sb_errors_multi_cb`` is left out like the other
 folders at P = 320 (``dv/coverage_skips.txt``), and merging the runs with
 and without it gave the same figures. The soft-buffer packer and unpacker
 reach every line and branch. Verilator records no hits inside the small
-width functions of the HARQ write-back and prefetch (``line_bytes``,
-``group_bytes`` and ``beat_count``), which are in use, and those lines are
-counted as missed, not excluded.
+width functions of the HARQ write-back (``line_bytes`` and
+``group_bytes``) and of the package (``sb_line_words`` and
+``sb_beat_count``), which are in use, and those lines are counted as
+missed, not excluded.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.1 % (4436/4523)  90 %        make coverage
-Branch coverage        97.0 % (2533/2610)  90 %        make coverage
+Line coverage          98.0 % (4421/4511)  90 %        make coverage
+Branch coverage        96.9 % (2524/2604)  90 %        make coverage
 Cover points           160 of 160 hit      all         make coverage
 =====================  ==================  ==========  ==============
 

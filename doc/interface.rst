@@ -238,7 +238,8 @@ Word  Bits     Field         Meaning
 1     21       ET_EN         early termination enable
 1     22       NEW_CTX       force new data on this context
 1     23       LAYERS[1]     high bit of NL - 1
-1     26:24    MOD           1 = QPSK, 2 = 16-QAM, 3 = 64-QAM, 4 = 256-QAM
+1     26:24    MOD           0 = pi/2-BPSK, 1 = QPSK, 2 = 16-QAM, 3 = 64-QAM,
+                             4 = 256-QAM
 1     31:27    ITER_MAX      iteration limit, 1 to 31
 2     8:0      ZC            lifting size
 2     21:16    HARQ_CTX      HARQ context, 0 to 63
@@ -254,10 +255,14 @@ Word  Bits     Field         Meaning
 11    31:0     USER_TAG      copied into the record
 12    23:0     SCR_OFFSET    first bit of the scrambling sequence used,
                              0 for an ordinary PUSCH codeword
+13    8:0      TP_MRB        M_RB, PRBs of a transform-precoded symbol
+13    16       TP_EN         transform precoding (section 6.10)
 ====  =======  ============  ==================================================
 
 Addresses are 64-bit little-endian pairs of words; bits 63:40 are ignored.
-Qm = 2 * MOD, and the layer count NL = LAYERS + 1 is 1 to 4.
+Qm = 1 for MOD = 0 and 2 * MOD otherwise, and the layer count NL = LAYERS + 1
+is 1 to 4. With TP_EN set, every symbol carries M_sc = 12 * TP_MRB REs, and
+TP_MRB is ignored when TP_EN is clear.
 
 Unlisted bits are reserved and must be written as zero. The block ignores
 them, but a later release may give them a meaning. Bit 23 of word 1 was
@@ -267,7 +272,8 @@ descriptor keeps its meaning only where its reserved bits are zero. Release
 must be rebuilt, with words 16 to 31 zero where a job carries no UCI. The
 ``ID`` register tells the two formats apart. SB_FMT and SB_SHIFT were
 reserved before release 1.4, and zero in both keeps the 8-bit soft buffers
-of earlier releases.
+of earlier releases. Word 13 and MOD = 0 were reserved before release 1.5,
+and zero in TP_EN and TP_MRB keeps the meaning of release 1.4.
 
 4.1 Derived parameters
 ----------------------
@@ -316,7 +322,9 @@ it lies in buffer column 2 + floor(p / Zc), lane p mod Zc.
 --------------------
 
 A job is rejected with ``PARAM_ERR`` when any of the following holds:
-MOD is not 1 to 4; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
+MOD is above 4; MOD = 0 without TP_EN; TP_EN with NL above 1; TP_EN with
+TP_MRB not of the form 2^a * 3^b * 5^c or above 270 (0 included, 53 sizes
+are valid); TP_EN with N_RE not a multiple of M_sc; ITER_MAX is 0; TBS is 0 or not a multiple of 8; Zc is not
 a lifting size of TS 38.212 table 5.3.2-1 or exceeds P; F < 0; K' < 2 * Zc; B + C * L is
 not a multiple of C; C > 160; N_RE = 0; N_RE_SCH < C (a CB would get no LLRs);
 Ncb < K - 2 * Zc; E1 > 15 * (Ncb - F); SB_FMT = 3; SOFTBUF_ADDR is not 512-byte aligned;
@@ -401,7 +409,8 @@ The UCI section is invalid, and the job is rejected with ``PARAM_ERR``
 (section 4.2), when any of the following holds: N_SYMB is 0 or above 14;
 ACK_MODE is 3; CSI1_KIND or CSI2_KIND is 3; ACK_KIND is 3 with ACK_MODE
 1 or 2; the SYMBOL entries below N_SYMB do not add up to
-N_RE; UCI_ADDR is not 32-byte aligned; Q'_D > Q'_A with ACK_MODE = 1; in
+N_RE; with TP_EN, a SYMBOL entry below N_SYMB holds other than M_sc REs on a
+symbol without DMRS or other than 0 on a DMRS symbol; UCI_ADDR is not 32-byte aligned; Q'_D > Q'_A with ACK_MODE = 1; in
 either hop, a step of section 6.8 has more REs to place than its capacity.
 The capacities of hop h, with S_ACK the sum of M_UCI(l) from l_ACK(h) to
 the hop's end and S_CSI the same sum from l_CSI(h), are S_ACK for step A,
@@ -449,8 +458,17 @@ Codeword symbol NL * i + l is layer l of RE i (TS 38.211 section 6.3.1.3),
 so the symbols arrive in codeword order. TREADY is low until the job of the
 next packet has been set up.
 
+A transform-precoded job (TP_EN) has one layer, and each of its symbols is
+M_sc consecutive REs in ascending subcarrier order, the frequency-domain
+samples y(0) to y(M_sc - 1) of section 6.10. The TUSER of a symbol's last RE
+carries the symbol's scale in bits 7:0 and its amplitude gain in bits 15:8
+(unsigned, 1.0 = 64). The TUSER of the symbol's other REs is ignored. The
+symbol must carry no PT-RS, because the block does not support PT-RS inside
+transform-precoded symbols.
+
 A packet that ends early is padded to N_RE REs with zero LLRs, and the job is
-flagged ``INPUT_SHORT``. With three or four layers a TLAST on the first beat
+flagged ``INPUT_SHORT``. In a transform-precoded job, the symbol inside which
+the packet ends and every symbol after it give zero LLRs. With three or four layers a TLAST on the first beat
 of an RE below N_RE ends the packet inside that RE, so layers 2 and 3 of that
 RE are padded as well, and a packet of 2 * N_RE - 1 beats is short. Beats past
 the last beat of RE N_RE - 1 are dropped up to TLAST, and the job is flagged
@@ -504,6 +522,17 @@ is then
 clipped to [-LLR_CLIP, +LLR_CLIP]. A positive LLR favours bit 0. Bit b_k of
 codeword symbol j becomes LLR number j * Qm + k of the codeword. A scale of
 zero gives zero LLRs.
+
+A pi/2-BPSK symbol (MOD = 0) gives one LLR. Symbol j of the packet, counted
+from the packet's first symbol with UCI and padded symbols included, is
+codeword symbol SCR_OFFSET + j, and its distance term is
+
+.. code-block:: text
+
+  D = I + Q  when SCR_OFFSET + j is even,  D = Q - I  when it is odd
+
+with I and Q the symbol's two components. The scale, rounding and clip are
+those above.
 
 6.2 Descrambling
 ----------------
@@ -738,6 +767,8 @@ Bit  Flag          Set when
 9    NEW_DATA      the job was combined as new data
 10   UCI_WR_ERR    a UCI write returned an error; later UCI bursts
                    of the job were not issued
+11   TP_SAT        a value saturated in the transform deprecoder
+                   (section 6.10) in a symbol that is not padded
 ===  ============  ==================================================
 
 After the record's write response the job retires: ``COMPLETED_COUNT``
@@ -816,6 +847,139 @@ which that response is taken, and one cycle later for every address of
 another ID granted the AW channel ahead of it. A short packet's padding REs are classed
 like any others, so UCI regions that fall in them receive zero LLRs.
 
+6.10 Transform deprecoding
+--------------------------
+
+A transform-precoded job (TP_EN) passes each symbol of M_sc REs through an
+inverse transform before soft demapping. The M_sc REs y(0) to y(M_sc - 1) of
+a symbol give the M_sc modulation symbols
+
+.. code-block:: text
+
+  x(i) = (1 / sqrt(M_sc)) * sum over k of y(k) * exp(+j 2 pi i k / M_sc)
+
+in order of i, which are then soft demapped, descrambled, classed for UCI and
+rate recovered as the REs of a one-layer job. Every symbol of the packet is
+transformed on its own. The fixed-point arithmetic is specified exactly below,
+and every output value is a function of the symbol's REs, scale and gain
+alone.
+
+Sizes and stages. M_sc = 12 * TP_MRB factors as N1 * N2 * N3 with
+N1 = 2^p (p = 2 to 10), N2 = 3^q (q = 1 to 6) and N3 = 5^s (s = 0 to 3).
+Dimension 1 has floor(p / 2) radix-4 stages followed by one radix-2 stage
+when p is odd, dimension 2 has q radix-3 stages and dimension 3 has s
+radix-5 stages. The stages run in the order dimension 1, 2, 3, at most seven
+in all, and are numbered t = 0, 1, ... in that order. A stage of dimension d
+transforms every line of the array along d, that is every set of N_d points
+whose other two indices are equal.
+
+Index maps. RE n goes to the point (n mod N1, n mod N2, n mod N3). The
+output x(i) is taken from the point (k1, k2, k3) with k_d = (i * u_d) mod
+N_d, where u_d is the inverse of M_sc / N_d modulo N_d (u_3 = 0 when
+N3 = 1).
+
+Values. Every point holds two signed components (I and Q) of W = 18 bits
+from the input to the last stage. An RE enters with its 16-bit components
+sign-extended. sat_W(v) limits v to [-2^(W-1), 2^(W-1) - 1], and rnd(v, n)
+is floor((v + 2^(n-1)) / 2^n) for n >= 1, in exact integer arithmetic.
+
+Twiddles. T_N(e), for N = 1024, 729 and 125 and e = 0 to N - 1, is the
+complex constant (floor(16384 cos(2 pi e / N) + 0.5), floor(16384
+sin(2 pi e / N) + 0.5)). Dimension 1 uses T_1024, dimension 2 T_729 and
+dimension 3 T_125. For example T_729(243) = (-8192, 14189).
+
+Stage t of radix r on a line a(0) to a(N_d - 1) of dimension d. Let L be
+N_d divided by the product of the radices of the earlier stages of the same
+dimension (L = N_d for its first stage), and L' = L / r. For every block
+start b = 0, L, 2L, ... and every j = 0 to L' - 1, the r inputs u_m =
+a(b + j + m L') for m = 0 to r - 1 give r outputs. The kernel first forms
+the exact Q14 sums A_q (q = 0 to r - 1):
+
+.. code-block:: text
+
+  radix 2:  A_0 = 16384 (u0 + u1)
+            A_1 = 16384 (u0 - u1)
+  radix 4:  A_0 = 16384 (u0 + u1 + u2 + u3)
+            A_1 = 16384 (u0 + j u1 - u2 - j u3)
+            A_2 = 16384 (u0 - u1 + u2 - u3)
+            A_3 = 16384 (u0 - j u1 - u2 + j u3)
+  radix 3:  (c, s) = T_729(243), t1 = u1 + u2, t2 = u1 - u2
+            A_0 = 16384 (u0 + t1)
+            A_1 = 16384 u0 + c t1 + j s t2
+            A_2 = 16384 u0 + c t1 - j s t2
+  radix 5:  (c1, s1) = T_125(25), (c2, s2) = T_125(50)
+            a1 = u1 + u4, b1 = u1 - u4, a2 = u2 + u3, b2 = u2 - u3
+            A_0 = 16384 (u0 + a1 + a2)
+            R1  = 16384 u0 + c1 a1 + c2 a2,   I1 = j (s1 b1 + s2 b2)
+            R2  = 16384 u0 + c2 a1 + c1 a2,   I2 = j (s2 b1 - s1 b2)
+            A_1 = R1 + I1, A_4 = R1 - I1, A_2 = R2 + I2, A_3 = R2 - I2
+
+where j times (x + jy) is (-y + jx), and a real constant times a complex value
+multiplies both components. Each component of A_q is then rounded, shifted
+and limited, and multiplied by its twiddle:
+
+.. code-block:: text
+
+  v_q = sat_W(rnd(A_q, 14 + h_t))                  per component
+  (tr, ti) = T_N((j * q * (N / L)) mod N)           N the dimension's table
+  a'(b + j + q L') = ( sat_W(rnd(v_q.I * tr - v_q.Q * ti, 14)),
+                       sat_W(rnd(v_q.I * ti + v_q.Q * tr, 14)) )
+
+The twiddle of q = 0 or j = 0 is T_N(0) = (16384, 0), which leaves v_q
+unchanged. After the last stage of a dimension, the line holds at position
+b its element k = q_0 + q_1 r_0 + q_2 r_0 r_1 + ..., where b = q_0 L'_0 +
+q_1 L'_1 + ... with r_0, r_1, ... the dimension's radices and L'_0, L'_1, ...
+the values of L' of its stages. That is the digit-reversed order of an
+in-place decimation-in-frequency transform. Stage order matters only for
+rounding, and the order above is the one that counts.
+
+Stage shifts. Let R_t be the product of the radices of stages 0 to t, and
+H_t = floor(bitlength(R_t) / 2), where bitlength(R) = floor(log2 R) + 1.
+Stage t shifts by h_t = H_t - H_(t-1), with H_(-1) = 0. A radix-4 stage
+shifts by 1, the others by 0, 1 or 2, so the RMS value of a random symbol
+stays within a factor of sqrt(2) of the input's.
+
+Output. With H the value of H_t after the last stage, the per-size constant
+is C = floor(2^(14 + H) / sqrt(M_sc) + 0.5), from 11,891 to 22,562 over the
+53 sizes.
+With G the symbol's gain, the factor F = rnd(C * G, 6) is formed once per
+symbol, and each component z of the output point gives
+
+.. code-block:: text
+
+  x = sat_16(rnd(z * F, 14))
+
+which is passed on as the symbol's I or Q with the symbol's scale. A gain of
+64 gives F = C, a unitary transform. The gain lets the equalizer undo an
+amplitude bias that it knows only once the whole symbol has been equalized,
+for example 1 / mu for an MMSE equalizer whose symbols carry a gain mu after
+the inverse transform.
+
+Saturation. Every sat_W and sat_16 above that changes its value sets
+``TP_SAT`` in the job's record. A padded symbol is not transformed, and its
+M_sc outputs are zero samples with scale 0, so they give zero LLRs.
+
+The sizes and their stages are given in the next table for a few values of
+M_RB. The model computes the rest from the rules above.
+
+======  ======  ====================  ======================  ======
+M_RB    M_sc    Radices               Shifts h_t              C
+======  ======  ====================  ======================  ======
+1       12      4, 3                  1, 1                    18,919
+2       24      4, 2, 3               1, 1, 0                 13,377
+5       60      4, 3, 5               1, 1, 1                 16,921
+27      324     4, 3, 3, 3, 3         1, 1, 1, 0, 1           14,564
+162     1,944   4, 2, 3, 3, 3, 3, 3   1, 1, 0, 1, 1, 1, 0     11,891
+270     3,240   4, 2, 3, 3, 3, 3, 5   1, 1, 0, 1, 1, 1, 1     18,422
+======  ======  ====================  ======================  ======
+
+Timing. The deprecoder takes a symbol's REs at up to one per cycle and emits
+its samples at up to one per cycle once its transform is done. A symbol of
+M_sc REs is transformed in at most 3.5 * M_sc cycles for every size, so
+input at the carrier pace of one RE per 3.5 cycles never waits. Beats of a
+job without transform precoding pass in one cycle and leave after the last
+sample of any transform-precoded job ahead of them.
+
 7. Ordering rules
 =================
 
@@ -848,6 +1012,11 @@ UCI and payload writes of one job               no order between them; both
 CBs finishing on the decoder cores out of       payload bytes, per-CB status, TB CRC
 order (early termination, a short CB behind     and records in token order (CB order
 a long one), skipped CBs included               within job order), as with one core
+A job without transform precoding behind a     its first beat leaves the deprecoder
+transform-precoded one                          after the earlier job's last sample,
+                                                and the input waits meanwhile
+Transform precoding or MOD changed between      combined as usual, not HARQ_LOST,
+transmissions of one TB                         because combining works on LLRs
 Reset while a decoder core, its queue of        those CBs are dropped with every job
 decoded CBs or the dispatch order holds CBs     in flight, without records
 ==============================================  ======================================

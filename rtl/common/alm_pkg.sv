@@ -52,6 +52,9 @@ package alm_pkg;
   localparam int OFFSET_W    = 4;
   localparam int SCR_OFFSET_W = 24;
   localparam int SB_SHIFT_W   = 2;
+  localparam int TP_MRB_W     = 9;
+  localparam int TP_SIZES     = 53;
+  localparam int TP_SIZE_W    = 6;
   localparam int GROUP_LANES = 32;
   localparam int LANE_GROUPS = (P + GROUP_LANES - 1) / GROUP_LANES;
   localparam int GROUP_W     = (LANE_GROUPS > 1) ? $clog2(LANE_GROUPS) : 1;
@@ -132,6 +135,7 @@ package alm_pkg;
   localparam int FLAG_ABORTED    = 8;
   localparam int FLAG_NEW_DATA   = 9;
   localparam int FLAG_UCI_WR     = 10;
+  localparam int FLAG_TP_SAT     = 11;
 
   // ---------------------------------------------------------------------------
   // Job slot contents
@@ -199,6 +203,8 @@ package alm_pkg;
     logic [SCR_OFFSET_W-1:0] scr_offset;
     sb_fmt_t               sb_fmt;
     logic [SB_SHIFT_W-1:0] sb_shift;
+    logic                  tp_en;
+    logic [TP_MRB_W-1:0]   tp_mrb;
     // registers sampled at setup
     logic [CLIP_W-1:0]     llr_clip;
     logic [OFFSET_W-1:0]   ms_offset;
@@ -230,6 +236,7 @@ package alm_pkg;
     logic                  harq_lost;
     logic [GROUP_W:0]      groups;
     logic [19:0]           cb_stride;
+    logic [TP_SIZE_W-1:0]  tp_size;
     crc_matrix_t           crc_azc;
   } job_param_t;
 
@@ -250,8 +257,15 @@ package alm_pkg;
   // soft demapper
   typedef struct packed {
     logic [3:0]        qm;
+    logic              scr_parity;
     logic [CLIP_W-1:0] llr_clip;
   } soft_demap_slot_t;
+
+  // transform deprecoder
+  typedef struct packed {
+    logic                 tp_en;
+    logic [TP_SIZE_W-1:0] tp_size;
+  } tp_slot_t;
 
   // descrambler
   typedef struct packed {
@@ -382,8 +396,16 @@ package alm_pkg;
 
   function automatic soft_demap_slot_t soft_demap_slot(job_param_t param);
     soft_demap_slot_t fields;
-    fields.qm       = param.qm;
-    fields.llr_clip = param.llr_clip;
+    fields.qm         = param.qm;
+    fields.scr_parity = param.scr_offset[0];
+    fields.llr_clip   = param.llr_clip;
+    return fields;
+  endfunction
+
+  function automatic tp_slot_t tp_slot(job_param_t param);
+    tp_slot_t fields;
+    fields.tp_en   = param.tp_en;
+    fields.tp_size = param.tp_size;
     return fields;
   endfunction
 
@@ -528,6 +550,7 @@ package alm_pkg;
     logic [1:0][SAMPLE_W-1:0]           sample_i;
     logic [1:0][SAMPLE_W-1:0]           sample_q;
     logic [1:0][SCALE_W-1:0]            scale;
+    logic                               pad;
     logic                               last;
   } sym_beat_t;
 

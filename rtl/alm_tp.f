@@ -1,0 +1,1 @@
+tp/alm_tp_pkg.sv

@@ -16,6 +16,9 @@ package alm_tp_pkg;
   localparam int TP_STAGES    = 7;
   localparam int TP_EXP_W     = 10;
 
+  // Butterfly, in_valid to out_valid
+  localparam int TP_BFLY_LATENCY = 6;
+
   typedef struct packed {
     logic signed [TP_W-1:0] re;
     logic signed [TP_W-1:0] im;
@@ -46,5 +49,9 @@ package alm_tp_pkg;
   localparam int TP_BANK_WORDS = TP_POINTS / 4;
   localparam int TP_ADDR_W     = $clog2(TP_BANK_WORDS);
   localparam int TP_BUFS       = 3;
+
+  // Engine bank ports: read data returns TP_RD_LATENCY cycles after rd_en,
+  // and a read sees every write issued at least one cycle before it
+  localparam int TP_RD_LATENCY = 3;
 
 endpackage

@@ -447,7 +447,9 @@ given in the next table.
 ======  =============  =============  ==================================
 NL      Beats per RE   Packet beats   Ignored
 ======  =============  =============  ==================================
-1       1              N_RE           bits 63:32 and tuser 15:8
+1       1              N_RE           bits 63:32, and tuser 15:8 but on
+                                      the last RE of a transform-precoded
+                                      symbol
 2       1              N_RE           nothing
 3       2              2 * N_RE       bits 63:32 and tuser 15:8 of the
                                       second beat of each RE

@@ -51,6 +51,7 @@ module alm_layer_demap
   logic                      at_last_beat;
   logic                      count_beat;
   logic                      one_symbol;
+  logic                      odd_layer;
   sym_beat_t                 beat;
   logic                      flag_short;
   logic                      flag_long;
@@ -198,8 +199,11 @@ module alm_layer_demap
   // Symbol beat
   // ---------------------------------------------------------------------------
 
-  // One symbol from one layer and from the second beat of three layers
+  // One symbol from one layer and from the second beat of three layers. On
+  // one layer scale[1] carries TUSER 15:8, the gain of a transform-precoded
+  // symbol, and units that demap a one-symbol beat never read it.
   assign one_symbol = (layers_minus_1 == 2'd0) || ((layers_minus_1 == 2'd2) && second_beat);
+  assign odd_layer  = (layers_minus_1 == 2'd2) && second_beat;
 
   always_comb begin
     re_beat.job         = job;
@@ -210,7 +214,8 @@ module alm_layer_demap
     re_beat.scale[0]    = s_axis_tuser[7:0];
     re_beat.sample_i[1] = one_symbol ? '0 : s_axis_tdata[47:32];
     re_beat.sample_q[1] = one_symbol ? '0 : s_axis_tdata[63:48];
-    re_beat.scale[1]    = one_symbol ? '0 : s_axis_tuser[15:8];
+    re_beat.scale[1]    = odd_layer ? '0 : s_axis_tuser[15:8];
+    re_beat.pad         = 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -219,7 +224,7 @@ module alm_layer_demap
     end
   end
 
-  // Padding beats carry zero samples and zero scale
+  // Padding beats carry zero samples and zero scale, and are marked
   always_comb begin
     unique case (state)
       S_PAD: begin
@@ -227,6 +232,7 @@ module alm_layer_demap
         beat.sample_i = '0;
         beat.sample_q = '0;
         beat.scale    = '0;
+        beat.pad      = 1'b1;
       end
       S_FLUSH: beat = held_beat;
       default: beat = re_beat;

@@ -38,6 +38,7 @@ module alm_layer_demap_sva
   logic                    out_take;
   logic     [   NRE_W-1:0] out_res;
   logic                    out_second;
+  logic                    out_padding;
   logic     [         1:0] out_layers_minus_1;
   logic                    out_two_beats;
   logic                    out_re_end;
@@ -63,16 +64,19 @@ module alm_layer_demap_sva
     endcase
   end
 
-  // REs and beats sent for the open job and the tag the next job must carry
+  // REs and beats sent for the open job and the tag the next job must carry.
+  // Once a padding beat has left, every later beat of the job is padding.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_res    <= '0;
-      out_second <= 1'b0;
-      next_job   <= '0;
+      out_res     <= '0;
+      out_second  <= 1'b0;
+      out_padding <= 1'b0;
+      next_job    <= '0;
     end else if (out_take) begin
-      out_res    <= out_data.last ? '0 : (out_res + NRE_W'(out_re_end));
-      out_second <= !out_data.last && out_two_beats && !out_second;
-      open_job   <= out_data.job;
+      out_res     <= out_data.last ? '0 : (out_res + NRE_W'(out_re_end));
+      out_second  <= !out_data.last && out_two_beats && !out_second;
+      out_padding <= !out_data.last && out_data.pad;
+      open_job    <= out_data.job;
       if (out_data.last) begin
         next_job <= tag_next(out_data.job);
       end
@@ -133,6 +137,22 @@ module alm_layer_demap_sva
     end
   end
 
+  // Jobs flagged short whose last beat has not left
+  logic [2**SEQ_W-1:0] short_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_seen <= '0;
+    end else begin
+      if (out_take && out_data.last) begin
+        short_seen[out_data.job] <= 1'b0;
+      end
+      if (flag_valid && flag_flags[FLAG_IN_SHORT]) begin
+        short_seen[flag_job] <= 1'b1;
+      end
+    end
+  end
+
   // verilog_format: off
 
   // ---------------------------------------------------------------------------
@@ -155,8 +175,9 @@ module alm_layer_demap_sva
                                                     && !slot_view.param[out_slot].no_record);
   a_out_symbols    : assert property (out_valid |-> out_data.count == out_symbols);
   a_out_one_zero   : assert property (out_valid && (out_data.count == 2'd1)
-                                      |-> (out_data.sample_i[1] == '0) && (out_data.sample_q[1] == '0)
-                                          && (out_data.scale[1] == '0));
+                                      |-> (out_data.sample_i[1] == '0) && (out_data.sample_q[1] == '0));
+  a_out_odd_scale  : assert property (out_valid && (out_layers_minus_1 == 2'd2) && out_second
+                                      |-> out_data.scale[1] == '0);
   a_out_re_bound   : assert property (out_valid |-> out_res < slot_view.param[out_slot].n_re);
   a_out_last       : assert property (out_valid |-> out_data.last
                                                     == ((out_res == slot_view.param[out_slot].n_re - 1'b1)
@@ -165,6 +186,21 @@ module alm_layer_demap_sva
                                       |-> out_data.job == open_job);
   a_out_job_order  : assert property (out_valid && (out_res == '0) && !out_second
                                       |-> order_ok[out_data.job]);
+
+  // ---------------------------------------------------------------------------
+  // Padding
+  // ---------------------------------------------------------------------------
+
+  a_pad_zero       : assert property (out_valid && out_data.pad
+                                      |-> (out_data.sample_i == '0) && (out_data.sample_q == '0)
+                                          && (out_data.scale == '0));
+  a_pad_short      : assert property (out_valid && out_data.pad
+                                      |-> short_seen[out_data.job]);
+  a_pad_to_end     : assert property (out_valid && out_padding |-> out_data.pad);
+  c_pad            : cover property (out_take && out_data.pad);
+  c_pad_one_layer  : cover property (out_take && out_data.pad && (out_layers_minus_1 == 2'd0));
+  c_gain           : cover property (out_take && !out_data.pad && (out_layers_minus_1 == 2'd0)
+                                     && (out_data.scale[1] != '0));
 
   // ---------------------------------------------------------------------------
   // Packet end

@@ -1,20 +1,23 @@
 // =============================================================================
-// alm_soft_demap.sv : max-log soft demapper, QPSK to 256-QAM
+// alm_soft_demap.sv : max-log soft demapper, pi/2-BPSK to 256-QAM
 // =============================================================================
 
 // Each component is folded as z(l+1) = 2^(n-l-1) A - |z(l)| with z(0) the
 // sample, so level l carries bit 2l (I) or 2l+1 (Q) as the sign bit of a
 // 2^(n-l)-level PAM. The max-log distance of that sign bit is
 // sign(z) (t+1) (|z| - t A) with t = min(floor(|z| / 2A), 2^(n-l-1) - 1).
+// A pi/2-BPSK symbol enters the I lane of its symbol as D = I + Q or Q - I,
+// by the parity of its codeword symbol, and then runs as a QPSK bit, whose
+// distance term is the value itself.
 module alm_soft_demap
   import alm_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
           alm_slot_rd_if.reader    slot_rd,
           alm_slot_view_if.monitor slot_view,
-          alm_stream_if.sink   sym_in,
-          alm_stream_if.source llr_out
+          alm_stream_if.sink       sym_in,
+          alm_stream_if.source     llr_out
 );
 
   // ---------------------------------------------------------------------------
@@ -76,14 +79,20 @@ module alm_soft_demap
   logic                                   out_ready;
   logic      [OutCountW-1:0]              out_count;
   logic      [   Stages-1:0]              stage_valid;
-  job_tag_t                               stage_job   [Stages];
-  logic      [          1:0]              stage_count [Stages];
-  logic                                   stage_last  [Stages];
-  mod_t                                   stage_mod   [Stages];
-  logic      [   CLIP_W-1:0]              stage_clip  [Stages];
-  logic      [  Symbols-1:0][SCALE_W-1:0] stage_scale [Stages];
+  job_tag_t                               stage_job    [ Stages];
+  logic      [          1:0]              stage_count  [ Stages];
+  logic                                   stage_last   [ Stages];
+  mod_t                                   stage_mod    [ Stages];
+  logic      [   CLIP_W-1:0]              stage_clip   [ Stages];
+  logic      [   Stages-1:0]              stage_bpsk;
+  logic      [  Symbols-1:0][SCALE_W-1:0] stage_scale  [ Stages];
   logic      [          2:1]              in_qm;
   logic      [   CLIP_W-1:0]              in_clip;
+  logic                                   in_bpsk;
+  logic                                   in_take;
+  logic                                   packet_odd;
+  logic      [  Symbols-1:0]              symbol_odd;
+  z_t                                     bpsk_distance[Symbols];
   sym_beat_t                              in_beat;
   llr_beat_t                              beat;
 
@@ -93,6 +102,8 @@ module alm_soft_demap
   assign slot_rd.slot = tag_slot(in_beat.job);
   assign in_qm        = slot_rd.fields.qm[2:1];
   assign in_clip      = slot_rd.fields.llr_clip;
+  assign in_bpsk      = (slot_rd.fields.qm == 4'd1);
+  assign in_take      = sym_in.valid && sym_in.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +118,8 @@ module alm_soft_demap
       stage_job[0]   <= in_beat.job;
       stage_count[0] <= in_beat.count;
       stage_last[0]  <= in_beat.last;
-      stage_mod[0]   <= mod_t'(in_qm[2:1] - 1'b1);
+      stage_mod[0]   <= in_bpsk ? mod_t'(0) : mod_t'(in_qm[2:1] - 1'b1);
+      stage_bpsk[0]  <= in_bpsk;
       stage_clip[0]  <= in_clip;
       stage_scale[0] <= in_beat.scale;
       for (int s = 1; s < Stages; s++) begin
@@ -115,11 +127,43 @@ module alm_soft_demap
         stage_count[s] <= stage_count[s-1];
         stage_last[s]  <= stage_last[s-1];
         stage_mod[s]   <= stage_mod[s-1];
+        stage_bpsk[s]  <= stage_bpsk[s-1];
         stage_clip[s]  <= stage_clip[s-1];
         stage_scale[s] <= stage_scale[s-1];
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // pi/2-BPSK distance terms
+  // ---------------------------------------------------------------------------
+
+  // Symbol j of a packet is codeword symbol SCR_OFFSET + j. The parity of j
+  // is kept over the packet's beats, so a beat's symbols count from its first.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_odd <= 1'b0;
+    end else if (in_take) begin
+      packet_odd <= !in_beat.last && (packet_odd ^ in_beat.count[0]);
+    end
+  end
+
+  // Both sums are formed ahead of the parity, which comes from the slot read
+  for (genvar s = 0; s < Symbols; s++) begin : g_bpsk
+    z_t sum;
+    z_t difference;
+
+    assign sum = z_t'($signed(in_beat.sample_i[s])) + z_t'($signed(in_beat.sample_q[s]));
+    assign difference = z_t'($signed(in_beat.sample_q[s])) - z_t'($signed(in_beat.sample_i[s]));
+    assign symbol_odd[s] = slot_rd.fields.scr_parity ^ packet_odd ^ 1'(s);
+    assign bpsk_distance[s] = symbol_odd[s] ? difference : sum;
+  end
+
+  // Padding needs no mark here, because a padded symbol has scale zero
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pad;
+  assign unused_pad = in_beat.pad;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Segment tables shared by all lanes
@@ -168,7 +212,7 @@ module alm_soft_demap
       logic signed [SAMPLE_W-1:0] raw_sample;
 
       assign raw_sample = (c == 0) ? in_beat.sample_i[s] : in_beat.sample_q[s];
-      assign sample     = z_t'(raw_sample);
+      assign sample     = ((c == 0) && in_bpsk) ? bpsk_distance[s] : z_t'(raw_sample);
 
       // stages 0 to 3: input and folds
       always_ff @(posedge clk) begin
@@ -286,22 +330,32 @@ module alm_soft_demap
   // ---------------------------------------------------------------------------
 
   // LLR k of symbol s goes to lane s * Qm + k, bit k taken from component
-  // k mod 2 and level k / 2.
+  // k mod 2 and level k / 2. A pi/2-BPSK symbol s gives lane s.
   always_comb begin
     beat         = '0;
     beat.job     = stage_job[Stages-1];
     beat.last    = stage_last[Stages-1];
     beat.symbols = stage_count[Stages-1];
     beat.count   = FE_CNT_W'({stage_mod[Stages-1], 1'b0}) + FE_CNT_W'(2);
-    if (stage_count[Stages-1] == 2'd2) begin
+    if (stage_bpsk[Stages-1]) begin
+      beat.count = FE_CNT_W'(stage_count[Stages-1]);
+    end else if (stage_count[Stages-1] == 2'd2) begin
       beat.count = beat.count << 1;
     end
-    for (int m = 0; m < Mods; m++) begin
-      if (stage_mod[Stages-1] == mod_t'(m)) begin
-        for (int s = 0; s < Symbols; s++) begin
-          for (int k = 0; k < 2 * (m + 1); k++) begin
-            if (s < int'(stage_count[Stages-1])) begin
-              beat.llr[s*2*(m+1)+k] = lane_llr[s][k%2][k/2];
+    if (stage_bpsk[Stages-1]) begin
+      for (int s = 0; s < Symbols; s++) begin
+        if (s < int'(stage_count[Stages-1])) begin
+          beat.llr[s] = lane_llr[s][0][0];
+        end
+      end
+    end else begin
+      for (int m = 0; m < Mods; m++) begin
+        if (stage_mod[Stages-1] == mod_t'(m)) begin
+          for (int s = 0; s < Symbols; s++) begin
+            for (int k = 0; k < 2 * (m + 1); k++) begin
+              if (s < int'(stage_count[Stages-1])) begin
+                beat.llr[s*2*(m+1)+k] = lane_llr[s][k%2][k/2];
+              end
             end
           end
         end

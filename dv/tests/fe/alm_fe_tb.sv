@@ -51,6 +51,19 @@
 //   done_valid       out  1                 one-cycle pulse: a job's packet has
 //                                           been taken, padded or dropped to TLAST
 //   done_job         out  4                 job tag of that packet
+//   sym_valid        out  1                 layer demapper output valid (monitor)
+//   sym_ready        out  1                 layer demapper output ready (monitor)
+//   sym_job          out  4                 job tag of the symbol beat
+//   sym_count        out  2                 symbols in the beat, 1 or 2
+//   sym_scale        out  16                scale[0] in 7:0, scale[1] in 15:8
+//   sym_pad          out  1                 padding beat after a short packet
+//   sym_last         out  1                 last beat of the job
+//   soft_valid       out  1                 soft demapper output valid (monitor)
+//   soft_ready       out  1                 soft demapper output ready (monitor)
+//   soft_job         out  4                 job tag of the LLR beat
+//   soft_count       out  5                 LLRs in the beat
+//   soft_lanes       out  128               LLR n in bits 8n+7 : 8n
+//   soft_last        out  1                 last beat of the job
 //
 // JOB_PARAM_W is $bits(alm_pkg::job_param_t), UCI_PARAM_W is
 // $bits(alm_pkg::uci_param_t) and CB_BEAT_W is $bits(alm_pkg::cb_beat_t).
@@ -99,7 +112,20 @@ module alm_fe_tb
     output logic [        SEQ_W-1:0] flag_job,
     output logic [     STATUS_W-1:0] flag_flags,
     output logic                     done_valid,
-    output logic [        SEQ_W-1:0] done_job
+    output logic [        SEQ_W-1:0] done_job,
+    output logic                     sym_valid,
+    output logic                     sym_ready,
+    output logic [        SEQ_W-1:0] sym_job,
+    output logic [              1:0] sym_count,
+    output logic [    2*SCALE_W-1:0] sym_scale,
+    output logic                     sym_pad,
+    output logic                     sym_last,
+    output logic                     soft_valid,
+    output logic                     soft_ready,
+    output logic [        SEQ_W-1:0] soft_job,
+    output logic [     FE_CNT_W-1:0] soft_count,
+    output logic [FE_LLRS*LLR_W-1:0] soft_lanes,
+    output logic                     soft_last
 );
 
   alm_slot_if slots ();
@@ -288,5 +314,20 @@ module alm_fe_tb
   assign flag_flags       = flag.flags;
   assign done_valid       = packet_done.valid;
   assign done_job         = packet_done.job;
+
+  assign sym_valid        = sym.valid;
+  assign sym_ready        = sym.ready;
+  assign sym_job          = sym.data.job;
+  assign sym_count        = sym.data.count;
+  assign sym_scale        = sym.data.scale;
+  assign sym_pad          = sym.data.pad;
+  assign sym_last         = sym.data.last;
+
+  assign soft_valid       = soft_llr.valid;
+  assign soft_ready       = soft_llr.ready;
+  assign soft_job         = soft_llr.data.job;
+  assign soft_count       = soft_llr.data.count;
+  assign soft_lanes       = soft_llr.data.llr;
+  assign soft_last        = soft_llr.data.last;
 
 endmodule

@@ -11,7 +11,7 @@ from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 from alm_model import params as P
 from alm_model import uci as U
-from alm_model.frontend import SAMPLE_ONE, Beat, beats_per_re, front_end
+from alm_model.frontend import SAMPLE_ONE, Beat, beats_per_re, descramble, front_end, layer_demap
 from tb.axi import StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
@@ -32,11 +32,40 @@ OUT_FIELDS = {"job": "cb_job", "cb": "cb_cb", "symbols": "cb_symbols",
 UCI_FIELDS = {"job": "uci_job", "cls": "uci_cls", "punct": "uci_punct", "count": "uci_count",
               "llr": "uci_llr"}
 UCI_CLASSES = (U.ACK, U.CSI1, U.CSI2)
+SYM_FIELDS = {"job": "sym_job", "count": "sym_count", "scale": "sym_scale", "pad": "sym_pad",
+              "last": "sym_last"}
+SOFT_FIELDS = {"job": "soft_job", "count": "soft_count", "llr": "soft_lanes", "last": "soft_last"}
 
 
 def unpack_llrs(word):
     raw = np.frombuffer(int(word).to_bytes(LANES, "little"), dtype=np.int8)
     return raw.astype(np.int64)
+
+
+class Monitor:
+    """Records every beat taken on a valid/ready port that the bench only watches."""
+
+    def __init__(self, dut, valid, ready, fields):
+        self.dut = dut
+        self.valid = getattr(dut, valid)
+        self.ready = getattr(dut, ready)
+        self.fields = {name: getattr(dut, signal) for name, signal in fields.items()}
+        self.beats = []
+
+    async def _run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(self.valid.value) and int(self.ready.value):
+                self.beats.append({name: int(s.value) for name, s in self.fields.items()})
+
+    def start(self):
+        cocotb.start_soon(self._run())
+        return self
+
+    def take(self, count):
+        taken, self.beats = self.beats[:count], self.beats[count:]
+        return taken
 
 
 class Job:
@@ -63,7 +92,10 @@ class Job:
         self.short = sent_beats < full
         self.long = sent_beats > full
         if not self.rejected:
-            self.result = front_end(self.beats, self.params)
+            if isinstance(self, BpskJob):
+                self.blocks, _, _ = self.build_result()
+            else:
+                self.result = front_end(self.beats, self.params)
         self.flags = 0
 
     @staticmethod
@@ -90,6 +122,27 @@ class Job:
                               *scales))
         return beats
 
+    def expected_symbol_beats(self):
+        """Layer demapper beats: scale[1] is TUSER 15:8 except on the one-symbol
+        second beat of three layers, and padding beats are zero and marked."""
+        layers = self.params.layers
+        per_re = beats_per_re(layers)
+        total = self.params.desc.n_re * per_re
+        out = []
+        for k in range(total):
+            second = per_re == 2 and k % 2 == 1
+            count = 1 if layers == 1 or (layers == 3 and second) else 2
+            if k < len(self.beats):
+                beat = self.beats[k]
+                scale1 = 0 if layers == 3 and second else beat.scale1
+                scale = beat.scale0 | scale1 << 8
+                pad = 0
+            else:
+                scale, pad = 0, 1
+            out.append({"job": self.tag, "count": count, "scale": scale, "pad": pad,
+                        "last": int(k == total - 1)})
+        return out
+
     def word(self, no_record=False):
         values = P.job_param_fields(self.params)
         values["no_record"] = int(no_record)
@@ -104,6 +157,8 @@ class Job:
 
     def expected_uci(self):
         """Descrambled LLRs of each UCI class, empty for a job without UCI."""
+        if not hasattr(self, "result"):
+            return {cls: np.zeros(0, dtype=np.int64) for cls in UCI_CLASSES}
         return {cls: np.asarray(self.result.uci.get(cls, ()), dtype=np.int64)
                 for cls in UCI_CLASSES}
 
@@ -125,6 +180,119 @@ class Job:
                             "last": int(index == len(counts) - 1), "skip": int(self.aborted)})
                 j += symbols
         return out
+
+
+def bpsk_llrs(symbols, scr_offset, clip):
+    """pi/2-BPSK LLRs computed here from the rule of the soft demapping section:
+    symbol j is codeword symbol SCR_OFFSET + j, D = I + Q when that is even and
+    Q - I when odd, then v = D * scale rounded by 4096 away from zero at half
+    and clipped. A padded symbol gives zero."""
+    out = []
+    for j, symbol in enumerate(symbols):
+        if symbol is None:
+            out.append(0)
+            continue
+        i, q, scale = symbol
+        d = q - i if (scr_offset + j) % 2 else i + q
+        v = d * scale
+        magnitude = min((abs(v) + 2048) // 4096, clip)
+        out.append(magnitude if v > 0 else -magnitude)
+    return np.array(out, dtype=np.int64)
+
+
+class BpskJob(Job):
+    """A transform-precoded pi/2-BPSK job on one layer (MOD = 0, Qm = 1).
+
+    The bench has no deprecoder, so the REs reach the soft demapper as they are
+    sent. The job is derived as QPSK, whose parameters differ only by Qm, and
+    E0 and E1 are halved for the slot. Points are py3gpp's pi/2-BPSK, started at
+    the parity of SCR_OFFSET, with the codeword bits kept to check the LLR signs.
+    """
+
+    def __init__(self, number, desc, draw, clip=127, sent=None, noise=300.0, mrb=1):
+        assert desc.mod == 1 and desc.layers == 1 and not desc.uci_en
+        self.mrb = mrb
+        self.scr_offset = desc.scr_offset
+        self.noise = noise
+        super().__init__(number, desc, draw, clip=clip, sent=sent, noise=noise)
+
+    def make_beats(self, desc, count, draw, noise, zero_scale_layer):
+        offset = desc.scr_offset % 2
+        self.bits = np.array([draw.getrandbits(1) for _ in range(count + offset)])
+        points = nrSymbolModulate(self.bits, "pi/2-BPSK")[offset:] * SAMPLE_ONE
+        self.bits = self.bits[offset:]
+        noisy = points + np.array([complex(draw.gauss(0, noise), draw.gauss(0, noise))
+                                   for _ in range(count)])
+        i = np.clip(np.round(noisy.real), -32768, 32767).astype(int)
+        q = np.clip(np.round(noisy.imag), -32768, 32767).astype(int)
+        # the largest distance terms, +-65536 and +-65535
+        self.extreme = set(draw.sample(range(count), min(count, 4)))
+        for index in self.extreme:
+            i[index] = draw.choice((-32768, 32767))
+            q[index] = draw.choice((-32768, 32767))
+        beats = []
+        for n in range(count):
+            scale = draw.choice((0, 255, draw.randint(1, 255)))
+            gain = draw.randint(0, 255)
+            beats.append(Beat(int(i[n]), int(q[n]), draw.randint(-99, 99), draw.randint(-99, 99),
+                              scale, gain))
+        return beats
+
+    def build_result(self):
+        params = self.params
+        symbols, short, long = layer_demap(self.beats, params.desc.n_re, 1)
+        self.raw = bpsk_llrs(symbols, self.scr_offset, params.llr_clip)
+        llrs = descramble(self.raw, params.desc.rnti, params.desc.n_id, self.scr_offset)
+        self.e0, self.e1 = params.e0 // 2, params.e1 // 2
+        blocks, start = [], 0
+        for cb in range(params.c):
+            e = self.e1 if cb >= params.first_e1 else self.e0
+            blocks.append(llrs[start:start + e])
+            start += e
+        assert start == len(llrs)
+        return blocks, short, long
+
+    def word(self, no_record=False):
+        values = P.job_param_fields(self.params)
+        values.update(no_record=int(no_record), qm=1, e0=self.e0, e1=self.e1, tp_en=1,
+                      tp_mrb=self.mrb)
+        return P.pack_job_param(values, P_BUILD)
+
+    def entry(self, no_record=False):
+        fields = U.uci_param_fields(self.params)
+        fields.update(qm=1, reject=int(no_record))
+        return P.pack_struct("uci_param_t", fields, P_BUILD)
+
+    def expected_beats(self):
+        out = []
+        for cb, block in enumerate(self.blocks):
+            for j, llr in enumerate(block):
+                lanes = np.zeros(LANES, dtype=np.int64)
+                lanes[0] = llr
+                out.append({"job": self.tag, "cb": cb, "symbols": 1, "symbol_index": j,
+                            "llr": lanes, "first": int(j == 0), "last": int(j == len(block) - 1),
+                            "skip": int(self.aborted)})
+        return out
+
+    def compare_soft(self, seen):
+        """Soft demapper beats: one LLR each, against the rule computed here, and
+        against the sent bit wherever the point is clean and the scale not small."""
+        errors = []
+        for j, beat in enumerate(seen):
+            lanes = unpack_llrs(beat["llr"])
+            want = np.zeros(LANES, dtype=np.int64)
+            want[0] = self.raw[j]
+            if beat["count"] != 1 or not np.array_equal(lanes, want):
+                errors.append(f"job {self.number} symbol {j}: count {beat['count']} LLR {lanes[0]}"
+                              f" lanes {list(lanes[1:4])}, expected one LLR {self.raw[j]}")
+            if len(errors) > 10:
+                break
+        for j in range(min(len(self.beats), len(seen))):
+            if j in self.extreme or self.beats[j].scale0 < 16 or self.params.llr_clip == 0:
+                continue
+            if np.sign(self.raw[j]) != 1 - 2 * int(self.bits[j]):
+                errors.append(f"job {self.number} symbol {j}: LLR {self.raw[j]} for bit {self.bits[j]}")
+        return errors
 
 
 class Bench:
@@ -157,6 +325,8 @@ class Bench:
         ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         self.sink.start()
         self.uci_sink.start()
+        self.sym_monitor = Monitor(dut, "sym_valid", "sym_ready", SYM_FIELDS).start()
+        self.soft_monitor = Monitor(dut, "soft_valid", "soft_ready", SOFT_FIELDS).start()
         cocotb.start_soon(self._flags())
         cocotb.start_soon(self._packet_ends())
 
@@ -194,8 +364,8 @@ class Bench:
         self.dut.slot_uci.value = job.entry(no_record)
         await self.slots.load(job.number, job.word(no_record))
 
-    def job(self, desc, **options):
-        job = Job(self.number, desc, self.draw, **options)
+    def job(self, desc, kind=None, **options):
+        job = (kind or Job)(self.number, desc, self.draw, **options)
         self.jobs[job.tag] = job
         self.number += 1
         return job
@@ -219,6 +389,7 @@ class Bench:
                 else:
                     await FallingEdge(self.dut.clk)
             errors += self.compare(job, expected, seen)
+            errors += self.compare_symbols(job)
             errors += await self.compare_uci(job)
             await self._wait_packet_taken(job)
             await ClockCycles(self.dut.clk, 4)
@@ -292,6 +463,25 @@ class Bench:
                 bad = np.flatnonzero(got != want)[0]
                 errors.append(f"job {job.number} UCI class {cls}: LLR {bad} expected "
                               f"{want[bad]}, seen {got[bad]}")
+        return errors
+
+    def compare_symbols(self, job):
+        """The job's layer demapper beats, and for pi/2-BPSK its soft demapper beats."""
+        errors = []
+        expected = job.expected_symbol_beats()
+        seen = self.sym_monitor.take(len(expected))
+        if len(seen) != len(expected):
+            return [f"job {job.number}: {len(seen)} symbol beats, expected {len(expected)}"]
+        for index, (want, got) in enumerate(zip(expected, seen)):
+            for name in want:
+                if got[name] != want[name]:
+                    errors.append(f"job {job.number} symbol beat {index}: {name} expected "
+                                  f"{want[name]:#x}, seen {got[name]:#x}")
+            if len(errors) > 10:
+                return errors
+        soft = self.soft_monitor.take(len(expected))
+        if isinstance(job, BpskJob):
+            errors += job.compare_soft(soft)
         return errors
 
     def compare(self, job, expected, seen):
@@ -551,6 +741,8 @@ async def reset_in_traffic(dut):
     bench.ends.clear()
     bench.sink.beats.clear()
     bench.uci_sink.beats.clear()
+    bench.sym_monitor.beats.clear()
+    bench.soft_monitor.beats.clear()
     bench.sink.start()
     bench.uci_sink.start()
     await bench.run([bench.job(small_descriptor(bench.draw)), bench.job(uci_descriptor(bench.draw))])
@@ -753,3 +945,78 @@ async def uci_short_packet_rejected_and_skipped(dut):
             bench.job(uci_descriptor(draw))]
     assert jobs[2].params.param_err and jobs[1].short
     await bench.run(jobs, skipped={jobs[4].number})
+
+
+# =============================================================================
+# Transform precoding: pi/2-BPSK, padding marks and the symbol gain
+# =============================================================================
+
+def bpsk_descriptor(draw, make, mrb, symbols, scr_offset, **change):
+    """A one-layer pi/2-BPSK job of whole DFT-s-OFDM symbols, derived as QPSK."""
+    return make(draw, mod=1, layers_minus_1=0, n_re=12 * mrb * symbols, scr_offset=scr_offset,
+                **change)
+
+
+@cocotb.test()
+async def pi2_bpsk_with_even_and_odd_offsets(dut):
+    """pi/2-BPSK with even and odd SCR_OFFSET, one and eight CBs, every clip
+    class, and jobs with an odd symbol count ahead, so the symbol parity must
+    restart at every packet."""
+    bench = Bench(dut, 20)
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
+    draw = bench.draw
+    jobs = []
+    for scr_offset in (0, 1, 2, 3, 40_001, 0xFFFFFE, 0xFFFFFF):
+        jobs.append(bench.job(bpsk_descriptor(draw, small_descriptor, draw.choice((1, 2, 5)),
+                                              draw.randint(1, 4), scr_offset), kind=BpskJob))
+        jobs.append(bench.job(small_descriptor(draw, n_re=2 * draw.randint(1, 20) + 1,
+                                               layers_minus_1=draw.choice((0, 2)))))
+    for mrb, clip in ((4, 127), (9, 37), (3, 1), (2, 0)):
+        desc = bpsk_descriptor(draw, segmented_descriptor, mrb, 3, draw.getrandbits(24))
+        jobs.append(bench.job(desc, kind=BpskJob, clip=clip))
+    assert {job.scr_offset % 2 for job in jobs if isinstance(job, BpskJob)} == {0, 1}
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def pi2_bpsk_back_to_back_without_gaps(dut):
+    """pi/2-BPSK jobs between QPSK and 256-QAM jobs at one beat per cycle, then
+    with heavy backpressure."""
+    bench = Bench(dut, 21, gap=0.0, stall=0.0)
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
+    draw = bench.draw
+    jobs = []
+    for n in range(6):
+        jobs.append(bench.job(bpsk_descriptor(draw, small_descriptor, 1, draw.randint(1, 3),
+                                              draw.getrandbits(24)), kind=BpskJob))
+        jobs.append(bench.job(small_descriptor(draw, mod=(1, 4)[n % 2], n_re=draw.randint(1, 25),
+                                               layers_minus_1=draw.randint(0, 3))))
+    await bench.run(jobs)
+    bench.sink.stall = 0.7
+    jobs = [bench.job(bpsk_descriptor(draw, segmented_descriptor, 2, 4, scr_offset), kind=BpskJob)
+            for scr_offset in (5, 6)]
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def padding_marks_and_gain(dut):
+    """Short packets on one to four layers mark their padding beats, inside a
+    pi/2-BPSK symbol as well, and one-layer beats carry TUSER 15:8 as scale[1]."""
+    bench = Bench(dut, 22)
+    await bench.start(cycles=WATCHDOG_FOUR_LAYERS)
+    draw = bench.draw
+    jobs = []
+    for sent in (1, 13, 24, 30):
+        desc = bpsk_descriptor(draw, small_descriptor, 1, 3, draw.getrandbits(24))
+        jobs.append(bench.job(desc, kind=BpskJob, sent=sent))
+    jobs.append(bench.job(bpsk_descriptor(draw, small_descriptor, 1, 2, 7), kind=BpskJob, sent=25))
+    for layers in (1, 2, 3, 4):
+        n_re = draw.randint(4, 40)
+        per_re = 2 if layers > 2 else 1
+        for sent_beats in (per_re * n_re - 1, per_re * (n_re // 2), per_re * n_re + 1):
+            desc = small_descriptor(draw, n_re=n_re, layers_minus_1=layers - 1)
+            jobs.append(bench.job(desc, sent_beats=sent_beats))
+    assert sum(job.short for job in jobs) == 12 and sum(job.long for job in jobs) == 5
+    await bench.run(jobs)
+    padded = [job for job in jobs if job.short]
+    assert all(any(b["pad"] for b in job.expected_symbol_beats()) for job in padded)

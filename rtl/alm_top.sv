@@ -88,6 +88,7 @@ module alm_top
   alm_slot_view_if slot_view ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
+  alm_flag_if tp_flag ();
   alm_harq_if harq ();
   alm_retire_if retire ();
   alm_packet_done_if packet_done ();
@@ -150,6 +151,7 @@ module alm_top
   // Job-slot table read ports
   alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
   alm_slot_rd_if #(.T(soft_demap_slot_t))  soft_demap_rd ();
+  alm_slot_rd_if #(.T(tp_slot_t))          tp_rd ();
   alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_slot_rd_if #(.T(cb_split_slot_t))    cb_split_rd ();
   alm_slot_rd_if #(.T(rr_slot_t))          rr_rd ();
@@ -207,6 +209,7 @@ module alm_top
       .slot_view     (slot_view),
       .layer_demap_rd(layer_demap_rd),
       .soft_demap_rd (soft_demap_rd),
+      .tp_rd         (tp_rd),
       .descrambler_rd(descrambler_rd),
       .cb_split_rd   (cb_split_rd),
       .rr_rd         (rr_rd),
@@ -224,6 +227,7 @@ module alm_top
       .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
+      .tp_flag       (tp_flag),
       .harq          (harq),
       .retire        (retire),
       .packet_done   (packet_done),
@@ -297,6 +301,15 @@ module alm_top
       .packet_done  (packet_done),
       .sym_out      (sym)
   );
+
+  // Idle deprecoder ports until the deprecoder sits behind the layer demapper
+  assign tp_rd.slot    = '0;
+  assign tp_flag.valid = 1'b0;
+  assign tp_flag.job   = '0;
+  assign tp_flag.flags = '0;
+
+  logic unused_tp_fields;
+  assign unused_tp_fields = ^tp_rd.fields;
 
   alm_soft_demap u_soft_demap (
       .clk      (clk),

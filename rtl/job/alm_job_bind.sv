@@ -57,7 +57,9 @@ bind alm_job_slots alm_job_slots_sva u_alm_job_slots_sva (
     .fe_flag_valid  (fe_flag.valid),
     .fe_flag_job    (fe_flag.job),
     .harq_flag_valid(harq_flag.valid),
-    .harq_flag_job  (harq_flag.job)
+    .harq_flag_job  (harq_flag.job),
+    .tp_flag_valid  (tp_flag.valid),
+    .tp_flag_job    (tp_flag.job)
 );
 
 bind alm_axi_rd_mux alm_axi_rd_mux_sva u_alm_axi_rd_mux_sva (

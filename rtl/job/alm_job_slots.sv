@@ -28,6 +28,7 @@ module alm_job_slots
     // unit reports
            alm_flag_if.sink                        fe_flag,
            alm_flag_if.sink                        harq_flag,
+           alm_flag_if.sink                        tp_flag,
            alm_retire_if.sink                      retire,
            alm_packet_done_if.sink                 packet_done,
     // slot state and read ports
@@ -35,6 +36,7 @@ module alm_job_slots
            alm_slot_view_if.owner                  slot_view,
            alm_slot_rd_if.provider                 layer_demap_rd,
            alm_slot_rd_if.provider                 soft_demap_rd,
+           alm_slot_rd_if.provider                 tp_rd,
            alm_slot_rd_if.provider                 descrambler_rd,
            alm_slot_rd_if.provider                 cb_split_rd,
            alm_slot_rd_if.provider                 rr_rd,
@@ -113,6 +115,7 @@ module alm_job_slots
   logic    [SLOT_W-1:0] done_slot;
   logic    [SLOT_W-1:0] fe_slot;
   logic    [SLOT_W-1:0] harq_slot;
+  logic    [SLOT_W-1:0] tp_slot_index;
   status_t              setup_flags;
   logic                 setup_wb_done;
 
@@ -122,6 +125,7 @@ module alm_job_slots
   assign done_slot     = tag_slot(packet_done.job);
   assign fe_slot       = tag_slot(fe_flag.job);
   assign harq_slot     = tag_slot(harq_flag.job);
+  assign tp_slot_index = tag_slot(tp_flag.job);
   assign setup_wb_done = (setup_param.c == '0);
 
   always_comb begin
@@ -164,7 +168,8 @@ module alm_job_slots
         // Flags raised by the units
         status[s] <= status[s]
             | ((fe_flag.valid && (fe_slot == SLOT_W'(s))) ? fe_flag.flags : '0)
-            | ((harq_flag.valid && (harq_slot == SLOT_W'(s))) ? harq_flag.flags : '0);
+            | ((harq_flag.valid && (harq_slot == SLOT_W'(s))) ? harq_flag.flags : '0)
+            | ((tp_flag.valid && (tp_slot_index == SLOT_W'(s))) ? tp_flag.flags : '0);
 
         if (wb_set && (wb_set_slot == SLOT_W'(s))) begin
           wb_done[s] <= 1'b1;
@@ -256,6 +261,7 @@ module alm_job_slots
 
   assign layer_demap_rd.fields = layer_demap_slot(param[layer_demap_rd.slot]);
   assign soft_demap_rd.fields  = soft_demap_slot(param[soft_demap_rd.slot]);
+  assign tp_rd.fields          = tp_slot(param[tp_rd.slot]);
   assign descrambler_rd.fields = descrambler_slot(param[descrambler_rd.slot]);
   assign cb_split_rd.fields    = cb_split_slot(param[cb_split_rd.slot]);
   assign rr_rd.fields          = rr_slot(param[rr_rd.slot]);

@@ -28,7 +28,9 @@ module alm_job_slots_sva
     input logic                       fe_flag_valid,
     input job_tag_t                   fe_flag_job,
     input logic                       harq_flag_valid,
-    input job_tag_t                   harq_flag_job
+    input job_tag_t                   harq_flag_job,
+    input logic                       tp_flag_valid,
+    input job_tag_t                   tp_flag_job
 );
 
   default clocking cb @(posedge clk);
@@ -41,12 +43,14 @@ module alm_job_slots_sva
   logic done_live;
   logic fe_live;
   logic harq_live;
+  logic tp_live;
   logic retire_has_cbs;
 
   assign retire_live    = tag_live(retire_job, ready, lap);
   assign done_live      = tag_live(done_job, ready, lap);
   assign fe_live        = tag_live(fe_flag_job, ready, lap);
   assign harq_live      = tag_live(harq_flag_job, ready, lap);
+  assign tp_live        = tag_live(tp_flag_job, ready, lap);
   assign retire_has_cbs = (param[tag_slot(retire_job)].c != '0);
 
   // Retirement and packet end of each slot's job, from the reports alone
@@ -136,5 +140,8 @@ module alm_job_slots_sva
 
   a_harq_flag_live :
   assert property (harq_flag_valid |-> harq_live);
+
+  a_tp_flag_live :
+  assert property (tp_flag_valid |-> tp_live);
 
 endmodule

@@ -32,6 +32,7 @@ module alm_pnr_job_ctrl
     `ALM_PNR_SLOTS_OWNER_PORTS(slots),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(layer_demap_rd, layer_demap_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(soft_demap_rd, soft_demap_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(tp_rd, tp_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(descrambler_rd, descrambler_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(cb_split_rd, cb_split_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(rr_rd, rr_slot_t),
@@ -51,6 +52,7 @@ module alm_pnr_job_ctrl
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(uci_out_rd, uci_param_t),
     `ALM_PNR_FLAG_SINK_PORTS(fe_flag),
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
+    `ALM_PNR_FLAG_SINK_PORTS(tp_flag),
     `ALM_PNR_HARQ_CONTEXTS_PORTS(harq),
     `ALM_PNR_RETIRE_SINK_PORTS(retire),
     `ALM_PNR_PACKET_DONE_SINK_PORTS(packet_done),
@@ -62,6 +64,7 @@ module alm_pnr_job_ctrl
   `ALM_PNR_SLOT_VIEW_OWNER_WIRES(slot_view)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(layer_demap_rd, layer_demap_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(soft_demap_rd, soft_demap_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(tp_rd, tp_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(descrambler_rd, descrambler_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(cb_split_rd, cb_split_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(rr_rd, rr_slot_t)
@@ -77,6 +80,7 @@ module alm_pnr_job_ctrl
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(uci_out_rd, uci_param_t)
   `ALM_PNR_FLAG_SINK_WIRES(fe_flag)
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
+  `ALM_PNR_FLAG_SINK_WIRES(tp_flag)
   `ALM_PNR_HARQ_CONTEXTS_WIRES(harq)
   `ALM_PNR_RETIRE_SINK_WIRES(retire)
   `ALM_PNR_PACKET_DONE_SINK_WIRES(packet_done)
@@ -119,6 +123,7 @@ module alm_pnr_job_ctrl
       .slot_view     (slot_view),
       .layer_demap_rd(layer_demap_rd),
       .soft_demap_rd (soft_demap_rd),
+      .tp_rd         (tp_rd),
       .descrambler_rd(descrambler_rd),
       .cb_split_rd   (cb_split_rd),
       .rr_rd         (rr_rd),
@@ -136,6 +141,7 @@ module alm_pnr_job_ctrl
       .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
+      .tp_flag       (tp_flag),
       .harq          (harq),
       .retire        (retire),
       .packet_done   (packet_done),

@@ -30,12 +30,14 @@ module alm_pnr_job_slots
     // unit reports
     `ALM_PNR_FLAG_SINK_PORTS(fe_flag),
     `ALM_PNR_FLAG_SINK_PORTS(harq_flag),
+    `ALM_PNR_FLAG_SINK_PORTS(tp_flag),
     `ALM_PNR_RETIRE_SINK_PORTS(retire),
     `ALM_PNR_PACKET_DONE_SINK_PORTS(packet_done),
     // slot state and read ports
     `ALM_PNR_SLOTS_OWNER_PORTS(slots),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(layer_demap_rd, layer_demap_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(soft_demap_rd, soft_demap_slot_t),
+    `ALM_PNR_SLOT_RD_PROVIDER_PORTS(tp_rd, tp_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(descrambler_rd, descrambler_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(cb_split_rd, cb_split_slot_t),
     `ALM_PNR_SLOT_RD_PROVIDER_PORTS(rr_rd, rr_slot_t),
@@ -55,6 +57,7 @@ module alm_pnr_job_slots
 
   `ALM_PNR_FLAG_SINK_WIRES(fe_flag)
   `ALM_PNR_FLAG_SINK_WIRES(harq_flag)
+  `ALM_PNR_FLAG_SINK_WIRES(tp_flag)
   `ALM_PNR_RETIRE_SINK_WIRES(retire)
   `ALM_PNR_PACKET_DONE_SINK_WIRES(packet_done)
 
@@ -73,6 +76,7 @@ module alm_pnr_job_slots
   `ALM_PNR_SLOT_VIEW_OWNER_WIRES(slot_view)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(layer_demap_rd, layer_demap_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(soft_demap_rd, soft_demap_slot_t)
+  `ALM_PNR_SLOT_RD_PROVIDER_WIRES(tp_rd, tp_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(descrambler_rd, descrambler_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(cb_split_rd, cb_split_slot_t)
   `ALM_PNR_SLOT_RD_PROVIDER_WIRES(rr_rd, rr_slot_t)

@@ -33,7 +33,7 @@
 //                                          (first field of alm_pkg at the top)
 //   slot_status        out  16             status flags of that slot
 //   <port>_slot        in   3              slot index of read port <port>_rd,
-//                                          for each of the 14 parameter ports
+//                                          for each of the 15 parameter ports
 //                                          and the UCI store's uci_map and
 //                                          uci_out ports
 //   <port>_fields      out  $bits(T)       fields that <port>_rd returns,
@@ -50,6 +50,9 @@
 //   harq_flag_valid    in   1              HARQ flag report
 //   harq_flag_job      in   4              job tag of the report
 //   harq_flag_flags    in   16             flags to OR into the status
+//   tp_flag_valid      in   1              deprecoder flag report
+//   tp_flag_job        in   4              job tag of the report
+//   tp_flag_flags      in   16             flags to OR into the status
 //   retire_valid       in   1              output DMA retires the oldest job
 //   retire_job         in   4              its job tag
 //   retire_record_err  in   1              its record write failed
@@ -108,6 +111,7 @@ module alm_job_tb
     localparam int ParamBits       = $bits(job_param_t),
     localparam int LayerDemapBits  = $bits(layer_demap_slot_t),
     localparam int SoftDemapBits   = $bits(soft_demap_slot_t),
+    localparam int TpBits          = $bits(tp_slot_t),
     localparam int DescramblerBits = $bits(descrambler_slot_t),
     localparam int CbSplitBits     = $bits(cb_split_slot_t),
     localparam int RrBits          = $bits(rr_slot_t),
@@ -172,6 +176,7 @@ module alm_job_tb
     // read ports, each on its own index
     input  logic [            SLOT_W-1:0] layer_demap_slot,
     input  logic [            SLOT_W-1:0] soft_demap_slot,
+    input  logic [            SLOT_W-1:0] tp_slot,
     input  logic [            SLOT_W-1:0] descrambler_slot,
     input  logic [            SLOT_W-1:0] cb_split_slot,
     input  logic [            SLOT_W-1:0] rr_slot,
@@ -186,6 +191,7 @@ module alm_job_tb
     input  logic [            SLOT_W-1:0] record_slot,
     output logic [    LayerDemapBits-1:0] layer_demap_fields,
     output logic [     SoftDemapBits-1:0] soft_demap_fields,
+    output logic [            TpBits-1:0] tp_fields,
     output logic [   DescramblerBits-1:0] descrambler_fields,
     output logic [       CbSplitBits-1:0] cb_split_fields,
     output logic [            RrBits-1:0] rr_fields,
@@ -210,6 +216,9 @@ module alm_job_tb
     input  logic                          harq_flag_valid,
     input  logic [             SEQ_W-1:0] harq_flag_job,
     input  logic [          STATUS_W-1:0] harq_flag_flags,
+    input  logic                          tp_flag_valid,
+    input  logic [             SEQ_W-1:0] tp_flag_job,
+    input  logic [          STATUS_W-1:0] tp_flag_flags,
     // retirement
     input  logic                          retire_valid,
     input  logic [             SEQ_W-1:0] retire_job,
@@ -239,6 +248,7 @@ module alm_job_tb
   alm_slot_view_if slot_view ();
   alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
   alm_slot_rd_if #(.T(soft_demap_slot_t)) soft_demap_rd ();
+  alm_slot_rd_if #(.T(tp_slot_t)) tp_rd ();
   alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_slot_rd_if #(.T(cb_split_slot_t)) cb_split_rd ();
   alm_slot_rd_if #(.T(rr_slot_t)) rr_rd ();
@@ -256,6 +266,7 @@ module alm_job_tb
   alm_slot_rd_if #(.T(uci_param_t)) uci_out_rd ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
+  alm_flag_if tp_flag ();
   alm_harq_if harq ();
   alm_retire_if retire ();
   alm_packet_done_if packet_done ();
@@ -266,6 +277,9 @@ module alm_job_tb
   assign harq_flag.valid   = harq_flag_valid;
   assign harq_flag.job     = harq_flag_job;
   assign harq_flag.flags   = harq_flag_flags;
+  assign tp_flag.valid     = tp_flag_valid;
+  assign tp_flag.job       = tp_flag_job;
+  assign tp_flag.flags     = tp_flag_flags;
   assign retire.valid      = retire_valid;
   assign retire.job        = retire_job;
   assign retire.record_err = retire_record_err;
@@ -325,6 +339,7 @@ module alm_job_tb
       .slot_view     (slot_view),
       .layer_demap_rd(layer_demap_rd),
       .soft_demap_rd (soft_demap_rd),
+      .tp_rd         (tp_rd),
       .descrambler_rd(descrambler_rd),
       .cb_split_rd   (cb_split_rd),
       .rr_rd         (rr_rd),
@@ -342,6 +357,7 @@ module alm_job_tb
       .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
+      .tp_flag       (tp_flag),
       .harq          (harq),
       .retire        (retire),
       .packet_done   (packet_done),
@@ -377,6 +393,7 @@ module alm_job_tb
   // Each parameter port has its own index, and the status port answers slot_status
   assign layer_demap_rd.slot = layer_demap_slot;
   assign soft_demap_rd.slot  = soft_demap_slot;
+  assign tp_rd.slot          = tp_slot;
   assign descrambler_rd.slot = descrambler_slot;
   assign cb_split_rd.slot    = cb_split_slot;
   assign rr_rd.slot          = rr_slot;
@@ -390,6 +407,7 @@ module alm_job_tb
 
   assign layer_demap_fields  = layer_demap_rd.fields;
   assign soft_demap_fields   = soft_demap_rd.fields;
+  assign tp_fields           = tp_rd.fields;
   assign descrambler_fields  = descrambler_rd.fields;
   assign cb_split_fields     = cb_split_rd.fields;
   assign rr_fields           = rr_rd.fields;

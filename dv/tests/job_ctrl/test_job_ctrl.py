@@ -51,7 +51,7 @@ READ_PORTS = (("layer_demap", "layer_demap_slot_t"), ("soft_demap", "soft_demap_
               ("writeback", "writeback_slot_t"), ("ldpc", "ldpc_slot_t"), ("crc", "crc_slot_t"),
               ("unpack", "unpack_slot_t"), ("pack", "pack_slot_t"), ("front", "out_front_slot_t"),
               ("burst", "out_burst_slot_t"), ("record", "out_record_slot_t"))
-READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS) + ("uci_map_slot",
+READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS) + ("tp_slot", "uci_map_slot",
                                                                     "uci_out_slot")
 
 
@@ -118,7 +118,8 @@ class Bench:
         for bus in ("s_axil", "m_axi"):
             logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
         for name in ("slot_index", "fe_flag_valid", "fe_flag_job", "fe_flag_flags",
-                     "harq_flag_valid", "harq_flag_job", "harq_flag_flags", "retire_valid",
+                     "harq_flag_valid", "harq_flag_job", "harq_flag_flags", "tp_flag_valid",
+                     "tp_flag_job", "tp_flag_flags", "retire_valid",
                      "retire_job", "retire_record_err", "harq_fill_req", "harq_fill_job",
                      "harq_wb_valid", "harq_wb_job", "harq_wb_failed", "m_axi_rid",
                      "m_axi_rdata", "m_axi_rresp", "m_axi_rlast", "m_axi_rvalid", "m_axi_arready",
@@ -420,7 +421,7 @@ def progress_check(dut):
     channels = handshakes(dut, "s_axil_aw", "s_axil_w", "s_axil_b", "s_axil_ar", "s_axil_r",
                           "m_axi_ar", "m_axi_r")
     channels += [(dut.harq_fill_req, dut.harq_fill_ack), dut.retire_valid, dut.harq_wb_valid,
-                 dut.fe_flag_valid, dut.harq_flag_valid]
+                 dut.fe_flag_valid, dut.harq_flag_valid, dut.tp_flag_valid]
     return ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
 
 
@@ -434,7 +435,8 @@ async def access_in_first_cycle_after_reset(dut):
     start_clock(dut.clk, reset_n=dut.rst_n)
     for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
                  "s_axil_rready", "slot_index", "retire_valid", "harq_fill_req",
-                 "harq_wb_valid", "fe_flag_valid", "harq_flag_valid", "m_axi_arready",
+                 "harq_wb_valid", "fe_flag_valid", "harq_flag_valid", "tp_flag_valid",
+                 "m_axi_arready",
                  "m_axi_rvalid", "done_valid") + READ_PORT_SLOTS:
         getattr(dut, name).value = 0
     dut.s_axil_awprot.value = 0
@@ -774,12 +776,17 @@ async def retirement_flags_and_interrupt(dut):
     await bench.pulse({"fe_flag_valid": 1, "fe_flag_job": tags[2], "fe_flag_flags": 1 << 2})
     await bench.pulse({"harq_flag_valid": 1, "harq_flag_job": tags[2], "harq_flag_flags": 1 << 4})
     await bench.pulse({"harq_flag_valid": 1, "harq_flag_job": tags[3], "harq_flag_flags": 1 << 6})
+    await bench.pulse({"tp_flag_valid": 1, "tp_flag_job": tags[5], "tp_flag_flags": 1 << 11})
+    await bench.pulse({"tp_flag_valid": 1, "tp_flag_job": tags[2], "tp_flag_flags": 1 << 11,
+                       "fe_flag_valid": 1, "fe_flag_job": tags[3], "fe_flag_flags": 1 << 3})
     await bench.sample()
     statuses = int(dut.slots_status.value)
     slot2, slot3 = slots[placed[2].desc_index][0], slots[placed[3].desc_index][0]
-    assert statuses >> (16 * slot2) & 0xFFFF == 0x14
-    assert statuses >> (16 * slot3) & 0xFFFF == 0x40
-    for p in placed[:2] + placed[4:]:
+    slot5 = slots[placed[5].desc_index][0]
+    assert statuses >> (16 * slot2) & 0xFFFF == 0x814
+    assert statuses >> (16 * slot3) & 0xFFFF == 0x48
+    assert statuses >> (16 * slot5) & 0xFFFF == 0x800
+    for p in placed[:2] + placed[4:5] + placed[6:]:
         assert statuses >> (16 * slots[p.desc_index][0]) & 0xFFFF == 0
 
     # abort marks by index, then all

@@ -1,1 +1,2 @@
 tp/alm_tp_pkg.sv
+tp/alm_tp_table_pkg.sv

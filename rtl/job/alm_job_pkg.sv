@@ -10,6 +10,9 @@ package alm_job_pkg;
   localparam int ROW_SYMBOLS_W = NRE_W + 2;
   localparam int LLRS_W = ROW_SYMBOLS_W + 3;
 
+  // M_sc = 12 * TP_MRB, checked against the sizes only after it is formed
+  localparam int MSC_W = TP_MRB_W + 4;
+
   // NL * count by one add and a shift, NL being 1 to 4
   function automatic logic [ROW_SYMBOLS_W-1:0] times_layers(logic [NRE_W-1:0] count,
                                                             logic [1:0] layers_minus_1);
@@ -21,16 +24,15 @@ package alm_job_pkg;
     endcase
   endfunction
 
-  // Qm * symbols by one add and shifts, Qm being 2, 4, 6 or 8
+  // Qm * symbols by one add and shifts, Qm being 1, 2, 4, 6 or 8
   function automatic logic [LLRS_W-1:0] times_qm(logic [ROW_SYMBOLS_W-1:0] symbols, logic [3:0] qm);
-    logic [LLRS_W-1:0] times_half_qm;
     unique case (qm)
-      4'd4:    times_half_qm = LLRS_W'(symbols) << 1;
-      4'd6:    times_half_qm = LLRS_W'(symbols) + (LLRS_W'(symbols) << 1);
-      4'd8:    times_half_qm = LLRS_W'(symbols) << 2;
-      default: times_half_qm = LLRS_W'(symbols);
+      4'd2:    return LLRS_W'(symbols) << 1;
+      4'd4:    return LLRS_W'(symbols) << 2;
+      4'd6:    return (LLRS_W'(symbols) << 2) + (LLRS_W'(symbols) << 1);
+      4'd8:    return LLRS_W'(symbols) << 3;
+      default: return LLRS_W'(symbols);
     endcase
-    return times_half_qm << 1;
   endfunction
 
 endpackage

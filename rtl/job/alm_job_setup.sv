@@ -145,7 +145,7 @@ module alm_job_setup
         desc.ndi            <= word[1][20];
         desc.et_en          <= word[1][21];
         desc.new_ctx        <= word[1][22];
-        desc.qm             <= {word[1][26:24], 1'b0};
+        desc.qm             <= (word[1][26:24] == 3'd0) ? 4'd1 : {word[1][26:24], 1'b0};
         desc.iter_max       <= word[1][31:27];
         desc.zc             <= word[2][8:0];
         desc.ctx            <= word[2][21:16];
@@ -159,6 +159,8 @@ module alm_job_setup
         desc.record_addr    <= {word[10][7:0], word[9][31:8], 8'd0};
         desc.user_tag       <= word[11];
         desc.scr_offset     <= word[12][SCR_OFFSET_W-1:0];
+        desc.tp_en          <= word[13][16];
+        desc.tp_mrb         <= word[13][TP_MRB_W-1:0];
         desc.llr_clip       <= desc_llr_clip;
         desc.ms_offset      <= desc_ms_offset;
       end
@@ -172,6 +174,7 @@ module alm_job_setup
   typedef enum logic [4:0] {
     SETUP_IDLE,
     SETUP_DECODE,
+    SETUP_DIV_TP,
     SETUP_UCI_COUNTS,
     SETUP_UCI_SCAN,
     SETUP_UCI_NEED,
@@ -227,6 +230,11 @@ module alm_job_setup
   logic                             uci_scan_done;
   logic         [        NRE_W-1:0] n_re_sch;
 
+  // Transform precoding
+  logic         [      TP_SIZE_W:0] tp_lookup;
+  logic         [    TP_SIZE_W-1:0] tp_size;
+  logic         [        MSC_W-1:0] tp_msc;
+
   // Derived values
   logic         [             24:0] b_size;
   logic                             segmented;
@@ -272,7 +280,7 @@ module alm_job_setup
   assign capture = desc_valid && desc_ready;
   assign error = setup_error || uci_error;
   assign reject = desc.no_record || error;
-  assign divide_state = (state == SETUP_DIV_C) || (state == SETUP_DIV_K)
+  assign divide_state = (state == SETUP_DIV_TP) || (state == SETUP_DIV_C) || (state == SETUP_DIV_K)
       || (state == SETUP_DIV_NRE) || (state == SETUP_DIV_LBRM) || (state == SETUP_DIV_K0)
       || (state == SETUP_DIV_ROW0) || (state == SETUP_DIV_ROW1) || (state == SETUP_DIV_HW);
   assign div_start = divide_state && div_loaded && !div_issued;
@@ -283,6 +291,10 @@ module alm_job_setup
   always_ff @(posedge clk) begin
     if (divide_state && !div_loaded) begin
       unique case (state)
+        SETUP_DIV_TP: begin
+          div_dividend <= DividendWidth'(desc.n_re);
+          div_divisor  <= DivisorWidth'(tp_msc);
+        end
         SETUP_DIV_C: begin
           div_dividend <= DividendWidth'(b_size);
           div_divisor  <= kcb_minus_crc;
@@ -355,7 +367,14 @@ module alm_job_setup
     state_next = state;
     unique case (state)
       SETUP_IDLE:       if (desc_valid) state_next = SETUP_DECODE;
-      SETUP_DECODE:     state_next = desc.no_record ? SETUP_FINISH : decode_next;
+      SETUP_DECODE: begin
+        if (desc.no_record) begin
+          state_next = SETUP_FINISH;
+        end else begin
+          state_next = desc.tp_en ? SETUP_DIV_TP : decode_next;
+        end
+      end
+      SETUP_DIV_TP:     if (div_done) state_next = decode_next;
       SETUP_UCI_COUNTS: state_next = SETUP_UCI_SCAN;
       SETUP_UCI_SCAN:   if (uci_scan_done) state_next = SETUP_UCI_NEED;
       SETUP_UCI_NEED:   state_next = SETUP_UCI_CHECK;
@@ -436,9 +455,22 @@ module alm_job_setup
         lbrm_x3 <= 26'({desc.tbs_lbrm, 1'b0}) + 26'(desc.tbs_lbrm);
         lifting <= lifting_set(desc.zc);
         groups <= (GROUP_W + 1)'((10'(desc.zc) + 10'd31) >> 5);
-        if ((desc.qm == 4'd0) || (desc.qm > 4'd8) || (desc.iter_max == '0) || (desc.tbs == '0)
+        tp_size <= desc.tp_en ? tp_lookup[TP_SIZE_W-1:0] : '0;
+        tp_msc <= (MSC_W'(desc.tp_mrb) << 3) + (MSC_W'(desc.tp_mrb) << 2);
+        if (desc.tp_en && ((desc.layers_minus_1 != '0) || !tp_lookup[TP_SIZE_W])) begin
+          setup_error <= 1'b1;
+        end
+        if (((desc.qm == 4'd1) && !desc.tp_en) || (desc.qm > 4'd8) || (desc.iter_max == '0)
+            || (desc.tbs == '0)
             || (desc.tbs[2:0] != '0) || (desc.n_re == '0) || (desc.softbuf_addr[8:0] != '0)
             || (desc.out_addr[4:0] != '0) || (desc.sb_fmt == SB_FMT_BAD)) begin
+          setup_error <= 1'b1;
+        end
+      end
+
+      // N_RE must be whole symbols
+      SETUP_DIV_TP: begin
+        if (div_done && (div_remainder != '0)) begin
           setup_error <= 1'b1;
         end
       end
@@ -618,6 +650,8 @@ module alm_job_setup
       .n_re          (desc.n_re),
       .layers_minus_1(desc.layers_minus_1),
       .qm            (desc.qm),
+      .tp_en         (desc.tp_en),
+      .tp_msc        (tp_msc),
       .step_idle     (state == SETUP_IDLE),
       .step_decode   (state == SETUP_DECODE),
       .step_counts   (state == SETUP_UCI_COUNTS),
@@ -689,8 +723,11 @@ module alm_job_setup
       slot_param.groups       = groups;
       slot_param.cb_stride    = cb_stride;
       slot_param.crc_azc      = crc_matrix;
+      slot_param.tp_size      = tp_size;
     end
   end
+
+  assign tp_lookup = alm_tp_table_pkg::tp_size_of(desc.tp_mrb);
 
   logic unused_busy;
   assign unused_busy = div_busy;

@@ -16,6 +16,8 @@ module alm_uci_setup
     input  logic       [        NRE_W-1:0] n_re,
     input  logic       [              1:0] layers_minus_1,
     input  logic       [              3:0] qm,
+    input  logic                           tp_en,
+    input  logic       [        MSC_W-1:0] tp_msc,
     // setup steps
     input  logic                           step_idle,
     input  logic                           step_decode,
@@ -244,6 +246,11 @@ module alm_uci_setup
         if (!scan_dmrs && seen_dmrs[scan_hop] && !ack_found[scan_hop]) begin
           ack_found[scan_hop] <= 1'b1;
           hop[scan_hop].l_ack <= scan_index;
+        end
+
+        // A transform-precoded symbol is whole, and a DMRS symbol carries no data
+        if (tp_en && (MSC_W'(scan_res) != (scan_dmrs ? '0 : tp_msc))) begin
+          error <= 1'b1;
         end
       end
     end

@@ -242,9 +242,10 @@ module alm_descrambler
 
   // Every beat starts on a symbol, so lane n holds LLR n mod Qm of its symbol.
   // A y lane takes the sequence bit of the lane before it, and x lanes go to
-  // zero.
+  // zero. A pi/2-BPSK symbol has LLR 0 only, so it never holds a placeholder.
   function automatic int symbol_bit(logic [3:0] qm, int lane);
     case (qm)
+      4'd1:    return 0;
       4'd2:    return lane % 2;
       4'd4:    return lane % 4;
       4'd6:    return lane % 6;

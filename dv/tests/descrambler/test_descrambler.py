@@ -91,16 +91,19 @@ def unpack_llrs(word, count):
 
 class Job:
     """One job's beats and tags. mix sets the share of REs given a UCI
-    class; every RE of the job is SCH with kind 0 when it is zero."""
+    class; every RE of the job is SCH with kind 0 when it is zero. A given qm
+    replaces the descriptor's in the slot, the beats and the tags, which is
+    how a one-layer job is turned into a pi/2-BPSK job of one LLR per symbol.
+    """
 
-    def __init__(self, number, desc, draw, rejected=False, offset=0, mix=0.5):
+    def __init__(self, number, desc, draw, rejected=False, offset=0, mix=0.5, qm=None):
         self.number = number
         self.tag = job_tag(number)
         self.params = P.derive(desc, p=P_BUILD)
         assert rejected or not self.params.param_err, self.params.errors
         self.rejected = rejected
         self.offset = offset
-        qm = desc.qm
+        self.qm = qm = desc.qm if qm is None else qm
         self.count = desc.layers * qm
         self.llrs = np.array([draw.randint(-127, 127) for _ in range(self.count * desc.n_re)])
         # symbols per beat: three and four layers take two beats per RE
@@ -126,7 +129,7 @@ class Job:
             kind = kind_of["ack"] if punct else kind_of[name]
             for _ in range(beats_per_re):
                 tags.append({"job": self.tag, "cls": CLASS_CODE[name], "punct": int(punct),
-                             "kind": kind, "qm": desc.qm, "sch_last": 0, "last": 0})
+                             "kind": kind, "qm": self.qm, "sch_last": 0, "last": 0})
         tags[-1]["last"] = 1
         sch = [index for index, t in enumerate(tags) if t["cls"] == 0]
         if sch:
@@ -136,12 +139,13 @@ class Job:
     def word(self):
         values = P.job_param_fields(self.params)
         values["scr_offset"] = self.offset
+        values["qm"] = self.qm
         return P.pack_job_param(values, P_BUILD)
 
     def beats(self):
         out = []
         start = 0
-        qm = self.params.desc.qm
+        qm = self.qm
         for index, symbols in enumerate(self.symbols):
             chunk = self.llrs[start:start + symbols * qm]
             start += symbols * qm
@@ -191,18 +195,18 @@ class Bench:
         values.update(change)
         return P.Descriptor(**values)
 
-    def jobs(self, descs, rejected=(), offsets=None, mix=None):
+    def jobs(self, descs, rejected=(), offsets=None, mix=None, qm=None):
         out = []
         for position, desc in enumerate(descs):
             offset = offsets[position] if offsets else 0
             out.append(Job(self.number, desc, self.draw, position in rejected, offset,
-                           self.mix if mix is None else mix))
+                           self.mix if mix is None else mix, qm))
             self.number += 1
         return out
 
-    async def run(self, descs, rejected=(), offsets=None, mix=None):
+    async def run(self, descs, rejected=(), offsets=None, mix=None, qm=None):
         """Send the jobs in tag order and check every output beat."""
-        jobs = self.jobs(descs, rejected, offsets, mix)
+        jobs = self.jobs(descs, rejected, offsets, mix, qm)
         self.sink.beats.clear()
         feeder = cocotb.start_soon(self._feed(jobs))
         tagger = cocotb.start_soon(self.tag_source.send(
@@ -236,7 +240,7 @@ class Bench:
                 self.slots.free(job.number)
                 continue
             beats = len(job.symbols)
-            qm = job.params.desc.qm
+            qm = job.qm
             seen = []
             while len(seen) < beats:
                 if self.sink.beats:
@@ -505,3 +509,23 @@ async def tags_early_and_late(dut):
         await bench.run(descs, mix=0.6)
     bench.source.gap = bench.tag_source.gap = 0.3
     await bench.run([bench.descriptor() for _ in range(4)], mix=0.0)
+
+
+@cocotb.test()
+async def pi2_bpsk_one_llr_per_symbol(dut):
+    """One LLR per symbol on one layer, flipped by its own sequence bit at even
+    and odd offsets, with no placeholder for either UCI kind."""
+    bench = Bench(dut, 11, mix=0.8)
+    await bench.start()
+    descs = [bench.descriptor(mod=1, layers_minus_1=0, n_re=bench.draw.randint(1, 300))
+             for _ in range(10)]
+    offsets = [0, 1] + [bench.draw.randint(1, 50_000) for _ in descs[2:]]
+    jobs_before = bench.number
+    await bench.run(descs, offsets=offsets, qm=1)
+    assert bench.number == jobs_before + len(descs)
+
+    # the same stream beside jobs of two LLRs and more per symbol
+    descs = [bench.descriptor(mod=1, layers_minus_1=0, n_re=bench.draw.randint(1, 80))
+             for _ in range(4)]
+    await bench.run(descs[:2], qm=1)
+    await bench.run(descs[2:])

@@ -68,6 +68,7 @@
 #define ALM_DESC_BYTES           128u
 #define ALM_CB_MAX               160u
 
+#define ALM_MOD_PI2_BPSK         0u  /* Qm = 1, transform precoding only    */
 #define ALM_MOD_QPSK             1u
 #define ALM_MOD_QAM16            2u
 #define ALM_MOD_QAM64            3u
@@ -88,7 +89,8 @@ typedef struct {
   uint32_t record_hi;
   uint32_t user_tag;
   uint32_t scr_offset;    /* [23:0] first scrambling-sequence bit            */
-  uint32_t reserved0[3];
+  uint32_t transform;     /* [8:0] TP_MRB, [16] TP_EN                        */
+  uint32_t reserved0[2];
   uint32_t uci;           /* see ALM_UCI_* below, 0 for a job without UCI    */
   uint32_t uci_ack;       /* [15:0] Q_ACK, [31:16] Q_RVD                     */
   uint32_t uci_csi;       /* [15:0] Q_CSI1, [31:16] Q_CSI2                   */
@@ -124,6 +126,11 @@ typedef struct {
 #define ALM_DESC_RNTI(v)         ((uint32_t)(v) & 0xFFFFu)
 #define ALM_DESC_N_ID(v)         (((uint32_t)(v) & 0x3FFu) << 16)
 #define ALM_DESC_SCR_OFFSET(v)   ((uint32_t)(v) & 0xFFFFFFu)
+
+/* With TP_EN, NL = 1 and N_RE a multiple of M_sc = 12 * TP_MRB */
+#define ALM_DESC_TP_MRB(v)       ((uint32_t)(v) & 0x1FFu)
+#define ALM_DESC_TP_EN           (1u << 16)
+#define ALM_TP_MRB_MAX           270u
 
 /* -------------------------------------------------------------------------- */
 /* Descriptor UCI section, words 16 to 31                                     */
@@ -192,6 +199,7 @@ typedef struct {
 #define ALM_REC_ABORTED          (1u << 8)
 #define ALM_REC_NEW_DATA         (1u << 9)
 #define ALM_REC_UCI_WR_ERR       (1u << 10)
+#define ALM_REC_TP_SAT           (1u << 11)
 
 #define ALM_REC_CB_ITERATIONS(b) ((b) & 0x1Fu)
 #define ALM_REC_CB_SKIPPED       (1u << 6)

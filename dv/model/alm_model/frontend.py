@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import uci
+from . import tp, uci
 
 AMPLITUDE = {2: 5793, 4: 2591, 6: 1264, 8: 628}
 SAMPLE_ONE = 8192
@@ -122,8 +122,20 @@ def scale_round_clip(d, scale, clip):
     return np.clip(llr, -clip, clip).astype(np.int64)
 
 
-def soft_demap(symbols, qm, clip):
-    """LLRs of the codeword in order j * Qm + k; a padded symbol gives zeros."""
+def bpsk_distance(i, q, first=0):
+    """D of pi/2-BPSK symbols first, first + 1, ... of the codeword."""
+    i = np.asarray(i, dtype=np.int64)
+    q = np.asarray(q, dtype=np.int64)
+    odd = (first + np.arange(len(i))) % 2 == 1
+    return np.where(odd, q - i, q + i)
+
+
+def soft_demap(symbols, qm, clip, scr_offset=0):
+    """LLRs of the codeword in order j * Qm + k; a padded symbol gives zeros.
+
+    With Qm = 1 (pi/2-BPSK) symbol j is codeword symbol scr_offset + j, whose
+    parity sets the rotation.
+    """
     count = len(symbols)
     i = np.array([s[0] if s else 0 for s in symbols], dtype=np.int64)
     q = np.array([s[1] if s else 0 for s in symbols], dtype=np.int64)
@@ -131,8 +143,41 @@ def soft_demap(symbols, qm, clip):
     llr = np.zeros((count, qm), dtype=np.int64)
     if count == 0:
         return llr.reshape(-1)
+    if qm == 1:
+        return scale_round_clip(bpsk_distance(i, q, scr_offset), scale, clip)
     llr[:, 0::2] = scale_round_clip(distance_terms(i, qm), scale[:, None], clip)
     llr[:, 1::2] = scale_round_clip(distance_terms(q, qm), scale[:, None], clip)
+    return llr.reshape(-1)
+
+
+def soft_demap_float(samples, scale, qm, clip, scr_offset=0):
+    """LLRs of float samples (complex, in sample units) by the rules of
+    soft_demap, with the distance term kept in float before the rounding."""
+    samples = np.asarray(samples).reshape(-1)
+    scale = np.broadcast_to(np.asarray(scale, dtype=np.float64), samples.shape)
+    i, q = samples.real, samples.imag
+    if qm == 1:
+        d = np.where((scr_offset + np.arange(len(i))) % 2 == 1, q - i, q + i)[:, None]
+        parts = [d]
+    else:
+        bits = qm // 2
+        amplitude = AMPLITUDE[qm]
+        levels = component_levels(bits)
+        values = np.array([level for level, _ in levels], dtype=np.float64) * amplitude
+        parts = []
+        for x in (i, q):
+            squared = (x[:, None] - values[None, :]) ** 2
+            d = np.empty((len(x), bits))
+            for k in range(bits):
+                labels = np.array([c[k] for _, c in levels])
+                d[:, k] = (squared[:, labels == 1].min(axis=1)
+                           - squared[:, labels == 0].min(axis=1)) / (4 * amplitude)
+            parts.append(d)
+    llr = np.zeros((len(i), qm), dtype=np.int64)
+    for part, d in enumerate(parts):
+        v = d * scale[:, None]
+        magnitude = np.floor((np.abs(v) + 2048) / 4096)
+        llr[:, part::2] = np.clip(np.sign(v) * magnitude, -clip, clip).astype(np.int64)
     return llr.reshape(-1)
 
 
@@ -254,16 +299,29 @@ class FrontEndResult:
     input_short: bool
     input_long: bool
     uci: dict = field(default_factory=dict)     # class -> descrambled UCI LLRs
+    tp_sat: bool = False
 
 
 def front_end(beats, params):
     """Beats of one packet to descrambled per-CB LLRs and UCI sequences."""
     desc = params.desc
-    symbols, short, long = layer_demap(beats, desc.n_re, desc.layers)
-    llrs = soft_demap(symbols, desc.qm, params.llr_clip)
+    tp_sat = False
+    if desc.tp_en:
+        packet = tp.deprecode_packet(beats, desc.n_re, desc.m_sc)
+        symbols, short, long, tp_sat = packet.symbols, packet.input_short, packet.input_long, \
+            packet.tp_sat
+    else:
+        symbols, short, long = layer_demap(beats, desc.n_re, desc.layers)
+    llrs = soft_demap(symbols, desc.qm, params.llr_clip, desc.scr_offset)
+    return front_end_llrs(llrs, params, short, long, tp_sat)
+
+
+def front_end_llrs(llrs, params, short=False, long=False, tp_sat=False):
+    """Descrambling, UCI demultiplexing and CB split of soft-demapped LLRs."""
+    desc = params.desc
     if not desc.uci_en:
         llrs = descramble(llrs, desc.rnti, desc.n_id, desc.scr_offset)
-        return FrontEndResult(llrs, split_cbs(llrs, params), short, long)
+        return FrontEndResult(llrs, split_cbs(llrs, params), short, long, tp_sat=tp_sat)
     sequence = gold_sequence(c_init_of(desc.rnti, desc.n_id), len(llrs), desc.scr_offset)
     sch, sequences = demultiplex(llrs, sequence, desc)
-    return FrontEndResult(sch, split_cbs(sch, params), short, long, sequences)
+    return FrontEndResult(sch, split_cbs(sch, params), short, long, sequences, tp_sat)

@@ -10,6 +10,7 @@ from dataclasses import InitVar, dataclass, field, fields
 from pathlib import Path
 
 from . import uci
+from .tp import valid_mrb
 
 PKG_PATH = Path(__file__).resolve().parents[3] / "rtl" / "common" / "alm_pkg.sv"
 
@@ -51,6 +52,15 @@ SB_FMT_6 = 1
 SB_FMT_4 = 2
 SB_FMT_BAD = 3
 SB_BITS = {SB_FMT_8: 8, SB_FMT_6: 6, SB_FMT_4: 4}
+
+
+MOD_BPSK = 0
+MOD_MAX = 4
+
+
+def qm_of(mod):
+    """Bits per symbol: 1 for pi/2-BPSK (MOD = 0), otherwise 2 * MOD."""
+    return 1 if mod == MOD_BPSK else 2 * mod
 
 
 def lifting_set(zc):
@@ -100,6 +110,8 @@ class Descriptor:
     uci_addr: int = 0
     sb_fmt: int = 0
     sb_shift: int = 0
+    tp_en: int = 0
+    tp_mrb: int = 0
     symbols: list = field(default_factory=list)     # (REs per layer, DMRS) per symbol
     two_layers: InitVar[int] = None
 
@@ -110,11 +122,16 @@ class Descriptor:
 
     @property
     def qm(self):
-        return 2 * self.mod
+        return qm_of(self.mod)
 
     @property
     def layers(self):
         return (self.layers_minus_1 & 3) + 1
+
+    @property
+    def m_sc(self):
+        """REs of a transform-precoded symbol, 0 without transform precoding."""
+        return 12 * (self.tp_mrb & 0x1FF) if self.tp_en else 0
 
     def pack(self):
         words = [0] * DESC_WORDS
@@ -133,6 +150,7 @@ class Descriptor:
             words[index + 1] = (address >> 32) & 0xFF
         words[11] = self.user_tag & 0xFFFFFFFF
         words[12] = self.scr_offset & 0xFFFFFF
+        words[13] = (self.tp_mrb & 0x1FF) | (self.tp_en & 1) << 16
 
         # UCI section
         words[16] = ((self.uci_en & 1) | (self.fh & 1) << 1 | (self.n_symb & 0xF) << 4
@@ -168,7 +186,7 @@ class Descriptor:
             sb_fmt=words[2] >> 24 & 3, sb_shift=words[2] >> 26 & 3,
             tbs_lbrm=words[3] & 0xFFFFFF, rnti=words[4] & 0xFFFF, n_id=words[4] >> 16 & 0x3FF,
             softbuf_addr=address(5), out_addr=address(7), record_addr=address(9), user_tag=words[11],
-            scr_offset=words[12] & 0xFFFFFF,
+            scr_offset=words[12] & 0xFFFFFF, tp_mrb=words[13] & 0x1FF, tp_en=words[13] >> 16 & 1,
             uci_en=w16 & 1, fh=w16 >> 1 & 1, n_symb=w16 >> 4 & 0xF, ack_mode=w16 >> 8 & 3,
             ack_kind=w16 >> 10 & 3, csi1_kind=w16 >> 12 & 3, csi2_kind=w16 >> 14 & 3,
             q_ack=words[17] & 0xFFFF, q_rvd=words[17] >> 16, q_csi1=words[18] & 0xFFFF,
@@ -295,11 +313,15 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     errors = []
     zc = desc.zc
     bg2 = bool(desc.bg2)
-    qm = 2 * desc.mod
+    qm = desc.qm
     layers = desc.layers
 
-    if not 1 <= desc.mod <= 4:
+    if desc.mod > MOD_MAX:
         errors.append("MOD")
+    if desc.mod == MOD_BPSK and not desc.tp_en:
+        errors.append("BPSK_WITHOUT_TP")
+    if desc.tp_en:
+        errors.extend(tp_errors(desc))
     if desc.iter_max == 0:
         errors.append("ITER_MAX")
     if desc.tbs == 0 or desc.tbs % 8:
@@ -386,6 +408,18 @@ def derive(desc, desc_index=0, llr_clip=127, ms_offset=1, p=DEFAULT_P):
     out.rows = rows_for(bg2, out.hw_new)
     out.crc_azc = crc_zero_matrix(cb_polynomial(out), zc)
     return out
+
+
+def tp_errors(desc):
+    """Rejections of a transform-precoded job other than those of its UCI section."""
+    errors = []
+    if desc.layers > 1:
+        errors.append("TP_LAYERS")
+    if not valid_mrb(desc.tp_mrb & 0x1FF):
+        errors.append("TP_MRB")
+    elif desc.n_re % desc.m_sc:
+        errors.append("TP_N_RE")
+    return errors
 
 
 def cb_polynomial(params):
@@ -550,6 +584,7 @@ def job_param_fields(params):
         "softbuf_addr": d.softbuf_addr, "out_addr": d.out_addr,
         "record_addr": d.record_addr & ~0xFF,
         "user_tag": d.user_tag, "sb_fmt": d.sb_fmt, "sb_shift": d.sb_shift,
+        "tp_en": d.tp_en, "tp_mrb": d.tp_mrb,
         "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
     }
     for f in fields(JobParams):

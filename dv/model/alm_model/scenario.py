@@ -95,7 +95,7 @@ def tb_job(tbs, bg2=0, zc=None, mod=1, layers=1, rv=0, rate=None, n_re=None, snr
                   et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx, scr_offset=scr_offset,
                   tbs_lbrm=tbs_lbrm)
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
-    return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={2 * mod} "
+    return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={tx.desc.qm} "
                f"NL={layers} RV{rv}", tb=tb, noiseless=noiseless)
 
 
@@ -122,7 +122,7 @@ def uci_job(tbs, symbols, fh=0, ack_bits=0, csi1_bits=0, csi2_bits=0, q_ack=0, q
                   q_csi1=q_csi1, q_csi2=q_csi2)
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
     job = Job(tx.desc, tx.beats, name or f"A={tbs} UCI {ack_bits}/{csi1_bits}/{csi2_bits} bits "
-              f"Q'={q_ack}/{q_rvd}/{q_csi1}/{q_csi2} FH{fh} Qm={2 * mod} NL={layers}",
+              f"Q'={q_ack}/{q_rvd}/{q_csi1}/{q_csi2} FH{fh} Qm={tx.desc.qm} NL={layers}",
               tb=tb, noiseless=noiseless)
     job.extra["tx"] = tx
     return job

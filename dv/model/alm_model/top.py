@@ -224,6 +224,7 @@ class DecoderModel:
         status |= record.ABORTED if aborted else 0
         status |= record.NEW_DATA if as_new else 0
         status |= record.UCI_WR_ERR if uci_failed else 0
+        status |= record.TP_SAT if front.tp_sat else 0
         result.status = status
         result.record = record.Record(
             status, desc_index, desc.tbs, desc.user_tag,

@@ -127,7 +127,7 @@ def first_after_dmrs(dmrs, first, stop):
 def derive(desc):
     """Values of the UCI section that job setup derives, with its errors."""
     layers = (desc.layers_minus_1 & 3) + 1
-    qm = 2 * (desc.mod & 7)
+    qm = 1 if desc.mod & 7 == 0 else 2 * (desc.mod & 7)
     n_re = desc.n_re & 0xFFFF
     out = UciParams(uci_en=desc.uci_en & 1, layers=layers, qm=qm, n_re=n_re, n_re_sch=n_re)
     if not out.uci_en:
@@ -161,6 +161,11 @@ def derive(desc):
     count = out.symbols
     if sum(out.sym_re[:count]) != n_re:
         errors.append("UCI_SYMBOLS")
+    if desc.tp_en:
+        m_sc = 12 * (desc.tp_mrb & 0x1FF)
+        wanted = [0 if out.sym_dmrs[l] else m_sc for l in range(count)]
+        if list(out.sym_re[:count]) != wanted:
+            errors.append("UCI_TP_SYMBOLS")
     if out.uci_addr % REGION_ALIGN:
         errors.append("UCI_ADDR")
 

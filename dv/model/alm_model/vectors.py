@@ -13,13 +13,13 @@ import py3gpp
 from py3gpp.nrLDPCEncode import _encode_thangaraj, _load_basegraph
 from py3gpp.nrRateMatchLDPC import _rateMatch
 
-from . import crc, uci
+from . import crc, tp, uci
 from .basegraph import LIFTING_SIZES, SYSTEMATIC_COLUMNS, base_graph
 from .frontend import Beat, SAMPLE_ONE
-from .params import Descriptor, derive
+from .params import Descriptor, derive, qm_of
 
-MODULATION = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
-AMPLITUDE = {1: 5793, 2: 2591, 3: 1264, 4: 628}
+MODULATION = {0: "pi/2-BPSK", 1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
+AMPLITUDE = {0: 5793, 1: 5793, 2: 2591, 3: 1264, 4: 628}
 
 
 # =============================================================================
@@ -130,6 +130,7 @@ class Transmission:
     uci_payload: dict = field(default_factory=dict)     # class -> payload bits
     uci_coded: dict = field(default_factory=dict)       # class -> coded bits with X and Y
     uci_punctured: dict = field(default_factory=dict)   # class -> mask of bits overwritten
+    tp: object = None           # TpChannel of a transform-precoded transmission
 
 
 def rate_match(tb, params, cb):
@@ -253,6 +254,109 @@ def default_scale(mod, snr_db, resolution=2.0):
 
 
 # =============================================================================
+# Modulation and transform precoding
+# =============================================================================
+
+
+def modulate(bits, mod, first=0):
+    """py3gpp's modulator; pi/2-BPSK rotates by the parity of first + i."""
+    bits = np.asarray(bits, dtype=np.int64)
+    if mod == 0 and first % 2:
+        return np.asarray(py3gpp.nrSymbolModulate(np.concatenate([[0], bits]),
+                                                  MODULATION[mod]))[1:]
+    return np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
+
+
+def selective_channel(m_sc, rng, taps=8, spacing=16, decay_db=2.0, fft=4096):
+    """Frequency response over M_sc subcarriers of a tapped delay line.
+
+    Tap l sits spacing * l samples late in an FFT of the given size, with
+    power falling by decay_db per tap, and the powers add up to one.
+    """
+    power = 10 ** (-decay_db * np.arange(taps) / 10)
+    power /= power.sum()
+    gains = np.sqrt(power / 2) * (rng.standard_normal(taps) + 1j * rng.standard_normal(taps))
+    k = np.arange(m_sc)[:, None]
+    return (gains[None, :] * np.exp(-2j * np.pi * k * spacing * np.arange(taps)[None, :] / fft)
+            ).sum(axis=1)
+
+
+@dataclass
+class TpChannel:
+    """Per DFT-s-OFDM symbol: the equalizer's gain mu, SINR, scale and TUSER gain."""
+    frequency: np.ndarray       # (symbols, M_sc) complex equalized REs, amplitude 1.0
+    mu: np.ndarray
+    sinr_db: np.ndarray
+    scale: np.ndarray
+    gain: np.ndarray
+
+
+def tp_channel(symbols, desc, snr_db=None, scale=None, seed=1, selective=False,
+               hold_gain=False, junk=True, response=None, equalizer_noise=None):
+    """Transform precoding, the channel and equalizer, and the input beats.
+
+    Each symbol of M_sc modulation symbols goes through py3gpp's
+    nrTransformPrecode. AWGN at snr_db is added per subcarrier. With
+    selective (or a given response) the REs also pass a frequency-selective
+    channel and a per-subcarrier MMSE equalizer, whose symbols carry the gain
+    mu after the inverse transform. The TUSER gain is then round(64 / mu),
+    or 64 with hold_gain, and the scale follows the SINR mu / (1 - mu). The
+    TUSER of every RE but a symbol's last, and the unused second half of
+    every beat, carry junk when junk is set.
+    """
+    m_sc = desc.m_sc
+    count = len(symbols) // m_sc
+    rng = np.random.default_rng(seed)
+    frequency = np.asarray(py3gpp.nrTransformPrecode(np.asarray(symbols), desc.tp_mrb))
+    frequency = frequency.reshape(count, m_sc)
+    noise = 0.0 if snr_db is None else 10 ** (-snr_db / 10)
+    equalizer = selective or response is not None
+    if equalizer:
+        h = selective_channel(m_sc, rng) if response is None else np.asarray(response)
+        received = h[None, :] * frequency
+        if noise:
+            received += np.sqrt(noise / 2) * (rng.standard_normal(received.shape)
+                                              + 1j * rng.standard_normal(received.shape))
+        assumed = noise if equalizer_noise is None else equalizer_noise
+        weight = np.conj(h) / (np.abs(h) ** 2 + max(assumed, 1e-6))
+        equalized = weight[None, :] * received
+        mu = np.full(count, np.mean(np.real(weight * h)))
+    else:
+        equalized = frequency.copy()
+        if noise:
+            equalized += np.sqrt(noise / 2) * (rng.standard_normal(equalized.shape)
+                                               + 1j * rng.standard_normal(equalized.shape))
+        mu = np.ones(count)
+    if not noise:
+        sinr_db = np.full(count, 20.0)
+    elif equalizer:
+        sinr_db = 10 * np.log10(mu / (1 - mu))
+    else:
+        sinr_db = np.full(count, float(snr_db))
+    if scale is None:
+        scales = np.array([default_scale(desc.mod, level) for level in sinr_db])
+    else:
+        scales = np.broadcast_to(np.asarray(scale, dtype=np.int64), (count,)).copy()
+    gains = np.full(count, tp.GAIN_ONE) if hold_gain else \
+        np.clip(np.round(tp.GAIN_ONE / mu), 1, 255).astype(np.int64)
+
+    samples = np.stack([equalized.real, equalized.imag], axis=-1).reshape(-1, 1, 2) * SAMPLE_ONE
+    samples = np.clip(np.round(samples), -32768, 32767).astype(np.int64)
+    beats = []
+    for n in range(count * m_sc):
+        symbol, k = divmod(n, m_sc)
+        beat = Beat(int(samples[n, 0, 0]), int(samples[n, 0, 1]))
+        if k == m_sc - 1:
+            beat.scale0, beat.scale1 = int(scales[symbol]), int(gains[symbol])
+        elif junk:
+            beat.scale0, beat.scale1 = (int(v) for v in rng.integers(0, 256, 2))
+        if junk:
+            beat.i1, beat.q1 = (int(v) for v in rng.integers(-32768, 32768, 2))
+        beats.append(beat)
+    return samples, beats, TpChannel(equalized, mu, sinr_db, scales, gains)
+
+
+# =============================================================================
 # UCI coded bits and multiplexing
 # =============================================================================
 
@@ -262,6 +366,9 @@ X, Y = -1, -2
 def small_pattern(payload, qm):
     """One period of the coded bits of a one- or two-bit payload (TS 38.212
     sections 5.3.3.1 and 5.3.3.2), with X and Y for the placeholders."""
+    if qm == 1:
+        bits = [int(b) for b in payload]
+        return bits if len(bits) == 1 else bits + [bits[0] ^ bits[1]]
     if len(payload) == 1:
         return [int(payload[0]), Y] + [X] * (qm - 2)
     c0, c1 = int(payload[0]), int(payload[1])
@@ -382,12 +489,15 @@ def check_uci_llrs(coded, llrs, punctured=None):
 
 
 def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
-             scale=None, seed=1, tbs_lbrm=0, noise_layers=None, uci_bits=None, **desc_fields):
+             scale=None, seed=1, tbs_lbrm=0, noise_layers=None, uci_bits=None, channel=None,
+             **desc_fields):
     """Rate matching, scrambling, modulation and layer mapping to input beats.
 
     scale is one value or one per layer; noise_layers gives a per-layer SNR in
     dB and overrides snr_db. With UCI fields in desc_fields, uci_bits gives the
     payload size of each UCI class (uci.ACK, CSI1, CSI2) and sets its kind.
+    With tp_en and tp_mrb in desc_fields the symbols are transform precoded,
+    and channel holds the keywords of tp_channel.
     """
     desc = Descriptor(tbs=tb.tbs, n_re=n_re, bg2=tb.bg2, layers_minus_1=layers - 1, rv=rv,
                       mod=mod, zc=tb.zc, rnti=rnti, n_id=n_id, tbs_lbrm=tbs_lbrm, **desc_fields)
@@ -399,7 +509,7 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
     params = derive(desc)
     if params.param_err:
         raise ValueError(f"descriptor rejected: {params.errors}")
-    qm = 2 * mod
+    qm = qm_of(mod)
     e_bits = [rate_match(tb, params, r) for r in range(params.c)]
     bits = np.concatenate(e_bits)
     c = scrambling_sequence(rnti * (1 << 15) + n_id, layers * qm * n_re, desc.scr_offset)
@@ -414,7 +524,11 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
         bits = scramble_placeholders(bits, c)
     else:
         bits = bits ^ c
-    symbols = np.asarray(py3gpp.nrSymbolModulate(bits, MODULATION[mod]))
+    symbols = modulate(bits, mod, desc.scr_offset)
+    if desc.tp_en:
+        samples, beats, info = tp_channel(symbols, desc, snr_db, scale, seed, **(channel or {}))
+        return Transmission(desc, e_bits, bits, symbols, samples, beats, payloads, coded,
+                            punctured, info)
 
     # Layer mapping (TS 38.211 section 6.3.1.3)
     # py3gpp's nrLayerMap only returns the mapping's dimensions, so the
@@ -454,7 +568,7 @@ def transmit(tb, n_re, mod=1, layers=1, rv=0, rnti=0x1234, n_id=77, snr_db=None,
 def n_re_for_rate(tb, rate, mod=1, layers=1):
     """REs per layer for a code rate near the given one, at least C."""
     b = tb.tbs + crc.tb_crc_length(tb.tbs)
-    return max(tb.c, int(np.ceil(b / rate / (2 * mod * layers))))
+    return max(tb.c, int(np.ceil(b / rate / (qm_of(mod) * layers))))
 
 
 def segmentable_tbs(tbs, bg2=0):

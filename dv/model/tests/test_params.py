@@ -151,7 +151,7 @@ def test_k0_table():
 # =============================================================================
 
 @pytest.mark.parametrize("change, error", [
-    (dict(mod=0), "MOD"), (dict(mod=5), "MOD"), (dict(iter_max=0), "ITER_MAX"),
+    (dict(mod=0), "BPSK_WITHOUT_TP"), (dict(mod=5), "MOD"), (dict(iter_max=0), "ITER_MAX"),
     (dict(tbs=0), "TBS"), (dict(tbs=1001), "TBS"), (dict(zc=17), "ZC"),
     (dict(zc=20), "F"), (dict(n_re=0), "N_RE"),
     (dict(tbs=24000, bg2=1, zc=384, n_re=6), "N_RE_LT_C"),

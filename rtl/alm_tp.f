@@ -1,2 +1,4 @@
 tp/alm_tp_pkg.sv
 tp/alm_tp_table_pkg.sv
+tp/alm_tp_twiddle.sv
+tp/alm_tp_butterfly.sv

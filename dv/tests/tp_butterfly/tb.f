@@ -1,0 +1,1 @@
+alm_tp_butterfly_tb.sv

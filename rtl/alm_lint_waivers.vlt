@@ -29,3 +29,6 @@ lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'para
 // The whole-table view is read by the bound checkers only.
 lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'param'*"
 lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'status'*"
+
+// The deprecoder engine's stage index is read by its bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*alm_tp_engine.sv" -match "*'stage'*"

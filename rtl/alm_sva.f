@@ -45,3 +45,5 @@ ldpc/alm_ldpc_dp_sva.sv
 ldpc/alm_dec_dispatch_sva.sv
 ldpc/alm_dec_order_sva.sv
 ldpc/alm_ldpc_bind.sv
+tp/alm_tp_engine_sva.sv
+tp/alm_tp_bind.sv

@@ -1,0 +1,1 @@
+alm_tp_engine_tb.sv

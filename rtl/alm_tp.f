@@ -1,2 +1,8 @@
 tp/alm_tp_pkg.sv
 tp/alm_tp_table_pkg.sv
+tp/alm_tp_digits_pkg.sv
+tp/alm_tp_locate.sv
+tp/alm_tp_input.sv
+tp/alm_tp_buffers.sv
+tp/alm_tp_output.sv
+tp/alm_tp_deprecode.sv

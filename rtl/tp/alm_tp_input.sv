@@ -1,0 +1,211 @@
+// =============================================================================
+// alm_tp_input.sv : deprecoder input side, symbol writes and bypass
+// =============================================================================
+
+module alm_tp_input
+  import alm_pkg::*;
+  import alm_tp_pkg::*;
+  import alm_tp_table_pkg::*;
+  import alm_tp_digits_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+           alm_slot_rd_if.reader       slot_rd,
+           alm_stream_if.sink          sym_in,
+    input  logic                       tp_idle,
+    output logic                       bypass_valid,
+    output sym_beat_t                  bypass_data,
+    input  logic                       bypass_ready,
+    input  logic                       claim_ok,
+    input  logic      [  TP_BUF_W-1:0] claim_buffer,
+    output logic                       claim,
+    output logic                       write_valid,
+    output logic      [  TP_BUF_W-1:0] write_buffer,
+    output logic      [ TP_BANK_W-1:0] write_bank,
+    output logic      [ TP_ADDR_W-1:0] write_addr,
+    output tp_point_t                  write_data,
+    output logic                       close,
+    output job_tag_t                   close_job,
+    output logic      [ TP_SIZE_W-1:0] close_size,
+    output logic      [   SCALE_W-1:0] close_scale,
+    output logic      [TP_FACTOR_W-1:0] close_factor,
+    output logic                       close_pad,
+    output logic                       close_last
+);
+
+  typedef struct packed {
+    logic [TP_BUF_W-1:0] buffer;
+    logic                close;
+    tp_point_t           point;
+  } write_t;
+
+  sym_beat_t                    beat;
+  logic                         beat_tp;
+  logic                         at_start;
+  logic                         take;
+  logic                         symbol_end;
+  logic      [ TP_SIZE_W-1:0]   size;
+  logic      [          3:0]    size_p;
+  logic      [          2:0]    size_q;
+  logic      [          1:0]    size_s;
+  logic      [  TP_MSC_W-1:0]   size_last_re;
+  logic      [ TP_SIZE_W-1:0]   symbol_size;
+  logic      [  TP_BUF_W-1:0]   symbol_buffer;
+  logic                         symbol_pad;
+  logic      [  TP_MSC_W-1:0]   re_count;
+  tp_dim1_t                     position_1;
+  tp_base3_t                    position_2;
+  tp_base5_t                    position_3;
+  logic                         entry_valid;
+  write_t                       entry;
+  logic      [          3:0]    entry_p;
+  logic      [   TP_N2_W-1:0]   entry_n2;
+  logic      [   TP_N3_W-1:0]   entry_n3;
+  tp_dim1_t                     entry_b1;
+  tp_base3_t                    entry_b2;
+  tp_base5_t                    entry_b3;
+  write_t                       located;
+  logic      [ TP_GAIN_W-1:0]   close_gain;
+
+  // ---------------------------------------------------------------------------
+  // Job of the offered beat
+  // ---------------------------------------------------------------------------
+
+  assign beat         = sym_in.data;
+  assign slot_rd.slot = tag_slot(beat.job);
+  assign beat_tp      = slot_rd.fields.tp_en;
+
+  // A symbol's size comes from the slot at its first RE and is held after
+  assign at_start     = (re_count == '0);
+  assign size         = at_start ? slot_rd.fields.tp_size : symbol_size;
+  assign size_p       = TP_SIZE_P[size];
+  assign size_q       = TP_SIZE_Q[size];
+  assign size_s       = TP_SIZE_S[size];
+  assign size_last_re = TP_SIZE_MSC[size] - 1'b1;
+  assign symbol_end   = (re_count == size_last_re);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes
+  // ---------------------------------------------------------------------------
+
+  // A bypass beat waits for every transform-precoded sample ahead of it to
+  // leave, and a symbol's first RE waits for a free buffer
+  always_comb begin
+    if (!rst_n) begin
+      sym_in.ready = 1'b0;
+    end else if (beat_tp) begin
+      sym_in.ready = !at_start || claim_ok;
+    end else begin
+      sym_in.ready = tp_idle && bypass_ready;
+    end
+  end
+
+  assign bypass_valid = rst_n && sym_in.valid && !beat_tp && tp_idle;
+  assign bypass_data  = beat;
+
+  assign take         = sym_in.valid && sym_in.ready && beat_tp;
+  assign claim        = take && at_start;
+
+  // ---------------------------------------------------------------------------
+  // Position of RE n: (n mod N1, n mod N2, n mod N3)
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      re_count   <= '0;
+      position_1 <= '0;
+      position_2 <= '0;
+      position_3 <= '0;
+    end else if (take) begin
+      if (symbol_end) begin
+        re_count   <= '0;
+        position_1 <= '0;
+        position_2 <= '0;
+        position_3 <= '0;
+      end else begin
+        re_count   <= re_count + 1'b1;
+        position_1 <= tp_dim1_step(position_1, TP_DIM1_W'(1), size_p);
+        position_2 <= tp_base3_step(position_2, tp_base3_of(1), size_q);
+        position_3 <= tp_base5_step(position_3, tp_base5_of(1), size_s);
+      end
+    end
+  end
+
+  // Symbol fields
+  always_ff @(posedge clk) begin
+    if (claim) begin
+      symbol_size   <= slot_rd.fields.tp_size;
+      symbol_buffer <= claim_buffer;
+    end
+    if (take) begin
+      symbol_pad <= (!at_start && symbol_pad) || beat.pad;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write entry
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid <= 1'b0;
+    end else begin
+      entry_valid <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry.buffer   <= at_start ? claim_buffer : symbol_buffer;
+    entry.close    <= symbol_end;
+    entry.point.re <= TP_W'(signed'(beat.sample_i[0]));
+    entry.point.im <= TP_W'(signed'(beat.sample_q[0]));
+    entry_p        <= size_p;
+    entry_n2       <= tp_n2_of(size_q);
+    entry_n3       <= tp_n3_of(size_s);
+    entry_b1       <= position_1;
+    entry_b2       <= position_2;
+    entry_b3       <= position_3;
+  end
+
+  alm_tp_locate #(
+      .T(write_t)
+  ) u_locate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_valid),
+      .in_data  (entry),
+      .in_p     (entry_p),
+      .in_n2    (entry_n2),
+      .in_n3    (entry_n3),
+      .in_b1    (entry_b1),
+      .in_b2    (entry_b2),
+      .in_b3    (entry_b3),
+      .out_valid(write_valid),
+      .out_data (located),
+      .out_bank (write_bank),
+      .out_addr (write_addr)
+  );
+
+  assign write_buffer = located.buffer;
+  assign write_data   = located.point;
+  assign close        = write_valid && located.close;
+
+  // ---------------------------------------------------------------------------
+  // Symbol record, taken at the last RE
+  // ---------------------------------------------------------------------------
+
+  // The scale and gain of a symbol are those of its last RE. The factor is
+  // ready long before the close, which trails the last RE by four cycles.
+  always_ff @(posedge clk) begin
+    if (take && symbol_end) begin
+      close_job   <= beat.job;
+      close_size  <= size;
+      close_scale <= beat.scale[0];
+      close_gain  <= beat.scale[1];
+      close_pad   <= (!at_start && symbol_pad) || beat.pad;
+      close_last  <= beat.last;
+    end
+    close_factor <= TP_FACTOR_W'((TP_SIZE_C[close_size] * close_gain + 24'd32) >> 6);
+  end
+
+endmodule

@@ -1,0 +1,400 @@
+// =============================================================================
+// alm_tp_output.sv : deprecoder output side, readout, scaling and bypass
+// =============================================================================
+
+module alm_tp_output
+  import alm_pkg::*;
+  import alm_tp_pkg::*;
+  import alm_tp_table_pkg::*;
+  import alm_tp_digits_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    // bypass
+    input  logic                        bypass_valid,
+    input  sym_beat_t                   bypass_data,
+    output logic                        bypass_ready,
+    // next transformed symbol
+    input  logic                        ready_ok,
+    input  logic      [   TP_BUF_W-1:0] ready_buffer,
+    input  job_tag_t                    ready_job,
+    input  logic      [  TP_SIZE_W-1:0] ready_size,
+    input  logic      [    SCALE_W-1:0] ready_scale,
+    input  logic      [TP_FACTOR_W-1:0] ready_factor,
+    input  logic                        ready_pad,
+    input  logic                        ready_last,
+    input  logic                        ready_sat,
+    output logic                        out_claim,
+    output logic                        out_release,
+    output logic      [   TP_BUF_W-1:0] release_buffer,
+    // buffer reads
+    output logic                        read_valid,
+    output logic      [   TP_BUF_W-1:0] read_buffer,
+    output logic      [  TP_BANK_W-1:0] read_bank,
+    output logic      [  TP_ADDR_W-1:0] read_addr,
+    input  tp_point_t                   read_data,
+    output logic                        empty,
+           alm_stream_if.source         sym_out,
+           alm_flag_if.source           flag
+);
+
+  // ===========================================================================
+  // Types and widths
+  // ===========================================================================
+
+  // The FIFO takes every sample issued, so its depth covers the read pipeline
+  localparam int FifoDepth   = 16;
+  localparam int CountW      = $clog2(FifoDepth + 1);
+  localparam int ProductW    = TP_W + TP_FACTOR_W + 1;
+  localparam int RoundShift  = 14;
+  localparam int RoundedW    = ProductW - RoundShift;
+
+  typedef struct packed {
+    logic [TP_BUF_W-1:0]    buffer;
+    logic                   release_buffer;
+    job_tag_t               job;
+    logic [SCALE_W-1:0]     scale;
+    logic [TP_FACTOR_W-1:0] factor;
+    logic                   pad;
+    logic                   sat;
+    logic                   last;
+  } sample_t;
+
+  typedef struct packed {
+    job_tag_t               job;
+    logic [SAMPLE_W-1:0]    sample_i;
+    logic [SAMPLE_W-1:0]    sample_q;
+    logic [SCALE_W-1:0]     scale;
+    logic                   pad;
+    logic                   last;
+  } out_word_t;
+
+  localparam int OutWordW = $bits(out_word_t);
+
+  // ===========================================================================
+  // Symbol readout in order of i
+  // ===========================================================================
+
+  logic                     active;
+  logic [   TP_BUF_W-1:0]   symbol_buffer;
+  job_tag_t                 symbol_job;
+  logic [    SCALE_W-1:0]   symbol_scale;
+  logic [TP_FACTOR_W-1:0]   symbol_factor;
+  logic                     symbol_pad;
+  logic                     symbol_last;
+  logic                     symbol_sat;
+  logic [          3:0]     symbol_p;
+  logic [          2:0]     symbol_q;
+  logic [          1:0]     symbol_s;
+  logic [    TP_N2_W-1:0]   symbol_n2;
+  logic [    TP_N3_W-1:0]   symbol_n3;
+  logic [   TP_MSC_W-1:0]   symbol_last_i;
+  tp_dim1_t                 step_1;
+  tp_base3_t                step_2;
+  tp_base5_t                step_3;
+  logic [   TP_MSC_W-1:0]   sample_count;
+  tp_dim1_t                 output_1;
+  tp_base3_t                output_2;
+  tp_base5_t                output_3;
+  logic                     issue;
+  logic                     issue_end;
+  logic [     CountW-1:0]   in_flight;
+  logic [     CountW-1:0]   fifo_count;
+  logic                     push;
+  sample_t                  issued;
+  sample_t                  located;
+  tp_base3_t                step_2_table [TP_SIZES];
+  tp_base5_t                step_3_table [TP_SIZES];
+
+  // Steps u_2 and u_3 as digits, constants per size
+  for (genvar size = 0; size < TP_SIZES; size++) begin : g_step
+    assign step_2_table[size] = tp_base3_of(int'(TP_SIZE_U2[size]));
+    assign step_3_table[size] = tp_base5_of(int'(TP_SIZE_U3[size]));
+  end
+
+  // A new symbol is taken once the last sample of the one before is issued
+  assign out_claim = rst_n && ready_ok && !active;
+  assign issue     = active && ((in_flight + fifo_count) < CountW'(FifoDepth));
+  assign issue_end = (sample_count == symbol_last_i);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+    end else if (out_claim) begin
+      active <= 1'b1;
+    end else if (issue && issue_end) begin
+      active <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_claim) begin
+      symbol_buffer <= ready_buffer;
+      symbol_job    <= ready_job;
+      symbol_scale  <= ready_pad ? '0 : ready_scale;
+      symbol_factor <= ready_factor;
+      symbol_pad    <= ready_pad;
+      symbol_last   <= ready_last;
+      symbol_sat    <= ready_sat && !ready_pad;
+      symbol_p      <= TP_SIZE_P[ready_size];
+      symbol_q      <= TP_SIZE_Q[ready_size];
+      symbol_s      <= TP_SIZE_S[ready_size];
+      symbol_n2     <= tp_n2_of(TP_SIZE_Q[ready_size]);
+      symbol_n3     <= tp_n3_of(TP_SIZE_S[ready_size]);
+      symbol_last_i <= TP_SIZE_MSC[ready_size] - 1'b1;
+      step_1        <= TP_SIZE_U1[ready_size];
+      step_2        <= step_2_table[ready_size];
+      step_3        <= step_3_table[ready_size];
+    end
+  end
+
+  // Output x(i) is point k_d = (i u_d) mod N_d, stepped as digits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_count <= '0;
+      output_1     <= '0;
+      output_2     <= '0;
+      output_3     <= '0;
+    end else if (out_claim) begin
+      sample_count <= '0;
+      output_1     <= '0;
+      output_2     <= '0;
+      output_3     <= '0;
+    end else if (issue) begin
+      sample_count <= sample_count + 1'b1;
+      output_1     <= tp_dim1_step(output_1, step_1, symbol_p);
+      output_2     <= tp_base3_step(output_2, step_2, symbol_q);
+      output_3     <= tp_base5_step(output_3, step_3, symbol_s);
+    end
+  end
+
+  assign issued.buffer         = symbol_buffer;
+  assign issued.release_buffer = issue_end;
+  assign issued.job            = symbol_job;
+  assign issued.scale          = symbol_scale;
+  assign issued.factor         = symbol_factor;
+  assign issued.pad            = symbol_pad;
+  assign issued.sat            = symbol_sat;
+  assign issued.last           = symbol_last && issue_end;
+
+  alm_tp_locate #(
+      .T(sample_t)
+  ) u_locate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_data  (issued),
+      .in_p     (symbol_p),
+      .in_n2    (symbol_n2),
+      .in_n3    (symbol_n3),
+      .in_b1    (tp_dim1_reverse(output_1, symbol_p)),
+      .in_b2    (tp_base3_reverse(output_2, symbol_q)),
+      .in_b3    (tp_base5_reverse(output_3, symbol_s)),
+      .out_valid(read_valid),
+      .out_data (located),
+      .out_bank (read_bank),
+      .out_addr (read_addr)
+  );
+
+  // The buffer is handed back with its last read, which reaches the bank
+  // before any write of the next symbol that claims it
+  assign read_buffer    = located.buffer;
+  assign out_release    = read_valid && located.release_buffer;
+  assign release_buffer = located.buffer;
+
+  // ===========================================================================
+  // Final multiplication
+  // ===========================================================================
+
+  logic    [TP_RD_LATENCY-1:0] wait_valid;
+  sample_t [TP_RD_LATENCY-1:0] wait_sample;
+  logic                        product_valid;
+  sample_t                     product_sample;
+  logic signed [ProductW-1:0]  product_i;
+  logic signed [ProductW-1:0]  product_q;
+  logic                        result_valid;
+  sample_t                     result_sample;
+  logic    [SAMPLE_W-1:0]      result_i;
+  logic    [SAMPLE_W-1:0]      result_q;
+  logic                        result_sat;
+  logic                        job_sat;
+
+  function automatic logic [SAMPLE_W:0] round_saturate(logic signed [ProductW-1:0] product);
+    logic signed [RoundedW-1:0] rounded;
+    logic signed [RoundedW-1:0] high;
+    logic signed [RoundedW-1:0] low;
+    high    = RoundedW'((1 <<< (SAMPLE_W - 1)) - 1);
+    low     = -RoundedW'(1 <<< (SAMPLE_W - 1));
+    rounded = RoundedW'((product + ProductW'(1 <<< (RoundShift - 1))) >>> RoundShift);
+    if (rounded > high) begin
+      return {1'b1, SAMPLE_W'(high)};
+    end else if (rounded < low) begin
+      return {1'b1, SAMPLE_W'(low)};
+    end
+    return {1'b0, SAMPLE_W'(rounded)};
+  endfunction
+
+  // Samples wait for their read data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_valid <= '0;
+    end else begin
+      wait_valid <= {wait_valid[TP_RD_LATENCY-2:0], read_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_sample <= {wait_sample[TP_RD_LATENCY-2:0], located};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+    end else begin
+      product_valid <= wait_valid[TP_RD_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    product_sample <= wait_sample[TP_RD_LATENCY-1];
+    product_i      <= read_data.re * signed'({1'b0, wait_sample[TP_RD_LATENCY-1].factor});
+    product_q      <= read_data.im * signed'({1'b0, wait_sample[TP_RD_LATENCY-1].factor});
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else begin
+      result_valid <= product_valid;
+    end
+  end
+
+  // A padded symbol leaves as zero samples with scale 0 and raises no flag
+  always_ff @(posedge clk) begin
+    logic [SAMPLE_W:0] limited_i;
+    logic [SAMPLE_W:0] limited_q;
+    limited_i     = round_saturate(product_i);
+    limited_q     = round_saturate(product_q);
+    result_sample <= product_sample;
+    result_i      <= product_sample.pad ? '0 : limited_i[SAMPLE_W-1:0];
+    result_q      <= product_sample.pad ? '0 : limited_q[SAMPLE_W-1:0];
+    result_sat    <= !product_sample.pad && (limited_i[SAMPLE_W] || limited_q[SAMPLE_W]);
+  end
+
+  assign push = result_valid;
+
+  // Fields that only the read and the multiplication need
+  logic unused_result;
+  assign unused_result = ^{result_sample.buffer, result_sample.release_buffer,
+                           result_sample.factor};
+
+  // ===========================================================================
+  // TP_SAT
+  // ===========================================================================
+
+  // The flag is raised as the job's last sample enters the FIFO, so it comes
+  // no later than that sample leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_sat    <= 1'b0;
+      flag.valid <= 1'b0;
+    end else begin
+      flag.valid <= push && result_sample.last
+                 && (job_sat || result_sat || result_sample.sat);
+      if (push) begin
+        job_sat <= !result_sample.last && (job_sat || result_sat || result_sample.sat);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flag.job   <= result_sample.job;
+    flag.flags <= status_t'(1) << FLAG_TP_SAT;
+  end
+
+  // ===========================================================================
+  // Output FIFO and bypass
+  // ===========================================================================
+
+  out_word_t fifo_in;
+  out_word_t fifo_out;
+  logic      fifo_out_valid;
+  logic      fifo_out_ready;
+  logic      fifo_in_ready;
+  logic      bypass_full;
+  sym_beat_t bypass_beat;
+  sym_beat_t tp_beat;
+
+  assign fifo_in.job      = result_sample.job;
+  assign fifo_in.sample_i = result_i;
+  assign fifo_in.sample_q = result_q;
+  assign fifo_in.scale    = result_sample.scale;
+  assign fifo_in.pad      = result_sample.pad;
+  assign fifo_in.last     = result_sample.last;
+
+  alm_fifo #(
+      .WIDTH(OutWordW),
+      .DEPTH(FifoDepth)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  // Samples issued and not yet in the FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + CountW'(issue) - CountW'(push);
+    end
+  end
+
+  // A bypass beat is only taken while no transform-precoded sample is in the
+  // unit, so it is always older than the FIFO's samples and leaves first
+  assign bypass_ready   = !bypass_full || sym_out.ready;
+  assign fifo_out_ready = sym_out.ready && !bypass_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_full <= 1'b0;
+    end else if (bypass_valid && bypass_ready) begin
+      bypass_full <= 1'b1;
+    end else if (sym_out.ready) begin
+      bypass_full <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bypass_valid && bypass_ready) begin
+      bypass_beat <= bypass_data;
+    end
+  end
+
+  always_comb begin
+    tp_beat             = '0;
+    tp_beat.job         = fifo_out.job;
+    tp_beat.count       = 2'd1;
+    tp_beat.sample_i[0] = fifo_out.sample_i;
+    tp_beat.sample_q[0] = fifo_out.sample_q;
+    tp_beat.scale[0]    = fifo_out.scale;
+    tp_beat.pad         = fifo_out.pad;
+    tp_beat.last        = fifo_out.last;
+  end
+
+  assign sym_out.valid = rst_n && (bypass_full || fifo_out_valid);
+  assign sym_out.data  = bypass_full ? bypass_beat : tp_beat;
+
+  // Credits keep the FIFO from filling, which the checker confirms
+  logic unused_fifo_in_ready;
+  assign unused_fifo_in_ready = fifo_in_ready;
+
+  assign empty         = !active && (in_flight == '0) && (fifo_count == '0);
+
+endmodule

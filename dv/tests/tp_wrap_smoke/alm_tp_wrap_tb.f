@@ -1,0 +1,2 @@
+alm_tp_engine_stub.sv
+alm_tp_wrap_tb.sv

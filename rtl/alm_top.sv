@@ -103,6 +103,10 @@ module alm_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  alm_stream_if #(.T(sym_beat_t)) sym_deprecoded (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   alm_stream_if #(.T(llr_beat_t)) llr_demapped (
       .clk  (clk),
       .rst_n(rst_n)
@@ -302,21 +306,22 @@ module alm_top
       .sym_out      (sym)
   );
 
-  // Idle deprecoder ports until the deprecoder sits behind the layer demapper
-  assign tp_rd.slot    = '0;
-  assign tp_flag.valid = 1'b0;
-  assign tp_flag.job   = '0;
-  assign tp_flag.flags = '0;
-
-  logic unused_tp_fields;
-  assign unused_tp_fields = ^tp_rd.fields;
+  alm_tp_deprecode u_tp_deprecode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot_rd  (tp_rd),
+      .slot_view(slot_view),
+      .sym_in   (sym),
+      .sym_out  (sym_deprecoded),
+      .flag     (tp_flag)
+  );
 
   alm_soft_demap u_soft_demap (
       .clk      (clk),
       .rst_n    (rst_n),
       .slot_rd  (soft_demap_rd),
       .slot_view(slot_view),
-      .sym_in   (sym),
+      .sym_in   (sym_deprecoded),
       .llr_out  (llr_demapped)
   );
 

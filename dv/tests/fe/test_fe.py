@@ -11,7 +11,8 @@ from py3gpp.nrSymbolModulate import nrSymbolModulate
 
 from alm_model import params as P
 from alm_model import uci as U
-from alm_model.frontend import SAMPLE_ONE, Beat, beats_per_re, descramble, front_end, layer_demap
+from alm_model.frontend import (SAMPLE_ONE, Beat, beats_per_re, front_end, front_end_llrs,
+                                layer_demap, soft_demap)
 from tb.axi import StreamSource
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
@@ -93,7 +94,7 @@ class Job:
         self.long = sent_beats > full
         if not self.rejected:
             if isinstance(self, BpskJob):
-                self.blocks, _, _ = self.build_result()
+                self.result = self.build_result()
             else:
                 self.result = front_end(self.beats, self.params)
         self.flags = 0
@@ -157,8 +158,6 @@ class Job:
 
     def expected_uci(self):
         """Descrambled LLRs of each UCI class, empty for a job without UCI."""
-        if not hasattr(self, "result"):
-            return {cls: np.zeros(0, dtype=np.int64) for cls in UCI_CLASSES}
         return {cls: np.asarray(self.result.uci.get(cls, ()), dtype=np.int64)
                 for cls in UCI_CLASSES}
 
@@ -204,16 +203,14 @@ class BpskJob(Job):
     """A transform-precoded pi/2-BPSK job on one layer (MOD = 0, Qm = 1).
 
     The bench has no deprecoder, so the REs reach the soft demapper as they are
-    sent. The job is derived as QPSK, whose parameters differ only by Qm, and
-    E0 and E1 are halved for the slot. Points are py3gpp's pi/2-BPSK, started at
-    the parity of SCR_OFFSET, with the codeword bits kept to check the LLR signs.
+    sent, and the model's LLRs are taken from its layer and soft demappers. The
+    points are py3gpp's pi/2-BPSK, started at the parity of SCR_OFFSET, with the
+    codeword bits kept to check the LLR signs.
     """
 
-    def __init__(self, number, desc, draw, clip=127, sent=None, noise=300.0, mrb=1):
-        assert desc.mod == 1 and desc.layers == 1 and not desc.uci_en
-        self.mrb = mrb
+    def __init__(self, number, desc, draw, clip=127, sent=None, noise=300.0):
+        assert desc.mod == 0 and desc.tp_en and desc.layers == 1 and not desc.uci_en
         self.scr_offset = desc.scr_offset
-        self.noise = noise
         super().__init__(number, desc, draw, clip=clip, sent=sent, noise=noise)
 
     def make_beats(self, desc, count, draw, noise, zero_scale_layer):
@@ -239,39 +236,23 @@ class BpskJob(Job):
         return beats
 
     def build_result(self):
+        """The model's LLRs, which must equal those of the rule computed here."""
         params = self.params
         symbols, short, long = layer_demap(self.beats, params.desc.n_re, 1)
-        self.raw = bpsk_llrs(symbols, self.scr_offset, params.llr_clip)
-        llrs = descramble(self.raw, params.desc.rnti, params.desc.n_id, self.scr_offset)
-        self.e0, self.e1 = params.e0 // 2, params.e1 // 2
-        blocks, start = [], 0
-        for cb in range(params.c):
-            e = self.e1 if cb >= params.first_e1 else self.e0
-            blocks.append(llrs[start:start + e])
-            start += e
-        assert start == len(llrs)
-        return blocks, short, long
-
-    def word(self, no_record=False):
-        values = P.job_param_fields(self.params)
-        values.update(no_record=int(no_record), qm=1, e0=self.e0, e1=self.e1, tp_en=1,
-                      tp_mrb=self.mrb)
-        return P.pack_job_param(values, P_BUILD)
-
-    def entry(self, no_record=False):
-        fields = U.uci_param_fields(self.params)
-        fields.update(qm=1, reject=int(no_record))
-        return P.pack_struct("uci_param_t", fields, P_BUILD)
+        self.raw = soft_demap(symbols, 1, params.llr_clip, self.scr_offset)
+        independent = bpsk_llrs(symbols, self.scr_offset, params.llr_clip)
+        assert np.array_equal(self.raw, independent), "model and rule disagree on pi/2-BPSK"
+        return front_end_llrs(self.raw, params, short, long)
 
     def expected_beats(self):
         out = []
-        for cb, block in enumerate(self.blocks):
-            for j, llr in enumerate(block):
+        for block in self.result.blocks:
+            for j, llr in enumerate(block.llr):
                 lanes = np.zeros(LANES, dtype=np.int64)
                 lanes[0] = llr
-                out.append({"job": self.tag, "cb": cb, "symbols": 1, "symbol_index": j,
-                            "llr": lanes, "first": int(j == 0), "last": int(j == len(block) - 1),
-                            "skip": int(self.aborted)})
+                out.append({"job": self.tag, "cb": block.cb, "symbols": 1, "symbol_index": j,
+                            "llr": lanes, "first": int(j == 0),
+                            "last": int(j == len(block.llr) - 1), "skip": int(self.aborted)})
         return out
 
     def compare_soft(self, seen):
@@ -952,9 +933,9 @@ async def uci_short_packet_rejected_and_skipped(dut):
 # =============================================================================
 
 def bpsk_descriptor(draw, make, mrb, symbols, scr_offset, **change):
-    """A one-layer pi/2-BPSK job of whole DFT-s-OFDM symbols, derived as QPSK."""
-    return make(draw, mod=1, layers_minus_1=0, n_re=12 * mrb * symbols, scr_offset=scr_offset,
-                **change)
+    """A one-layer pi/2-BPSK job of whole DFT-s-OFDM symbols."""
+    return make(draw, mod=0, layers_minus_1=0, n_re=12 * mrb * symbols, scr_offset=scr_offset,
+                tp_en=1, tp_mrb=mrb, **change)
 
 
 @cocotb.test()

@@ -402,17 +402,18 @@ async def back_to_back(dut):
     """A start in the cycle after done transforms the result again."""
     bench = Bench(dut)
     await bench.setup()
-    dut_ = bench.dut
     for size in (all_sizes()[0], all_sizes()[13], all_sizes()[-1]):
         re, im = bench.random_symbol(size, bits=12)
         await bench.load(size, re, im)
         await bench.start(size)
-        await RisingEdge(dut_.done)
-        await FallingEdge(dut_.clk)
-        dut_.start.value = 1
-        dut_.start_size.value = size.index
-        await FallingEdge(dut_.clk)
-        dut_.start.value = 0
+        await RisingEdge(dut.done)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        assert int(dut.busy.value) == 0
+        dut.start.value = 1
+        dut.start_size.value = size.index
+        await FallingEdge(dut.clk)
+        dut.start.value = 0
         _, saturated = await bench.finish(size)
         got_re, got_im = await bench.read_back(size)
         once_re, once_im, once_sat = transform(size, re, im)

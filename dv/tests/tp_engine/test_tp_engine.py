@@ -23,6 +23,12 @@ ROTATION_CYCLES = 4
 STAGE_OVERHEAD = 12
 MRB_MAX = 270
 
+# Symbols per size, and the sizes that also take an impulse at every position
+SMALL_MSC = 120
+SMALL_SYMBOLS = 8
+LARGE_SYMBOLS = 3
+IMPULSE_MSC = 36
+
 
 # =============================================================================
 # Sizes and stages
@@ -358,7 +364,7 @@ async def every_size(dut):
     for size in all_sizes():
         re, im = bench.random_symbol(size)
         check_model(size, re, im)
-        count = 4 if size.msc <= 120 else 2
+        count = SMALL_SYMBOLS if size.msc <= SMALL_MSC else LARGE_SYMBOLS
         cycles = None
         for symbol in range(count):
             if symbol:
@@ -378,6 +384,23 @@ async def every_size(dut):
         bench.log.info(f"{mrb:4d}  {msc:5d}  {stages:6d}  {butterflies:11d}  {cycles:6d}  "
                        f"{budget:6d}  {ratio:13.3f}")
     bench.log.info(f"worst: M_RB {worst[0]}, {worst[4]} of {worst[5]} cycles ({worst[6]:.3f})")
+
+
+@cocotb.test()
+async def impulses(dut):
+    """An impulse at every position of the smallest sizes, so that each point's
+    bank and address are checked on their own."""
+    bench = Bench(dut)
+    await bench.setup()
+    for size in all_sizes():
+        if size.msc > IMPULSE_MSC:
+            continue
+        for index in np.ndindex(*size.n):
+            re = np.zeros(size.n, dtype=np.int64)
+            im = np.zeros(size.n, dtype=np.int64)
+            re[index] = bench.draw.randint(1, 32767)
+            im[index] = -bench.draw.randint(1, 32767)
+            await bench.run(size, re, im, f"impulse at {index}")
 
 
 @cocotb.test()

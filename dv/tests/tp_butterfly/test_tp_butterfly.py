@@ -284,6 +284,14 @@ async def saturation(dut):
     schedule.append(Item(2, 0, 128, [(0, 0), (POINT_MIN, POINT_MAX)] + [(0, 0)] * 3))
     schedule.append(Item(4, 0, 128, [(0, 0), (POINT_MAX, POINT_MAX), (0, 0), (0, 0), (0, 0)]))
 
+    # Radix 3 with sums that would saturate in lanes 3 and 4, which the
+    # butterfly must not count because those lanes are unused
+    for points in (((-131071, -32768), (65535, -32768), (-65536, -32768)),
+                   ((-131071, 32767), (-65536, 32767), (65535, 32767)),
+                   ((-131071, -32768), (-65536, -32768), (65535, -32768)),
+                   ((-131071, 32767), (65535, 32767), (-65536, 32767))):
+        schedule.append(Item(3, 0, 0, list(points) + [(0, 0)] * 2))
+
     # Just below the limits: no flag
     schedule.append(Item(2, 1, 0, [(POINT_MAX, POINT_MIN), (POINT_MAX, POINT_MIN)] + [(0, 0)] * 3))
     schedule += [random_item(draw, amplitude="full") for _ in range(400)]

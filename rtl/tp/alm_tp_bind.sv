@@ -2,6 +2,8 @@
 // alm_tp_bind.sv : checker binds for the transform deprecoder
 // =============================================================================
 
+bind alm_tp_butterfly alm_tp_butterfly_sva u_alm_tp_butterfly_sva (.*);
+
 bind alm_tp_engine alm_tp_engine_sva #(
     .WRITE_DELAY(WriteDelay)
 ) u_alm_tp_engine_sva (

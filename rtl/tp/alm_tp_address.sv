@@ -35,7 +35,10 @@ module alm_tp_address
       lane         = (BankW'(k) >= base_bank) ? BankW'(k) - base_bank
                                               : BankW'(k) + BankW'(TP_BANKS) - base_bank;
       bank_en[k] = valid && lane < lanes;
-      bank_addr[k] = base_addr + offset[lane];
+      bank_addr[k] = base_addr;
+      for (int m = 0; m < TP_RADIX_MAX; m++) begin
+        if (lane == BankW'(m)) bank_addr[k] = base_addr + offset[m];
+      end
     end
   end
 

@@ -70,6 +70,7 @@ module alm_tp_engine
   logic                                        bfly_out_sat;
   logic                                        out_valid;
   slot_t                                       out_slot;
+  tp_point_t [    TP_BANKS-1:0]                bank_point;
   logic                                        sat_seen;
 
   // ===========================================================================
@@ -145,7 +146,10 @@ module alm_tp_engine
       if (bank >= (BankW + 1)'(TP_BANKS)) begin
         bank = bank - (BankW + 1)'(TP_BANKS);
       end
-      lane_point[m] = rd_data[bank[BankW-1:0]];
+      lane_point[m] = rd_data[0];
+      for (int k = 1; k < TP_BANKS; k++) begin
+        if (bank == (BankW + 1)'(k)) lane_point[m] = rd_data[k];
+      end
     end
   end
 
@@ -204,13 +208,20 @@ module alm_tp_engine
   end
 
   // Lane of bank k is (k - bank) mod 5
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < TP_BANKS; k++) begin
       logic [BankW-1:0] lane;
       lane = (BankW'(k) >= out_slot.bank) ? BankW'(k) - out_slot.bank
                                           : BankW'(k) + BankW'(TP_BANKS) - out_slot.bank;
-      wr_data[k] <= bfly_out_point[lane];
+      bank_point[k] = bfly_out_point[0];
+      for (int m = 1; m < TP_RADIX_MAX; m++) begin
+        if (lane == BankW'(m)) bank_point[k] = bfly_out_point[m];
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_data <= bank_point;
   end
 
 endmodule

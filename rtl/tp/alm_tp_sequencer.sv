@@ -58,6 +58,15 @@ module alm_tp_sequencer
     logic [TP_STAGES-1:0] inner;
   } stage_param_t;
 
+  typedef struct packed {
+    logic [3:0]                p;
+    logic [2:0]                q;
+    logic [1:0]                s;
+    logic [2:0]                stages;
+    logic [MscW-1:0]           msc;
+    logic [TP_STAGES-1:0][1:0] shift;
+  } size_row_t;
+
   // ===========================================================================
   // Stage rules
   // ===========================================================================
@@ -187,7 +196,29 @@ module alm_tp_sequencer
   endfunction
 
   function automatic logic [1:0] shift_of(logic [TP_STAGES-1:0][1:0] shifts, logic [StageW-1:0] t);
-    return (int'(t) < TP_STAGES) ? shifts[t] : 2'd0;
+    logic [1:0] shift;
+    shift = '0;
+    for (int u = 0; u < TP_STAGES; u++) begin
+      if (t == StageW'(u)) shift = shifts[u];
+    end
+    return shift;
+  endfunction
+
+  // Table row of a size index, zero past the last size
+  function automatic size_row_t size_row_of(logic [TP_SIZE_W-1:0] index);
+    size_row_t row;
+    row = '0;
+    for (int i = 0; i < TP_SIZES; i++) begin
+      if (index == TP_SIZE_W'(i)) begin
+        row.p      = TP_SIZE_P[i];
+        row.q      = TP_SIZE_Q[i];
+        row.s      = TP_SIZE_S[i];
+        row.stages = TP_SIZE_STAGES[i];
+        row.msc    = TP_SIZE_MSC[i];
+        row.shift  = TP_SIZE_SHIFT[i];
+      end
+    end
+    return row;
   endfunction
 
   function automatic logic [BankW-1:0] mod_5(logic [4:0] value);
@@ -215,6 +246,7 @@ module alm_tp_sequencer
   logic         [TP_ADDR_W-1:0]             addr;
   logic         [ TP_EXP_W-1:0]             step;
   logic         [   DrainW-1:0]             drain_count;
+  size_row_t                                start_row;
   stage_param_t                             current;
   stage_param_t                             upcoming;
   logic         [TP_ADDR_W-1:0]             triple;
@@ -360,28 +392,29 @@ module alm_tp_sequencer
   // Size and stage parameters
   // ===========================================================================
 
+  assign start_row = size_row_of(start_size);
+
   // Stage 0 is always radix 4 on dimension 1, and its digit is absent from the
   // address, so its lanes share one address
   always_ff @(posedge clk) begin
     if (state == SEQ_IDLE && start) begin
-      size_p      <= TP_SIZE_P[start_size];
-      size_q      <= TP_SIZE_Q[start_size];
-      size_s      <= TP_SIZE_S[start_size];
-      size_stages <= TP_SIZE_STAGES[start_size];
-      size_msc    <= TP_SIZE_MSC[start_size];
-      size_shift  <= TP_SIZE_SHIFT[start_size];
+      size_p      <= start_row.p;
+      size_q      <= start_row.q;
+      size_s      <= start_row.s;
+      size_stages <= start_row.stages;
+      size_msc    <= start_row.msc;
+      size_shift  <= start_row.shift;
       for (int u = 0; u < TP_STAGES; u++) begin
-        digit_max[u] <= digit_max_of(TP_SIZE_P[start_size], TP_SIZE_Q[start_size],
-                                     TP_SIZE_STAGES[start_size], StageW'(u));
+        digit_max[u] <= digit_max_of(start_row.p, start_row.q, start_row.stages, StageW'(u));
       end
 
       current.radix  <= TP_RADIX_4;
       current.dim    <= TP_DIM_1;
-      current.shift  <= TP_SIZE_SHIFT[start_size][0];
+      current.shift  <= start_row.shift[0];
       current.weight <= '0;
-      current.stride <= TP_EXP_W'(1) << (4'd10 - TP_SIZE_P[start_size]);
+      current.stride <= TP_EXP_W'(1) << (4'd10 - start_row.p);
       current.outer  <= '0;
-      current.inner  <= first_inner(TP_SIZE_P[start_size]);
+      current.inner  <= first_inner(start_row.p);
       triple         <= '0;
       jump           <= '0;
     end else if (load_next) begin

@@ -78,8 +78,7 @@ module alm_tp_sequencer
       3'd2:    return 10'd9;
       3'd3:    return 10'd27;
       3'd4:    return 10'd81;
-      3'd5:    return 10'd243;
-      default: return 10'd729;
+      default: return 10'd243;
     endcase
   endfunction
 
@@ -87,34 +86,29 @@ module alm_tp_sequencer
     unique case (exponent)
       2'd0:    return 10'd1;
       2'd1:    return 10'd5;
-      2'd2:    return 10'd25;
-      default: return 10'd125;
+      default: return 10'd25;
     endcase
   endfunction
 
-  // 3^k 5^s, zero where no size reaches
+  // 3^k 5^s for the pairs that some size reaches, 1 for the others
   function automatic logic [TP_ADDR_W-1:0] power_of_15(logic [2:0] k, logic [1:0] s);
     unique case ({
       k, s
     })
-      {3'd0, 2'd0} : return 10'd1;
       {3'd0, 2'd1} : return 10'd5;
       {3'd0, 2'd2} : return 10'd25;
       {3'd0, 2'd3} : return 10'd125;
       {3'd1, 2'd0} : return 10'd3;
       {3'd1, 2'd1} : return 10'd15;
       {3'd1, 2'd2} : return 10'd75;
-      {3'd1, 2'd3} : return 10'd375;
       {3'd2, 2'd0} : return 10'd9;
       {3'd2, 2'd1} : return 10'd45;
       {3'd2, 2'd2} : return 10'd225;
       {3'd3, 2'd0} : return 10'd27;
       {3'd3, 2'd1} : return 10'd135;
-      {3'd3, 2'd2} : return 10'd675;
       {3'd4, 2'd0} : return 10'd81;
-      {3'd4, 2'd1} : return 10'd405;
       {3'd5, 2'd0} : return 10'd243;
-      default:       return 10'd0;
+      default:       return 10'd1;
     endcase
   endfunction
 
@@ -381,7 +375,6 @@ module alm_tp_sequencer
             state <= SEQ_IDLE;
           end
         end
-        default: state <= SEQ_IDLE;
       endcase
     end
   end

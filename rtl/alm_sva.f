@@ -46,4 +46,5 @@ ldpc/alm_dec_dispatch_sva.sv
 ldpc/alm_dec_order_sva.sv
 ldpc/alm_ldpc_bind.sv
 tp/alm_tp_butterfly_sva.sv
+tp/alm_tp_deprecode_sva.sv
 tp/alm_tp_bind.sv

@@ -58,18 +58,9 @@ module alm_tp_buffers
     output logic                                        all_free
 );
 
-  typedef enum logic [2:0] {
-    BUF_FREE,
-    BUF_INPUT,
-    BUF_FULL,
-    BUF_TRANSFORM,
-    BUF_READY,
-    BUF_OUTPUT
-  } buffer_state_t;
-
   localparam int PointW = $bits(tp_point_t);
 
-  buffer_state_t                              state        [TP_BUFS];
+  tp_buffer_state_t                           state        [TP_BUFS];
   logic          [     TP_BUF_W-1:0]          input_ptr;
   logic          [     TP_BUF_W-1:0]          transform_ptr;
   logic          [     TP_BUF_W-1:0]          output_ptr;
@@ -100,15 +91,15 @@ module alm_tp_buffers
   // Every buffer passes FREE, INPUT, FULL, TRANSFORM, READY and OUTPUT in
   // turn, and each role takes the buffers in symbol order. A padded symbol
   // goes from FULL to READY without the engine.
-  assign claim_ok     = (state[input_ptr] == BUF_FREE);
+  assign claim_ok     = (state[input_ptr] == TP_BUF_FREE);
   assign claim_buffer = input_ptr;
 
-  assign skip_pad     = (state[transform_ptr] == BUF_FULL) && meta_pad[transform_ptr];
-  assign engine_start = (state[transform_ptr] == BUF_FULL) && !meta_pad[transform_ptr]
+  assign skip_pad     = (state[transform_ptr] == TP_BUF_FULL) && meta_pad[transform_ptr];
+  assign engine_start = (state[transform_ptr] == TP_BUF_FULL) && !meta_pad[transform_ptr]
                      && !engine_busy;
   assign engine_size  = meta_size[transform_ptr];
 
-  assign ready_ok     = (state[output_ptr] == BUF_READY);
+  assign ready_ok     = (state[output_ptr] == TP_BUF_READY);
   assign ready_buffer = output_ptr;
   assign ready_job    = meta_job[output_ptr];
   assign ready_size   = meta_size[output_ptr];
@@ -124,29 +115,29 @@ module alm_tp_buffers
       transform_ptr <= '0;
       output_ptr    <= '0;
       for (int buffer = 0; buffer < TP_BUFS; buffer++) begin
-        state[buffer] <= BUF_FREE;
+        state[buffer] <= TP_BUF_FREE;
       end
     end else begin
       if (claim) begin
-        state[input_ptr] <= BUF_INPUT;
+        state[input_ptr] <= TP_BUF_INPUT;
         input_ptr        <= next_buffer(input_ptr);
       end
       if (close) begin
-        state[write_buffer] <= BUF_FULL;
+        state[write_buffer] <= TP_BUF_FULL;
       end
       if (engine_start) begin
-        state[transform_ptr] <= BUF_TRANSFORM;
+        state[transform_ptr] <= TP_BUF_TRANSFORM;
       end
-      if (skip_pad || ((state[transform_ptr] == BUF_TRANSFORM) && engine_done)) begin
-        state[transform_ptr] <= BUF_READY;
+      if (skip_pad || ((state[transform_ptr] == TP_BUF_TRANSFORM) && engine_done)) begin
+        state[transform_ptr] <= TP_BUF_READY;
         transform_ptr        <= next_buffer(transform_ptr);
       end
       if (out_claim) begin
-        state[output_ptr] <= BUF_OUTPUT;
+        state[output_ptr] <= TP_BUF_OUTPUT;
         output_ptr        <= next_buffer(output_ptr);
       end
       if (out_release) begin
-        state[release_buffer] <= BUF_FREE;
+        state[release_buffer] <= TP_BUF_FREE;
       end
     end
   end
@@ -154,7 +145,7 @@ module alm_tp_buffers
   always_comb begin
     all_free = 1'b1;
     for (int buffer = 0; buffer < TP_BUFS; buffer++) begin
-      if (state[buffer] != BUF_FREE) begin
+      if (state[buffer] != TP_BUF_FREE) begin
         all_free = 1'b0;
       end
     end
@@ -171,7 +162,7 @@ module alm_tp_buffers
       meta_last[write_buffer]   <= close_last;
       meta_sat[write_buffer]    <= 1'b0;
     end
-    if ((state[transform_ptr] == BUF_TRANSFORM) && engine_done) begin
+    if ((state[transform_ptr] == TP_BUF_TRANSFORM) && engine_done) begin
       meta_sat[transform_ptr] <= engine_done_sat;
     end
   end
@@ -187,8 +178,8 @@ module alm_tp_buffers
     logic is_input;
     logic is_transform;
 
-    assign is_input     = (state[buffer] == BUF_INPUT) && (write_buffer == TP_BUF_W'(buffer));
-    assign is_transform = (state[buffer] == BUF_TRANSFORM);
+    assign is_input     = (state[buffer] == TP_BUF_INPUT) && (write_buffer == TP_BUF_W'(buffer));
+    assign is_transform = (state[buffer] == TP_BUF_TRANSFORM);
 
     for (genvar bank = 0; bank < TP_BANKS; bank++) begin : g_bank
       logic                 ram_re;

@@ -25,6 +25,16 @@ package alm_tp_digits_pkg;
   localparam int TP_BUF_W    = 2;
   // verilog_format: on
 
+  // Role of a symbol buffer
+  typedef enum logic [2:0] {
+    TP_BUF_FREE,
+    TP_BUF_INPUT,
+    TP_BUF_FULL,
+    TP_BUF_TRANSFORM,
+    TP_BUF_READY,
+    TP_BUF_OUTPUT
+  } tp_buffer_state_t;
+
   typedef logic [TP_DIM1_W-1:0] tp_dim1_t;
   typedef logic [TP_DIGITS3-1:0][1:0] tp_base3_t;
   typedef logic [TP_DIGITS5-1:0][2:0] tp_base5_t;

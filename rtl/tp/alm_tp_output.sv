@@ -294,12 +294,16 @@ module alm_tp_output
 
   // The flag is raised as the job's last sample enters the FIFO, so it comes
   // no later than that sample leaves
+  logic flag_pulse;
+
+  assign flag.valid = rst_n && flag_pulse;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_sat    <= 1'b0;
-      flag.valid <= 1'b0;
+      flag_pulse <= 1'b0;
     end else begin
-      flag.valid <= push && result_sample.last
+      flag_pulse <= push && result_sample.last
                  && (job_sat || result_sat || result_sample.sat);
       if (push) begin
         job_sat <= !result_sample.last && (job_sat || result_sat || result_sample.sat);

@@ -18,6 +18,8 @@ from tb.watchdog import Watchdog
 ENGINE_STUB = True
 
 SAMPLE_MAX = (1 << 15) - 1
+POINT_MAX = (1 << 17) - 1
+TWIDDLE_TABLES = (1024, 729, 125)
 FLAG_TP_SAT = 11
 SLOTS = 8
 
@@ -93,18 +95,137 @@ def sat16(value):
     return max(-SAMPLE_MAX - 1, min(SAMPLE_MAX, value)), not -SAMPLE_MAX - 1 <= value <= SAMPLE_MAX
 
 
-def expected_symbol(size, res, gain, order):
-    """Samples of one symbol and whether any saturated."""
+def sat_w(value):
+    limited = max(-POINT_MAX - 1, min(POINT_MAX, value))
+    return limited, limited != value
+
+
+def twiddle(n, e):
+    angle = 2 * math.pi * e / n
+    return math.floor(16384 * math.cos(angle) + 0.5), math.floor(16384 * math.sin(angle) + 0.5)
+
+
+def times_j(value):
+    return (-value[1], value[0])
+
+
+def add(*values):
+    return (sum(v[0] for v in values), sum(v[1] for v in values))
+
+
+def scaled(factor, value):
+    return (factor * value[0], factor * value[1])
+
+
+def kernel(radix, u):
+    """Exact Q14 sums A_q of one butterfly, as section 6.10 gives them."""
+    one = 16384
+    neg = [scaled(-1, v) for v in u]
+    if radix == 2:
+        return [scaled(one, add(u[0], u[1])), scaled(one, add(u[0], neg[1]))]
+    if radix == 4:
+        return [scaled(one, add(u[0], u[1], u[2], u[3])),
+                scaled(one, add(u[0], times_j(u[1]), neg[2], times_j(neg[3]))),
+                scaled(one, add(u[0], neg[1], u[2], neg[3])),
+                scaled(one, add(u[0], times_j(neg[1]), neg[2], times_j(u[3])))]
+    if radix == 3:
+        c, s = twiddle(729, 243)
+        t1 = add(u[1], u[2])
+        t2 = add(u[1], neg[2])
+        base = add(scaled(one, u[0]), scaled(c, t1))
+        rotated = times_j(scaled(s, t2))
+        return [scaled(one, add(u[0], t1)), add(base, rotated), add(base, scaled(-1, rotated))]
+    c1, s1 = twiddle(125, 25)
+    c2, s2 = twiddle(125, 50)
+    a1, b1 = add(u[1], u[4]), add(u[1], neg[4])
+    a2, b2 = add(u[2], u[3]), add(u[2], neg[3])
+    r1 = add(scaled(one, u[0]), scaled(c1, a1), scaled(c2, a2))
+    i1 = times_j(add(scaled(s1, b1), scaled(s2, b2)))
+    r2 = add(scaled(one, u[0]), scaled(c2, a1), scaled(c1, a2))
+    i2 = times_j(add(scaled(s2, b1), scaled(-s1, b2)))
+    return [scaled(one, add(u[0], a1, a2)), add(r1, i1), add(r2, i2),
+            add(r2, scaled(-1, i2)), add(r1, scaled(-1, i1))]
+
+
+def transform(size, res):
+    """Points after every stage, by position, and whether a value saturated."""
+    n1, n2, n3 = size.factors
+    points = {}
+    for n, value in enumerate(res):
+        points[(n % n1, n % n2, n % n3)] = value
+    saturated = False
+    radices_so_far = 1
+    shift_so_far = 0
+    for dim, table in enumerate(TWIDDLE_TABLES):
+        length = size.factors[dim]
+        span = length
+        for radix in size.radices[dim]:
+            radices_so_far *= radix
+            total_shift = radices_so_far.bit_length() // 2
+            shift = total_shift - shift_so_far
+            shift_so_far = total_shift
+            part = span // radix
+            others = [(a, b) for a in range(size.factors[(dim + 1) % 3])
+                      for b in range(size.factors[(dim + 2) % 3])]
+            for other in others:
+                def key(position):
+                    where = [0, 0, 0]
+                    where[dim] = position
+                    where[(dim + 1) % 3], where[(dim + 2) % 3] = other
+                    return tuple(where)
+                for block in range(0, length, span):
+                    for j in range(part):
+                        places = [block + j + m * part for m in range(radix)]
+                        sums = kernel(radix, [points[key(p)] for p in places])
+                        for q, total in enumerate(sums):
+                            v_re, sat_re = sat_w(rnd(total[0], 14 + shift))
+                            v_im, sat_im = sat_w(rnd(total[1], 14 + shift))
+                            t_re, t_im = twiddle(table, (j * q * (table // span)) % table)
+                            o_re, sat_o_re = sat_w(rnd(v_re * t_re - v_im * t_im, 14))
+                            o_im, sat_o_im = sat_w(rnd(v_re * t_im + v_im * t_re, 14))
+                            saturated |= sat_re or sat_im or sat_o_re or sat_o_im
+                            points[key(places[q])] = (o_re, o_im)
+            span = part
+    return points, saturated
+
+
+def expected_symbol(size, res, gain):
+    """Samples of one symbol and whether any value saturated."""
+    if ENGINE_STUB:
+        order = output_order(size)
+        points = None
+        saturated = False
+    else:
+        points, saturated = transform(size, res)
     factor = rnd(size.c * gain, 6)
     samples = []
-    saturated = False
     for i in range(size.m):
-        y = res[order[i]]
-        x_i, sat_i = sat16(rnd(y[0] * factor, 14))
-        x_q, sat_q = sat16(rnd(y[1] * factor, 14))
+        if points is None:
+            z = res[order[i]]
+        else:
+            place = tuple(size.position((i * size.steps[d]) % size.factors[d], d)
+                          for d in range(3))
+            z = points[place]
+        x_i, sat_i = sat16(rnd(z[0] * factor, 14))
+        x_q, sat_q = sat16(rnd(z[1] * factor, 14))
         saturated |= sat_i or sat_q
         samples.append((x_i, x_q))
+    if not ENGINE_STUB and not saturated and gain == 64:
+        check_float(size, res, samples)
     return samples, saturated
+
+
+def check_float(size, res, samples):
+    """The fixed-point reference stays close to the unitary inverse transform."""
+    worst = 0.0
+    for i in range(size.m):
+        total = 0j
+        for k, (y_re, y_im) in enumerate(res):
+            total += complex(y_re, y_im) * complex(math.cos(2 * math.pi * i * k / size.m),
+                                                   math.sin(2 * math.pi * i * k / size.m))
+        total /= math.sqrt(size.m)
+        worst = max(worst, abs(total - complex(*samples[i])))
+    assert worst < 64, f"reference off the inverse transform by {worst:.1f} at M_sc {size.m}"
 
 
 ORDERS = {}
@@ -146,7 +267,6 @@ class Job:
                                           out_last=beat["in_last"]))
             return
         self.size = Size(mrb)
-        order = output_order(self.size)
         total = symbols * self.size.m
         for symbol in range(symbols):
             res = []
@@ -173,7 +293,7 @@ class Job:
             if padded:
                 samples = [(0, 0)] * self.size.m
             else:
-                samples, saturated = expected_symbol(self.size, res, gain, order)
+                samples, saturated = expected_symbol(self.size, res, gain)
                 self.sat |= saturated
             for i, (x_i, x_q) in enumerate(samples):
                 self.expected.append(dict(
@@ -421,3 +541,51 @@ async def test_carrier_pace(dut):
     await ClockCycles(dut.clk, 20)
     monitor.stop()
     check(dut, jobs, monitor)
+
+
+@cocotb.test()
+async def test_rotation_cycles(dut):
+    """Engine idle cycles between symbols and the latencies around the engine."""
+    draw = rng(18)
+    jobs = [Job(0, draw, mrb=1, symbols=6)]
+    source = await setup(dut)
+    monitor = Monitor(dut, rng(19), 0.0).start()
+    events = {"take_last": [], "start": [], "done": [], "first_out": []}
+    inner = dut.u_dut
+
+    async def watch():
+        cycle = 0
+        taken = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.in_valid.value) and int(dut.in_ready.value):
+                taken += 1
+                if taken % 12 == 0:
+                    events["take_last"].append(cycle)
+            if int(inner.engine_start.value):
+                events["start"].append(cycle)
+            if int(inner.engine_done.value):
+                events["done"].append(cycle)
+            if int(dut.out_valid.value) and int(dut.out_ready.value) and \
+                    len(events["first_out"]) * 12 == len(monitor.beats):
+                events["first_out"].append(cycle)
+
+    watcher = cocotb.start_soon(watch())
+    await send_jobs(dut, source, jobs)
+    await wait_beats(dut, monitor, len(jobs[0].expected), 20_000)
+    await ClockCycles(dut.clk, 20)
+    watcher.cancel()
+    monitor.stop()
+    check(dut, jobs, monitor)
+
+    gaps = [start - done for done, start in zip(events["done"], events["start"][1:])]
+    to_start = events["start"][0] - events["take_last"][0]
+    to_out = [out - done for done, out in zip(events["done"], events["first_out"])]
+    dut._log.info("engine idle between symbols: %s cycles", gaps)
+    dut._log.info("last RE taken to engine start: %d cycles", to_start)
+    dut._log.info("engine done to first sample out: %s cycles", to_out)
+    assert len(events["start"]) == 6 and len(events["done"]) == 6
+    # The rotation may cost the engine at most 4 cycles per symbol
+    assert max(gaps) <= 4, f"rotation took {max(gaps)} cycles"

@@ -3,6 +3,9 @@ tp/alm_tp_table_pkg.sv
 tp/alm_tp_digits_pkg.sv
 tp/alm_tp_twiddle.sv
 tp/alm_tp_butterfly.sv
+tp/alm_tp_sequencer.sv
+tp/alm_tp_address.sv
+tp/alm_tp_engine.sv
 tp/alm_tp_locate.sv
 tp/alm_tp_input.sv
 tp/alm_tp_buffers.sv

@@ -15,7 +15,7 @@ from tb.watchdog import Watchdog
 # The engine of this build is the stand-in that leaves every point where the
 # input side wrote it, so a sample is the input RE that the two index maps
 # and the digit reversal of section 6.10 place at output i
-ENGINE_STUB = True
+ENGINE_STUB = False
 
 SAMPLE_MAX = (1 << 15) - 1
 POINT_MAX = (1 << 17) - 1

@@ -20,6 +20,9 @@ ENGINE_STUB = False
 SAMPLE_MAX = (1 << 15) - 1
 POINT_MAX = (1 << 17) - 1
 TWIDDLE_TABLES = (1024, 729, 125)
+
+# The floating-point cross-check of the reference grows with M_sc squared
+FLOAT_CHECK_MAX = 648
 FLAG_TP_SAT = 11
 SLOTS = 8
 
@@ -210,7 +213,7 @@ def expected_symbol(size, res, gain):
         x_q, sat_q = sat16(rnd(z[1] * factor, 14))
         saturated |= sat_i or sat_q
         samples.append((x_i, x_q))
-    if not ENGINE_STUB and not saturated and gain == 64:
+    if not ENGINE_STUB and not saturated and gain == 64 and size.m <= FLOAT_CHECK_MAX:
         check_float(size, res, samples)
     return samples, saturated
 
@@ -246,7 +249,7 @@ class Job:
     """Beats in and expected beats out of one job."""
 
     def __init__(self, number, draw, mrb=None, symbols=1, amplitude=4096, pad_from=None,
-                 layers=1, beats=6, big=False):
+                 layers=1, beats=6, big=False, fill=None, gain=None):
         self.number = number
         self.tag = job_tag(number)
         self.tp = mrb is not None
@@ -271,14 +274,17 @@ class Job:
         for symbol in range(symbols):
             res = []
             for _ in range(self.size.m):
-                if big:
+                if fill is not None:
+                    res.append(fill)
+                elif big:
                     res.append((draw.choice((-1, 1)) * draw.randint(20000, 32767),
                                 draw.choice((-1, 1)) * draw.randint(20000, 32767)))
                 else:
                     res.append((draw.randint(-amplitude, amplitude),
                                 draw.randint(-amplitude, amplitude)))
             scale = draw.randint(1, 255)
-            gain = draw.choice((64, 64, draw.randint(16, 255)))
+            if gain is None:
+                gain = draw.choice((64, 64, draw.randint(16, 255)))
             padded = pad_from is not None and symbol * self.size.m + self.size.m > pad_from
             for n, (y_i, y_q) in enumerate(res):
                 index = symbol * self.size.m + n
@@ -463,8 +469,10 @@ async def test_padding_and_saturation(dut):
         Job(2, draw, mrb=1, symbols=2, big=True, pad_from=0),
         Job(3, draw, mrb=3, symbols=1),
         Job(4, draw, mrb=1, symbols=3, big=True, pad_from=24),
+        Job(5, draw, mrb=2, symbols=1, fill=(32767, -32768), gain=16),
+        Job(6, draw, mrb=2, symbols=1, fill=(32767, -32768), gain=16, pad_from=0),
     ]
-    assert jobs[1].sat and not jobs[2].sat
+    assert jobs[1].sat and not jobs[2].sat and jobs[5].sat
     await run(dut, jobs, stall=0.5)
 
 
@@ -518,16 +526,14 @@ async def test_reset_mid_traffic(dut):
     check(dut, jobs, monitor)
 
 
-@cocotb.test()
-async def test_carrier_pace(dut):
-    """Input at one RE per 3.5 cycles is never held back."""
-    draw = rng(16)
-    jobs = [Job(0, draw, mrb=25, symbols=4)]
+async def carrier_pace(dut, mrb, symbols, seed):
+    """Offer REs at one per 3.5 cycles and fail on any cycle an RE waits."""
+    draw = rng(seed)
+    jobs = [Job(0, draw, mrb=mrb, symbols=symbols)]
     source = await setup(dut)
-    monitor = Monitor(dut, rng(17), 0.0).start()
+    monitor = Monitor(dut, rng(seed + 1), 0.0).start()
     await load_slot(dut, jobs[0])
-    beats = jobs[0].beats
-    for number, beat in enumerate(beats):
+    for number, beat in enumerate(jobs[0].beats):
         await FallingEdge(dut.clk)
         for name, value in beat.items():
             getattr(dut, name).value = value
@@ -541,6 +547,69 @@ async def test_carrier_pace(dut):
     await ClockCycles(dut.clk, 20)
     monitor.stop()
     check(dut, jobs, monitor)
+
+
+@cocotb.test()
+async def test_carrier_pace(dut):
+    """Input at one RE per 3.5 cycles is never held back."""
+    await carrier_pace(dut, 25, 4, 16)
+
+
+@cocotb.test()
+async def test_carrier_pace_largest(dut):
+    """The largest size at the carrier pace, which the three buffers must carry."""
+    await carrier_pace(dut, 270, 3, 20)
+
+
+@cocotb.test()
+async def test_all_sizes(dut):
+    """One symbol of every size at full rate, with the engine's cycles per size."""
+    draw = rng(21)
+    jobs = [Job(number, draw, mrb=mrb, symbols=1, gain=64) for number, mrb in enumerate(SIZES)]
+    source = await setup(dut)
+    monitor = Monitor(dut, rng(22), 0.0).start()
+    starts = []
+    dones = []
+    inner = dut.u_dut
+
+    async def watch():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(inner.engine_start.value):
+                starts.append(cycle)
+            if int(inner.engine_done.value):
+                dones.append(cycle)
+
+    watcher = cocotb.start_soon(watch())
+    for job in jobs:
+        await load_slot(dut, job)
+        await source.send(job.beats)
+        # At most seven jobs in flight, so that no slot is written under a job
+        while len(monitor.beats) < sum(len(j.expected) for j in jobs[:max(0, job.number - 6)]):
+            await RisingEdge(dut.clk)
+    total = sum(len(job.expected) for job in jobs)
+    await wait_beats(dut, monitor, total, 400_000)
+    await ClockCycles(dut.clk, 20)
+    watcher.cancel()
+    monitor.stop()
+    check(dut, jobs, monitor)
+
+    assert len(starts) == len(SIZES) and len(dones) == len(SIZES)
+    worst = 0.0
+    over = []
+    for mrb, start, done in zip(SIZES, starts, dones):
+        size = Size(mrb)
+        cycles = done - start + 1
+        worst = max(worst, cycles / size.m)
+        dut._log.info("M_RB %3d  M_sc %4d  transform %5d cycles  budget %5d", mrb, size.m,
+                      cycles, int(3.5 * size.m) - 4)
+        if cycles > 3.5 * size.m - 4:
+            over.append(mrb)
+    dut._log.info("worst transform %.2f cycles per point", worst)
+    assert not over, f"transform over 3.5 M_sc - 4 cycles at M_RB {over}"
 
 
 @cocotb.test()

@@ -7,68 +7,68 @@ module alm_tp_deprecode
   import alm_tp_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-           alm_slot_rd_if.reader    slot_rd,
-           alm_slot_view_if.monitor slot_view,
-           alm_stream_if.sink       sym_in,
-           alm_stream_if.source     sym_out,
-           alm_flag_if.source       flag
+    input logic                    clk,
+    input logic                    rst_n,
+          alm_slot_rd_if.reader    slot_rd,
+          alm_slot_view_if.monitor slot_view,
+          alm_stream_if.sink       sym_in,
+          alm_stream_if.source     sym_out,
+          alm_flag_if.source       flag
 );
 
   // ===========================================================================
   // Connections
   // ===========================================================================
 
-  logic                                     tp_idle;
-  logic                                     all_free;
-  logic                                     output_empty;
-  logic                                     bypass_valid;
-  sym_beat_t                                bypass_data;
-  logic                                     bypass_ready;
-  logic                                     claim_ok;
-  logic      [     TP_BUF_W-1:0]            claim_buffer;
-  logic                                     claim;
-  logic                                     write_valid;
-  logic      [     TP_BUF_W-1:0]            write_buffer;
-  logic      [    TP_BANK_W-1:0]            write_bank;
-  logic      [    TP_ADDR_W-1:0]            write_addr;
-  tp_point_t                                write_data;
-  logic                                     close;
-  job_tag_t                                 close_job;
-  logic      [    TP_SIZE_W-1:0]            close_size;
-  logic      [      SCALE_W-1:0]            close_scale;
-  logic      [  TP_FACTOR_W-1:0]            close_factor;
-  logic                                     close_pad;
-  logic                                     close_last;
-  logic                                     engine_start;
-  logic      [    TP_SIZE_W-1:0]            engine_size;
-  logic                                     engine_busy;
-  logic                                     engine_done;
-  logic                                     engine_done_sat;
-  logic      [     TP_BANKS-1:0]            engine_rd_en;
-  logic      [     TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr;
-  tp_point_t [     TP_BANKS-1:0]            engine_rd_data;
-  logic      [     TP_BANKS-1:0]            engine_wr_en;
-  logic      [     TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr;
-  tp_point_t [     TP_BANKS-1:0]            engine_wr_data;
-  logic                                     ready_ok;
-  logic      [     TP_BUF_W-1:0]            ready_buffer;
-  job_tag_t                                 ready_job;
-  logic      [    TP_SIZE_W-1:0]            ready_size;
-  logic      [      SCALE_W-1:0]            ready_scale;
-  logic      [  TP_FACTOR_W-1:0]            ready_factor;
-  logic                                     ready_pad;
-  logic                                     ready_last;
-  logic                                     ready_sat;
-  logic                                     out_claim;
-  logic                                     out_release;
-  logic      [     TP_BUF_W-1:0]            release_buffer;
-  logic                                     read_valid;
-  logic      [     TP_BUF_W-1:0]            read_buffer;
-  logic      [    TP_BANK_W-1:0]            read_bank;
-  logic      [    TP_ADDR_W-1:0]            read_addr;
-  tp_point_t                                read_data;
+  logic                                       tp_idle;
+  logic                                       all_free;
+  logic                                       output_empty;
+  logic                                       bypass_valid;
+  sym_beat_t                                  bypass_data;
+  logic                                       bypass_ready;
+  logic                                       claim_ok;
+  logic      [   TP_BUF_W-1:0]                claim_buffer;
+  logic                                       claim;
+  logic                                       write_valid;
+  logic      [   TP_BUF_W-1:0]                write_buffer;
+  logic      [  TP_BANK_W-1:0]                write_bank;
+  logic      [  TP_ADDR_W-1:0]                write_addr;
+  tp_point_t                                  write_data;
+  logic                                       close;
+  job_tag_t                                   close_job;
+  logic      [  TP_SIZE_W-1:0]                close_size;
+  logic      [    SCALE_W-1:0]                close_scale;
+  logic      [TP_FACTOR_W-1:0]                close_factor;
+  logic                                       close_pad;
+  logic                                       close_last;
+  logic                                       engine_start;
+  logic      [  TP_SIZE_W-1:0]                engine_size;
+  logic                                       engine_busy;
+  logic                                       engine_done;
+  logic                                       engine_done_sat;
+  logic      [   TP_BANKS-1:0]                engine_rd_en;
+  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr;
+  tp_point_t [   TP_BANKS-1:0]                engine_rd_data;
+  logic      [   TP_BANKS-1:0]                engine_wr_en;
+  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr;
+  tp_point_t [   TP_BANKS-1:0]                engine_wr_data;
+  logic                                       ready_ok;
+  logic      [   TP_BUF_W-1:0]                ready_buffer;
+  job_tag_t                                   ready_job;
+  logic      [  TP_SIZE_W-1:0]                ready_size;
+  logic      [    SCALE_W-1:0]                ready_scale;
+  logic      [TP_FACTOR_W-1:0]                ready_factor;
+  logic                                       ready_pad;
+  logic                                       ready_last;
+  logic                                       ready_sat;
+  logic                                       out_claim;
+  logic                                       out_release;
+  logic      [   TP_BUF_W-1:0]                release_buffer;
+  logic                                       read_valid;
+  logic      [   TP_BUF_W-1:0]                read_buffer;
+  logic      [  TP_BANK_W-1:0]                read_bank;
+  logic      [  TP_ADDR_W-1:0]                read_addr;
+  tp_point_t                                  read_data;
 
   // A job without transform precoding passes only once every sample of the
   // transform-precoded jobs ahead of it has left
@@ -79,29 +79,29 @@ module alm_tp_deprecode
   // ===========================================================================
 
   alm_tp_input u_input (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_rd      (slot_rd),
-      .sym_in       (sym_in),
-      .tp_idle      (tp_idle),
-      .bypass_valid (bypass_valid),
-      .bypass_data  (bypass_data),
-      .bypass_ready (bypass_ready),
-      .claim_ok     (claim_ok),
-      .claim_buffer (claim_buffer),
-      .claim        (claim),
-      .write_valid  (write_valid),
-      .write_buffer (write_buffer),
-      .write_bank   (write_bank),
-      .write_addr   (write_addr),
-      .write_data   (write_data),
-      .close        (close),
-      .close_job    (close_job),
-      .close_size   (close_size),
-      .close_scale  (close_scale),
-      .close_factor (close_factor),
-      .close_pad    (close_pad),
-      .close_last   (close_last)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_rd     (slot_rd),
+      .sym_in      (sym_in),
+      .tp_idle     (tp_idle),
+      .bypass_valid(bypass_valid),
+      .bypass_data (bypass_data),
+      .bypass_ready(bypass_ready),
+      .claim_ok    (claim_ok),
+      .claim_buffer(claim_buffer),
+      .claim       (claim),
+      .write_valid (write_valid),
+      .write_buffer(write_buffer),
+      .write_bank  (write_bank),
+      .write_addr  (write_addr),
+      .write_data  (write_data),
+      .close       (close),
+      .close_job   (close_job),
+      .close_size  (close_size),
+      .close_scale (close_scale),
+      .close_factor(close_factor),
+      .close_pad   (close_pad),
+      .close_last  (close_last)
   );
 
   // ===========================================================================

@@ -8,41 +8,41 @@ module alm_tp_deprecode_sva
   import alm_tp_table_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-          alm_slot_view_if.monitor               slot_view,
-    input logic                                  in_valid,
-    input logic                                  in_ready,
-    input sym_beat_t                             in_data,
-    input logic                                  out_valid,
-    input logic                                  out_ready,
-    input sym_beat_t                             out_data,
-    input logic                                  flag_valid,
-    input job_tag_t                              flag_job,
-    input status_t                               flag_flags,
-    input tp_buffer_state_t                      state          [TP_BUFS],
-    input logic                                  claim,
-    input logic             [      TP_BUF_W-1:0] claim_buffer,
-    input logic                                  write_valid,
-    input logic             [      TP_BUF_W-1:0] write_buffer,
-    input logic                                  close,
-    input logic             [     TP_SIZE_W-1:0] close_size,
-    input logic                                  engine_start,
-    input logic                                  engine_busy,
-    input logic                                  engine_done,
-    input logic             [      TP_BANKS-1:0] engine_rd_en,
-    input logic             [      TP_BANKS-1:0] engine_wr_en,
-    input logic                                  out_claim,
-    input logic             [      TP_BUF_W-1:0] ready_buffer,
-    input logic             [     TP_SIZE_W-1:0] ready_size,
-    input logic                                  out_release,
-    input logic             [      TP_BUF_W-1:0] release_buffer,
-    input logic                                  read_valid,
-    input logic             [      TP_BUF_W-1:0] read_buffer,
-    input logic                                  fifo_push,
-    input logic                                  fifo_in_ready,
-    input logic                                  bypass_full,
-    input logic                                  tp_idle
+    input logic                                    clk,
+    input logic                                    rst_n,
+          alm_slot_view_if.monitor                 slot_view,
+    input logic                                    in_valid,
+    input logic                                    in_ready,
+    input sym_beat_t                               in_data,
+    input logic                                    out_valid,
+    input logic                                    out_ready,
+    input sym_beat_t                               out_data,
+    input logic                                    flag_valid,
+    input job_tag_t                                flag_job,
+    input status_t                                 flag_flags,
+    input tp_buffer_state_t                        state         [TP_BUFS],
+    input logic                                    claim,
+    input logic                    [ TP_BUF_W-1:0] claim_buffer,
+    input logic                                    write_valid,
+    input logic                    [ TP_BUF_W-1:0] write_buffer,
+    input logic                                    close,
+    input logic                    [TP_SIZE_W-1:0] close_size,
+    input logic                                    engine_start,
+    input logic                                    engine_busy,
+    input logic                                    engine_done,
+    input logic                    [ TP_BANKS-1:0] engine_rd_en,
+    input logic                    [ TP_BANKS-1:0] engine_wr_en,
+    input logic                                    out_claim,
+    input logic                    [ TP_BUF_W-1:0] ready_buffer,
+    input logic                    [TP_SIZE_W-1:0] ready_size,
+    input logic                                    out_release,
+    input logic                    [ TP_BUF_W-1:0] release_buffer,
+    input logic                                    read_valid,
+    input logic                    [ TP_BUF_W-1:0] read_buffer,
+    input logic                                    fifo_push,
+    input logic                                    fifo_in_ready,
+    input logic                                    bypass_full,
+    input logic                                    tp_idle
 );
 
   default clocking cb @(posedge clk);
@@ -72,21 +72,26 @@ module alm_tp_deprecode_sva
   // Handshakes
   // ===========================================================================
 
-  a_out_held: assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
+  a_out_held:
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
   else $error("sym_out changed while stalled");
 
-  a_in_held: assert property (in_valid && !in_ready |=> in_valid && $stable(in_data))
+  a_in_held :
+  assert property (in_valid && !in_ready |=> in_valid && $stable(in_data))
   else $error("sym_in changed while stalled");
 
-  a_tp_one_symbol: assert property (in_valid && in_tp |-> in_data.count == 2'd1)
+  a_tp_one_symbol :
+  assert property (in_valid && in_tp |-> in_data.count == 2'd1)
   else $error("transform-precoded beat with more than one symbol");
 
-  a_reset_quiet: assert property (
+  a_reset_quiet :
+  assert property (
     @(posedge clk) disable iff (!clock_low)
     (rst_n === 1'b0) |-> !in_ready && !out_valid && !flag_valid)
   else $error("deprecoder port active in reset");
 
-  a_fifo_room: assert property (fifo_push |-> fifo_in_ready)
+  a_fifo_room :
+  assert property (fifo_push |-> fifo_in_ready)
   else $error("output FIFO overrun");
 
   // ===========================================================================
@@ -102,36 +107,46 @@ module alm_tp_deprecode_sva
     return count;
   endfunction
 
-  a_one_transform: assert property (role_count(state, TP_BUF_TRANSFORM) <= 1)
+  a_one_transform :
+  assert property (role_count(state, TP_BUF_TRANSFORM) <= 1)
   else $error("two buffers in TRANSFORM");
 
-  a_engine_role: assert property (
-    engine_busy || (|engine_rd_en) || (|engine_wr_en)
-    |-> role_count(state, TP_BUF_TRANSFORM) == 1)
+  a_engine_role :
+  assert property (engine_busy || (|engine_rd_en) || (|engine_wr_en) |-> role_count(
+      state, TP_BUF_TRANSFORM
+  ) == 1)
   else $error("engine active with no buffer in TRANSFORM");
 
-  a_start_idle: assert property (engine_start |-> !engine_busy)
+  a_start_idle :
+  assert property (engine_start |-> !engine_busy)
   else $error("engine started while busy");
 
-  a_write_role: assert property (write_valid |-> state[write_buffer] == TP_BUF_INPUT)
+  a_write_role :
+  assert property (write_valid |-> state[write_buffer] == TP_BUF_INPUT)
   else $error("input write to buffer %0d outside INPUT", write_buffer);
 
-  a_read_role: assert property (read_valid |-> state[read_buffer] == TP_BUF_OUTPUT)
+  a_read_role :
+  assert property (read_valid |-> state[read_buffer] == TP_BUF_OUTPUT)
   else $error("output read of buffer %0d outside OUTPUT", read_buffer);
 
-  a_claim_free: assert property (claim |-> state[claim_buffer] == TP_BUF_FREE)
+  a_claim_free :
+  assert property (claim |-> state[claim_buffer] == TP_BUF_FREE)
   else $error("input claimed a buffer that is not free");
 
-  a_out_claim_ready: assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY)
+  a_out_claim_ready :
+  assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY)
   else $error("output claimed a buffer that is not transformed");
 
-  a_release_output: assert property (out_release |-> state[release_buffer] == TP_BUF_OUTPUT)
+  a_release_output :
+  assert property (out_release |-> state[release_buffer] == TP_BUF_OUTPUT)
   else $error("output released a buffer it does not hold");
 
-  a_done_transform: assert property (engine_done |-> role_count(state, TP_BUF_TRANSFORM) == 1)
+  a_done_transform :
+  assert property (engine_done |-> role_count(state, TP_BUF_TRANSFORM) == 1)
   else $error("engine done with no buffer in TRANSFORM");
 
-  a_idle_free: assert property (tp_idle |-> role_count(state, TP_BUF_FREE) == TP_BUFS)
+  a_idle_free :
+  assert property (tp_idle |-> role_count(state, TP_BUF_FREE) == TP_BUFS)
   else $error("bypass open while a buffer holds a symbol");
 
   // ===========================================================================
@@ -142,10 +157,10 @@ module alm_tp_deprecode_sva
   // output must take the numbers in turn
   logic [15:0] claim_number;
   logic [15:0] output_number;
-  logic [15:0] buffer_number [TP_BUFS];
-  logic [TP_MSC_W:0] buffer_writes [TP_BUFS];
-  logic [TP_MSC_W:0] buffer_reads  [TP_BUFS];
-  logic [TP_MSC_W-1:0] read_size  [TP_BUFS];
+  logic [15:0] buffer_number[TP_BUFS];
+  logic [TP_MSC_W:0] buffer_writes[TP_BUFS];
+  logic [TP_MSC_W:0] buffer_reads[TP_BUFS];
+  logic [TP_MSC_W-1:0] read_size[TP_BUFS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,9 +176,9 @@ module alm_tp_deprecode_sva
         buffer_writes[write_buffer] <= buffer_writes[write_buffer] + 1'b1;
       end
       if (out_claim) begin
-        output_number               <= output_number + 1'b1;
-        buffer_reads[ready_buffer]  <= '0;
-        read_size[ready_buffer]     <= TP_SIZE_MSC[ready_size];
+        output_number              <= output_number + 1'b1;
+        buffer_reads[ready_buffer] <= '0;
+        read_size[ready_buffer]    <= TP_SIZE_MSC[ready_size];
       end
       if (read_valid) begin
         buffer_reads[read_buffer] <= buffer_reads[read_buffer] + 1'b1;
@@ -171,15 +186,18 @@ module alm_tp_deprecode_sva
     end
   end
 
-  a_output_order: assert property (out_claim |-> buffer_number[ready_buffer] == output_number)
-  else $error("symbol %0d read out of turn, %0d expected", buffer_number[ready_buffer],
-              output_number);
+  a_output_order :
+  assert property (out_claim |-> buffer_number[ready_buffer] == output_number)
+  else
+    $error("symbol %0d read out of turn, %0d expected", buffer_number[ready_buffer], output_number);
 
-  a_symbol_written: assert property (
+  a_symbol_written :
+  assert property (
     close |-> buffer_writes[write_buffer] + 1'b1 == (TP_MSC_W + 1)'(TP_SIZE_MSC[close_size]))
   else $error("symbol closed after %0d writes", buffer_writes[write_buffer] + 1'b1);
 
-  a_symbol_read: assert property (
+  a_symbol_read :
+  assert property (
     out_release |-> buffer_reads[release_buffer] + 1'b1
                     == (TP_MSC_W + 1)'(read_size[release_buffer]))
   else $error("symbol released after %0d reads", buffer_reads[release_buffer] + 1'b1);
@@ -229,22 +247,29 @@ module alm_tp_deprecode_sva
     end
   end
 
-  a_tp_out_open: assert property (out_take && out_tp |-> job_open[out_job])
+  a_tp_out_open :
+  assert property (out_take && out_tp |-> job_open[out_job])
   else $error("sample of job %0h, which has no RE in", out_job);
 
-  a_job_samples: assert property (
+  a_job_samples :
+  assert property (
     out_take && out_tp && out_data.last |-> job_in_done[out_job]
                                            && job_out[out_job] + 1'b1 == job_in[out_job])
-  else $error("job %0h: %0d samples out for %0d REs in", out_job, job_out[out_job] + 1'b1,
-              job_in[out_job]);
+  else
+    $error(
+        "job %0h: %0d samples out for %0d REs in", out_job, job_out[out_job] + 1'b1, job_in[out_job]
+    );
 
-  a_flag_once: assert property (flag_valid |-> !job_flagged[flag_job])
+  a_flag_once :
+  assert property (flag_valid |-> !job_flagged[flag_job])
   else $error("second TP_SAT pulse for job %0h", flag_job);
 
-  a_flag_in_time: assert property (flag_valid |-> !job_out_done[flag_job])
+  a_flag_in_time :
+  assert property (flag_valid |-> !job_out_done[flag_job])
   else $error("TP_SAT for job %0h after its last sample", flag_job);
 
-  a_flag_bits: assert property (flag_valid |-> flag_flags == (status_t'(1) << FLAG_TP_SAT))
+  a_flag_bits :
+  assert property (flag_valid |-> flag_flags == (status_t'(1) << FLAG_TP_SAT))
   else $error("deprecoder flag other than TP_SAT");
 
 endmodule

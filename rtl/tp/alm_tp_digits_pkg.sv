@@ -19,7 +19,6 @@ package alm_tp_digits_pkg;
   localparam int TP_N3_W     = 7;
   localparam int TP_MSC_W    = 12;
   localparam int TP_BANK_W   = $clog2(TP_BANKS);
-  localparam int TP_C_W      = 16;
   localparam int TP_GAIN_W   = SCALE_W;
   localparam int TP_FACTOR_W = 17;  // rnd(C * G, 6) stays below 2^17
   localparam int TP_BUF_W    = 2;
@@ -119,7 +118,7 @@ package alm_tp_digits_pkg;
     logic carry;
     carry = 1'b0;
     for (int digit = 0; digit < TP_DIGITS3; digit++) begin
-      sum   = 3'(value[digit]) + 3'(step[digit]) + 3'(carry);
+      sum = 3'(value[digit]) + 3'(step[digit]) + 3'(carry);
       carry = (sum >= 3'd3);
       result[digit] = carry ? 2'(sum - 3'd3) : 2'(sum);
       if (3'(digit) >= q) begin
@@ -135,7 +134,7 @@ package alm_tp_digits_pkg;
     logic carry;
     carry = 1'b0;
     for (int digit = 0; digit < TP_DIGITS5; digit++) begin
-      sum   = 4'(value[digit]) + 4'(step[digit]) + 4'(carry);
+      sum = 4'(value[digit]) + 4'(step[digit]) + 4'(carry);
       carry = (sum >= 4'd5);
       result[digit] = carry ? 3'(sum - 4'd5) : 3'(sum);
       if (2'(digit) >= s) begin

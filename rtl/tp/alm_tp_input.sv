@@ -8,29 +8,29 @@ module alm_tp_input
   import alm_tp_table_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-           alm_slot_rd_if.reader       slot_rd,
-           alm_stream_if.sink          sym_in,
-    input  logic                       tp_idle,
-    output logic                       bypass_valid,
-    output sym_beat_t                  bypass_data,
-    input  logic                       bypass_ready,
-    input  logic                       claim_ok,
-    input  logic      [  TP_BUF_W-1:0] claim_buffer,
-    output logic                       claim,
-    output logic                       write_valid,
-    output logic      [  TP_BUF_W-1:0] write_buffer,
-    output logic      [ TP_BANK_W-1:0] write_bank,
-    output logic      [ TP_ADDR_W-1:0] write_addr,
-    output tp_point_t                  write_data,
-    output logic                       close,
-    output job_tag_t                   close_job,
-    output logic      [ TP_SIZE_W-1:0] close_size,
-    output logic      [   SCALE_W-1:0] close_scale,
-    output logic      [TP_FACTOR_W-1:0] close_factor,
-    output logic                       close_pad,
-    output logic                       close_last
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+           alm_slot_rd_if.reader                   slot_rd,
+           alm_stream_if.sink                      sym_in,
+    input  logic                                   tp_idle,
+    output logic                                   bypass_valid,
+    output sym_beat_t                              bypass_data,
+    input  logic                                   bypass_ready,
+    input  logic                                   claim_ok,
+    input  logic                 [   TP_BUF_W-1:0] claim_buffer,
+    output logic                                   claim,
+    output logic                                   write_valid,
+    output logic                 [   TP_BUF_W-1:0] write_buffer,
+    output logic                 [  TP_BANK_W-1:0] write_bank,
+    output logic                 [  TP_ADDR_W-1:0] write_addr,
+    output tp_point_t                              write_data,
+    output logic                                   close,
+    output job_tag_t                               close_job,
+    output logic                 [  TP_SIZE_W-1:0] close_size,
+    output logic                 [    SCALE_W-1:0] close_scale,
+    output logic                 [TP_FACTOR_W-1:0] close_factor,
+    output logic                                   close_pad,
+    output logic                                   close_last
 );
 
   typedef struct packed {
@@ -39,33 +39,33 @@ module alm_tp_input
     tp_point_t           point;
   } write_t;
 
-  sym_beat_t                    beat;
-  logic                         beat_tp;
-  logic                         at_start;
-  logic                         take;
-  logic                         symbol_end;
-  logic      [ TP_SIZE_W-1:0]   size;
-  logic      [          3:0]    size_p;
-  logic      [          2:0]    size_q;
-  logic      [          1:0]    size_s;
-  logic      [  TP_MSC_W-1:0]   size_last_re;
-  logic      [ TP_SIZE_W-1:0]   symbol_size;
-  logic      [  TP_BUF_W-1:0]   symbol_buffer;
-  logic                         symbol_pad;
-  logic      [  TP_MSC_W-1:0]   re_count;
-  tp_dim1_t                     position_1;
-  tp_base3_t                    position_2;
-  tp_base5_t                    position_3;
-  logic                         entry_valid;
-  write_t                       entry;
-  logic      [          3:0]    entry_p;
-  logic      [   TP_N2_W-1:0]   entry_n2;
-  logic      [   TP_N3_W-1:0]   entry_n3;
-  tp_dim1_t                     entry_b1;
-  tp_base3_t                    entry_b2;
-  tp_base5_t                    entry_b3;
-  write_t                       located;
-  logic      [ TP_GAIN_W-1:0]   close_gain;
+  sym_beat_t                 beat;
+  logic                      beat_tp;
+  logic                      at_start;
+  logic                      take;
+  logic                      symbol_end;
+  logic      [TP_SIZE_W-1:0] size;
+  logic      [          3:0] size_p;
+  logic      [          2:0] size_q;
+  logic      [          1:0] size_s;
+  logic      [ TP_MSC_W-1:0] size_last_re;
+  logic      [TP_SIZE_W-1:0] symbol_size;
+  logic      [ TP_BUF_W-1:0] symbol_buffer;
+  logic                      symbol_pad;
+  logic      [ TP_MSC_W-1:0] re_count;
+  tp_dim1_t                  position_1;
+  tp_base3_t                 position_2;
+  tp_base5_t                 position_3;
+  logic                      entry_valid;
+  write_t                    entry;
+  logic      [          3:0] entry_p;
+  logic      [  TP_N2_W-1:0] entry_n2;
+  logic      [  TP_N3_W-1:0] entry_n3;
+  tp_dim1_t                  entry_b1;
+  tp_base3_t                 entry_b2;
+  tp_base5_t                 entry_b3;
+  write_t                    located;
+  logic      [TP_GAIN_W-1:0] close_gain;
 
   // ---------------------------------------------------------------------------
   // Job of the offered beat

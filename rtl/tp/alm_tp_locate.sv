@@ -14,20 +14,20 @@ module alm_tp_locate
     localparam int  BankW = TP_BANK_W,
     localparam int  SumW  = 6
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 in_valid,
-    input  T                     in_data,
-    input  logic [          3:0] in_p,
-    input  logic [      N2W-1:0] in_n2,
-    input  logic [      N3W-1:0] in_n3,
-    input  tp_dim1_t             in_b1,
-    input  tp_base3_t            in_b2,
-    input  tp_base5_t            in_b3,
-    output logic                 out_valid,
-    output T                     out_data,
-    output logic [    BankW-1:0] out_bank,
-    output logic [TP_ADDR_W-1:0] out_addr
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  T                          in_data,
+    input  logic      [          3:0] in_p,
+    input  logic      [      N2W-1:0] in_n2,
+    input  logic      [      N3W-1:0] in_n3,
+    input  tp_dim1_t                  in_b1,
+    input  tp_base3_t                 in_b2,
+    input  tp_base5_t                 in_b3,
+    output logic                      out_valid,
+    output T                          out_data,
+    output logic      [    BankW-1:0] out_bank,
+    output logic      [TP_ADDR_W-1:0] out_addr
 );
 
   // ===========================================================================
@@ -37,7 +37,7 @@ module alm_tp_locate
   // Dimension 1 digits are bit pairs from the top, so with p odd the pairs
   // start at bit 1 and bit 0 is the radix-2 digit
   function automatic logic [SumW-1:0] dim1_digit_sum(logic [Dim1W-1:0] b1, logic p_odd);
-    logic [SumW-1:0] sum;
+    logic [ SumW-1:0] sum;
     logic [Dim1W-1:0] pairs;
     pairs = p_odd ? (b1 >> 1) : b1;
     sum   = p_odd ? SumW'(b1[0]) : '0;
@@ -101,14 +101,14 @@ module alm_tp_locate
   // Stage 1: digits to values
   // ===========================================================================
 
-  logic                 stage1_valid;
-  T                     stage1_data;
-  logic [    N2W-1:0]   stage1_n2;
-  logic [    N3W-1:0]   stage1_n3;
-  logic [  Dim1W-1:0]   stage1_b1_low;
-  logic [    N2W-1:0]   stage1_b2;
-  logic [    N3W-1:0]   stage1_b3;
-  logic [   SumW-1:0]   stage1_sum;
+  logic             stage1_valid;
+  T                 stage1_data;
+  logic [  N2W-1:0] stage1_n2;
+  logic [  N3W-1:0] stage1_n3;
+  logic [Dim1W-1:0] stage1_b1_low;
+  logic [  N2W-1:0] stage1_b2;
+  logic [  N3W-1:0] stage1_b3;
+  logic [ SumW-1:0] stage1_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,10 +134,10 @@ module alm_tp_locate
 
   logic                 stage2_valid;
   T                     stage2_data;
-  logic [    N3W-1:0]   stage2_n3;
-  logic [    N3W-1:0]   stage2_b3;
+  logic [      N3W-1:0] stage2_n3;
+  logic [      N3W-1:0] stage2_b3;
   logic [TP_ADDR_W-1:0] stage2_line;
-  logic [  BankW-1:0]   stage2_bank;
+  logic [    BankW-1:0] stage2_bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

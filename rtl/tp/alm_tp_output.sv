@@ -8,34 +8,34 @@ module alm_tp_output
   import alm_tp_table_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
     // bypass
-    input  logic                        bypass_valid,
-    input  sym_beat_t                   bypass_data,
-    output logic                        bypass_ready,
+    input  logic                                  bypass_valid,
+    input  sym_beat_t                             bypass_data,
+    output logic                                  bypass_ready,
     // next transformed symbol
-    input  logic                        ready_ok,
-    input  logic      [   TP_BUF_W-1:0] ready_buffer,
-    input  job_tag_t                    ready_job,
-    input  logic      [  TP_SIZE_W-1:0] ready_size,
-    input  logic      [    SCALE_W-1:0] ready_scale,
-    input  logic      [TP_FACTOR_W-1:0] ready_factor,
-    input  logic                        ready_pad,
-    input  logic                        ready_last,
-    input  logic                        ready_sat,
-    output logic                        out_claim,
-    output logic                        out_release,
-    output logic      [   TP_BUF_W-1:0] release_buffer,
+    input  logic                                  ready_ok,
+    input  logic                [   TP_BUF_W-1:0] ready_buffer,
+    input  job_tag_t                              ready_job,
+    input  logic                [  TP_SIZE_W-1:0] ready_size,
+    input  logic                [    SCALE_W-1:0] ready_scale,
+    input  logic                [TP_FACTOR_W-1:0] ready_factor,
+    input  logic                                  ready_pad,
+    input  logic                                  ready_last,
+    input  logic                                  ready_sat,
+    output logic                                  out_claim,
+    output logic                                  out_release,
+    output logic                [   TP_BUF_W-1:0] release_buffer,
     // buffer reads
-    output logic                        read_valid,
-    output logic      [   TP_BUF_W-1:0] read_buffer,
-    output logic      [  TP_BANK_W-1:0] read_bank,
-    output logic      [  TP_ADDR_W-1:0] read_addr,
-    input  tp_point_t                   read_data,
-    output logic                        empty,
-           alm_stream_if.source         sym_out,
-           alm_flag_if.source           flag
+    output logic                                  read_valid,
+    output logic                [   TP_BUF_W-1:0] read_buffer,
+    output logic                [  TP_BANK_W-1:0] read_bank,
+    output logic                [  TP_ADDR_W-1:0] read_addr,
+    input  tp_point_t                             read_data,
+    output logic                                  empty,
+           alm_stream_if.source                   sym_out,
+           alm_flag_if.source                     flag
 );
 
   // ===========================================================================
@@ -43,11 +43,13 @@ module alm_tp_output
   // ===========================================================================
 
   // The FIFO takes every sample issued, so its depth covers the read pipeline
-  localparam int FifoDepth   = 16;
-  localparam int CountW      = $clog2(FifoDepth + 1);
-  localparam int ProductW    = TP_W + TP_FACTOR_W + 1;
-  localparam int RoundShift  = 14;
-  localparam int RoundedW    = ProductW - RoundShift;
+  // verilog_format: off
+  localparam int FifoDepth  = 16;
+  localparam int CountW     = $clog2(FifoDepth + 1);
+  localparam int ProductW   = TP_W + TP_FACTOR_W + 1;
+  localparam int RoundShift = 14;
+  localparam int RoundedW   = ProductW - RoundShift;
+  // verilog_format: on
 
   typedef struct packed {
     logic [TP_BUF_W-1:0]    buffer;
@@ -61,12 +63,12 @@ module alm_tp_output
   } sample_t;
 
   typedef struct packed {
-    job_tag_t               job;
-    logic [SAMPLE_W-1:0]    sample_i;
-    logic [SAMPLE_W-1:0]    sample_q;
-    logic [SCALE_W-1:0]     scale;
-    logic                   pad;
-    logic                   last;
+    job_tag_t            job;
+    logic [SAMPLE_W-1:0] sample_i;
+    logic [SAMPLE_W-1:0] sample_q;
+    logic [SCALE_W-1:0]  scale;
+    logic                pad;
+    logic                last;
   } out_word_t;
 
   localparam int OutWordW = $bits(out_word_t);
@@ -75,36 +77,36 @@ module alm_tp_output
   // Symbol readout in order of i
   // ===========================================================================
 
-  logic                     active;
-  logic [   TP_BUF_W-1:0]   symbol_buffer;
-  job_tag_t                 symbol_job;
-  logic [    SCALE_W-1:0]   symbol_scale;
-  logic [TP_FACTOR_W-1:0]   symbol_factor;
-  logic                     symbol_pad;
-  logic                     symbol_last;
-  logic                     symbol_sat;
-  logic [          3:0]     symbol_p;
-  logic [          2:0]     symbol_q;
-  logic [          1:0]     symbol_s;
-  logic [    TP_N2_W-1:0]   symbol_n2;
-  logic [    TP_N3_W-1:0]   symbol_n3;
-  logic [   TP_MSC_W-1:0]   symbol_last_i;
-  tp_dim1_t                 step_1;
-  tp_base3_t                step_2;
-  tp_base5_t                step_3;
-  logic [   TP_MSC_W-1:0]   sample_count;
-  tp_dim1_t                 output_1;
-  tp_base3_t                output_2;
-  tp_base5_t                output_3;
-  logic                     issue;
-  logic                     issue_end;
-  logic [     CountW-1:0]   in_flight;
-  logic [     CountW-1:0]   fifo_count;
-  logic                     push;
-  sample_t                  issued;
-  sample_t                  located;
-  tp_base3_t                step_2_table [TP_SIZES];
-  tp_base5_t                step_3_table [TP_SIZES];
+  logic                        active;
+  logic      [   TP_BUF_W-1:0] symbol_buffer;
+  job_tag_t                    symbol_job;
+  logic      [    SCALE_W-1:0] symbol_scale;
+  logic      [TP_FACTOR_W-1:0] symbol_factor;
+  logic                        symbol_pad;
+  logic                        symbol_last;
+  logic                        symbol_sat;
+  logic      [            3:0] symbol_p;
+  logic      [            2:0] symbol_q;
+  logic      [            1:0] symbol_s;
+  logic      [    TP_N2_W-1:0] symbol_n2;
+  logic      [    TP_N3_W-1:0] symbol_n3;
+  logic      [   TP_MSC_W-1:0] symbol_last_i;
+  tp_dim1_t                    step_1;
+  tp_base3_t                   step_2;
+  tp_base5_t                   step_3;
+  logic      [   TP_MSC_W-1:0] sample_count;
+  tp_dim1_t                    output_1;
+  tp_base3_t                   output_2;
+  tp_base5_t                   output_3;
+  logic                        issue;
+  logic                        issue_end;
+  logic      [     CountW-1:0] in_flight;
+  logic      [     CountW-1:0] fifo_count;
+  logic                        push;
+  sample_t                     issued;
+  sample_t                     located;
+  tp_base3_t                   step_2_table  [TP_SIZES];
+  tp_base5_t                   step_3_table  [TP_SIZES];
 
   // Steps u_2 and u_3 as digits, constants per size
   for (genvar size = 0; size < TP_SIZES; size++) begin : g_step
@@ -206,18 +208,18 @@ module alm_tp_output
   // Final multiplication
   // ===========================================================================
 
-  logic    [TP_RD_LATENCY-1:0] wait_valid;
-  sample_t [TP_RD_LATENCY-1:0] wait_sample;
-  logic                        product_valid;
-  sample_t                     product_sample;
-  logic signed [ProductW-1:0]  product_i;
-  logic signed [ProductW-1:0]  product_q;
-  logic                        result_valid;
-  sample_t                     result_sample;
-  logic    [SAMPLE_W-1:0]      result_i;
-  logic    [SAMPLE_W-1:0]      result_q;
-  logic                        result_sat;
-  logic                        job_sat;
+  logic        [TP_RD_LATENCY-1:0] wait_valid;
+  sample_t     [TP_RD_LATENCY-1:0] wait_sample;
+  logic                            product_valid;
+  sample_t                         product_sample;
+  logic signed [     ProductW-1:0] product_i;
+  logic signed [     ProductW-1:0] product_q;
+  logic                            result_valid;
+  sample_t                         result_sample;
+  logic        [     SAMPLE_W-1:0] result_i;
+  logic        [     SAMPLE_W-1:0] result_q;
+  logic                            result_sat;
+  logic                            job_sat;
 
   function automatic logic [SAMPLE_W:0] round_saturate(logic signed [ProductW-1:0] product);
     logic signed [RoundedW-1:0] rounded;
@@ -273,8 +275,8 @@ module alm_tp_output
   always_ff @(posedge clk) begin
     logic [SAMPLE_W:0] limited_i;
     logic [SAMPLE_W:0] limited_q;
-    limited_i     = round_saturate(product_i);
-    limited_q     = round_saturate(product_q);
+    limited_i = round_saturate(product_i);
+    limited_q = round_saturate(product_q);
     result_sample <= product_sample;
     result_i      <= product_sample.pad ? '0 : limited_i[SAMPLE_W-1:0];
     result_q      <= product_sample.pad ? '0 : limited_q[SAMPLE_W-1:0];
@@ -303,8 +305,7 @@ module alm_tp_output
       job_sat    <= 1'b0;
       flag_pulse <= 1'b0;
     end else begin
-      flag_pulse <= push && result_sample.last
-                 && (job_sat || result_sat || result_sample.sat);
+      flag_pulse <= push && result_sample.last && (job_sat || result_sat || result_sample.sat);
       if (push) begin
         job_sat <= !result_sample.last && (job_sat || result_sat || result_sample.sat);
       end
@@ -399,6 +400,6 @@ module alm_tp_output
   logic unused_fifo_in_ready;
   assign unused_fifo_in_ready = fifo_in_ready;
 
-  assign empty         = !active && (in_flight == '0) && (fifo_count == '0);
+  assign empty                = !active && (in_flight == '0) && (fifo_count == '0);
 
 endmodule

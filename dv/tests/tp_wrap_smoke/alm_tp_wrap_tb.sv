@@ -7,33 +7,33 @@
 module alm_tp_wrap_tb
   import alm_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       slot_write,
-    input  logic [         SLOT_W-1:0] slot_index,
-    input  logic                       slot_tp_en,
-    input  logic [      TP_SIZE_W-1:0] slot_tp_size,
-    input  logic                       in_valid,
-    output logic                       in_ready,
-    input  logic [          SEQ_W-1:0] in_job,
-    input  logic [                1:0] in_count,
-    input  logic [   2*SAMPLE_W-1:0]   in_sample_i,
-    input  logic [   2*SAMPLE_W-1:0]   in_sample_q,
-    input  logic [    2*SCALE_W-1:0]   in_scale,
-    input  logic                       in_pad,
-    input  logic                       in_last,
-    output logic                       out_valid,
-    input  logic                       out_ready,
-    output logic [          SEQ_W-1:0] out_job,
-    output logic [                1:0] out_count,
-    output logic [   2*SAMPLE_W-1:0]   out_sample_i,
-    output logic [   2*SAMPLE_W-1:0]   out_sample_q,
-    output logic [    2*SCALE_W-1:0]   out_scale,
-    output logic                       out_pad,
-    output logic                       out_last,
-    output logic                       flag_valid,
-    output logic [          SEQ_W-1:0] flag_job,
-    output logic [       STATUS_W-1:0] flag_flags
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  slot_write,
+    input  logic [    SLOT_W-1:0] slot_index,
+    input  logic                  slot_tp_en,
+    input  logic [ TP_SIZE_W-1:0] slot_tp_size,
+    input  logic                  in_valid,
+    output logic                  in_ready,
+    input  logic [     SEQ_W-1:0] in_job,
+    input  logic [           1:0] in_count,
+    input  logic [2*SAMPLE_W-1:0] in_sample_i,
+    input  logic [2*SAMPLE_W-1:0] in_sample_q,
+    input  logic [ 2*SCALE_W-1:0] in_scale,
+    input  logic                  in_pad,
+    input  logic                  in_last,
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output logic [     SEQ_W-1:0] out_job,
+    output logic [           1:0] out_count,
+    output logic [2*SAMPLE_W-1:0] out_sample_i,
+    output logic [2*SAMPLE_W-1:0] out_sample_q,
+    output logic [ 2*SCALE_W-1:0] out_scale,
+    output logic                  out_pad,
+    output logic                  out_last,
+    output logic                  flag_valid,
+    output logic [     SEQ_W-1:0] flag_job,
+    output logic [  STATUS_W-1:0] flag_flags
 );
 
   alm_slot_view_if slot_view ();
@@ -75,7 +75,7 @@ module alm_tp_wrap_tb
     end
   end
 
-  assign tp_rd.fields = tp_slot(slot_view.param[tp_rd.slot]);
+  assign tp_rd.fields         = tp_slot(slot_view.param[tp_rd.slot]);
 
   // ---------------------------------------------------------------------------
   // Unit

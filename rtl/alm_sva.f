@@ -47,4 +47,5 @@ ldpc/alm_dec_order_sva.sv
 ldpc/alm_ldpc_bind.sv
 tp/alm_tp_butterfly_sva.sv
 tp/alm_tp_engine_sva.sv
+tp/alm_tp_deprecode_sva.sv
 tp/alm_tp_bind.sv

@@ -12,6 +12,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiReadBus, AxiSlaveRead
 from alm_model import params as P
 from alm_model import uci as U
 from alm_model.harq import HarqTable
+from alm_model.tp import valid_mrb
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.watchdog import ProgressCheck, Watchdog, handshakes
@@ -41,18 +42,24 @@ DEC_CORES = next((int(define.split("=", 1)[1]) for define in os.environ.get("ALM
 RING_BASE = 0x12_3456_7000
 DESCRIPTOR_FIELDS = ("desc_index", "tbs", "n_re", "bg2", "layers_minus_1", "rv", "ndi", "et_en",
                      "new_ctx", "qm", "iter_max", "zc", "ctx", "tbs_lbrm", "rnti", "n_id",
-                     "softbuf_addr", "out_addr", "record_addr", "user_tag", "sb_fmt",
-                     "sb_shift", "llr_clip", "ms_offset", "param_err", "no_record")
+                     "scr_offset", "softbuf_addr", "out_addr", "record_addr", "user_tag",
+                     "sb_fmt", "sb_shift", "tp_en", "tp_mrb", "llr_clip", "ms_offset",
+                     "param_err", "no_record")
 
 # Parameter read ports of the wrapper and their structs in the package
 READ_PORTS = (("layer_demap", "layer_demap_slot_t"), ("soft_demap", "soft_demap_slot_t"),
+              ("tp", "tp_slot_t"),
               ("descrambler", "descrambler_slot_t"), ("cb_split", "cb_split_slot_t"),
               ("rr", "rr_slot_t"), ("prefetch", "prefetch_slot_t"),
               ("writeback", "writeback_slot_t"), ("ldpc", "ldpc_slot_t"), ("crc", "crc_slot_t"),
               ("unpack", "unpack_slot_t"), ("pack", "pack_slot_t"), ("front", "out_front_slot_t"),
               ("burst", "out_burst_slot_t"), ("record", "out_record_slot_t"))
-READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS) + ("tp_slot", "uci_map_slot",
+READ_PORT_SLOTS = tuple(f"{port}_slot" for port, _ in READ_PORTS) + ("uci_map_slot",
                                                                     "uci_out_slot")
+
+# M_RB of the transform-precoding sizes in ascending order; tp_size is the index
+TP_SIZES = tuple(mrb for mrb in range(1, 512) if valid_mrb(mrb))
+assert len(TP_SIZES) == 53
 
 
 # =============================================================================
@@ -245,6 +252,7 @@ def expected_fields(params):
     values = P.job_param_fields(params)
     if params.param_err:
         return {name: values[name] for name in DESCRIPTOR_FIELDS}
+    values["tp_size"] = TP_SIZES.index(params.desc.tp_mrb) if params.desc.tp_en else 0
     return values
 
 
@@ -1226,6 +1234,7 @@ def port_mismatches(port, layout, word, params):
     are not compared, as in the slot checks.
     """
     values = expected_fields(params)
+    values["scr_parity"] = params.desc.scr_offset & 1
     if params.param_err:
         values["c"] = 0
     wrong = []
@@ -1275,11 +1284,12 @@ def retransmission(desc, rv):
 
 @cocotb.test()
 async def read_ports_return_their_own_slot(dut):
-    """Each of the 14 parameter ports returns the model's fields of the slot it indexes.
+    """Each of the 15 parameter ports returns the model's fields of the slot it indexes.
 
     Three batches fill all eight slots with jobs of one to four layers on both
-    graphs, LLR_CLIP and MS_OFFSET changed between batches, retransmissions of
-    earlier jobs, two rejected jobs and a TB of 160 CBs.
+    graphs, a quarter of them transform-precoded, LLR_CLIP and MS_OFFSET
+    changed between batches, retransmissions of earlier jobs, two rejected
+    jobs and a TB of 160 CBs.
     """
     bench = Bench(dut, 17)
     await bench.start(watchdog_cycles=1_000_000)
@@ -1290,8 +1300,11 @@ async def read_ports_return_their_own_slot(dut):
     def fresh(count):
         out = []
         while len(out) < count:
-            desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
-                                     layers=draw.randint(1, 4))
+            if draw.random() < 0.25:
+                desc = random_tp_descriptor(draw)
+            else:
+                desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                         layers=draw.randint(1, 4))
             if desc is not None:
                 desc.scr_offset = draw.getrandbits(24)
                 out.append(desc)
@@ -1759,3 +1772,173 @@ async def uci_setup_time(dut):
         base, with_long, with_short = durations[number:number + 3]
         dut._log.info("setup of C = %d: %d cycles, %d more with 14 UCI symbols, %d with one",
                       bench.jobs[number].c, base, with_long - base, with_short - base)
+
+
+# =============================================================================
+# Transform precoding and pi/2-BPSK
+# =============================================================================
+
+def tp_descriptor(**change):
+    """pi/2-BPSK on 50 PRBs, one symbol of 600 REs."""
+    values = dict(tbs=1000, n_re=600, bg2=1, mod=0, iter_max=8, zc=104, ctx=2, rnti=9,
+                  softbuf_addr=0x2000, out_addr=0x4000, record_addr=0x8000, tp_en=1, tp_mrb=50)
+    values.update(change)
+    return P.Descriptor(**values)
+
+
+def random_tp_descriptor(draw, mod=None):
+    """A valid transform-precoded job at a random size, whole symbols, MOD 0 to 4."""
+    for _ in range(200):
+        desc = random_descriptor(draw, draw.getrandbits(1), draw.choice(P.LIFTING_SIZES),
+                                 layers=1, mod=1)
+        if desc is None:
+            continue
+        desc.mod = draw.randint(0, 4) if mod is None else mod
+        desc.tp_en, desc.tp_mrb = 1, draw.choice(TP_SIZES)
+        m_sc = 12 * desc.tp_mrb
+        low = max(1, -(-P.derive(desc, p=P_BUILD).c // m_sc))
+        high = 65535 // m_sc
+        if low > high:
+            continue
+        desc.n_re = m_sc * draw.randint(low, min(high, low + draw.choice((0, 1, 13))))
+        if not P.derive(desc, p=P_BUILD).param_err:
+            return desc
+    raise AssertionError("no valid transform-precoded job drawn")
+
+
+@cocotb.test()
+async def transform_precoded_slot_contents(dut):
+    """Transform-precoded jobs at every modulation, pi/2-BPSK among them, between
+    jobs without it: Qm, TP_EN, TP_MRB, the size index, E0 and E1 against the model.
+
+    A pi/2-BPSK job also sets the modulation fields of the UCI store entry.
+    """
+    bench = Bench(dut, 22)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    draw = bench.draw
+    descs = [random_tp_descriptor(draw, mod=n % 5) for n in range(30)]
+    descs += [tp_descriptor(tp_mrb=mrb, n_re=12 * mrb * count)
+              for mrb, count in ((1, 1), (1, 37), (2, 5), (270, 1), (270, 20), (243, 3))]
+    # eight CBs on whole symbols, E0 and E1 one apart and odd
+    eight_cbs = dict(tbs=8 * 8424 - 24 - 8 * 24, bg2=0, zc=384, ctx=5)
+    descs += [tp_descriptor(**eight_cbs, tp_mrb=1, n_re=36),
+              tp_descriptor(**eight_cbs, tp_mrb=2, n_re=24),
+              tp_descriptor(**eight_cbs, tp_mrb=5, n_re=900)]
+    descs += [d for d in (random_descriptor(draw, draw.getrandbits(1),
+                                            draw.choice(P.LIFTING_SIZES)) for _ in range(8)) if d]
+    # TP_MRB is ignored without TP_EN
+    descs += [tp_descriptor(tp_en=0, mod=2, tp_mrb=7), tp_descriptor(tp_en=0, mod=4, tp_mrb=511)]
+    draw.shuffle(descs)
+    jobs = [P.derive(d, p=P_BUILD) for d in descs]
+    assert not any(j.param_err for j in jobs), [j.errors for j in jobs if j.param_err]
+    bpsk = [j for j in jobs if j.desc.mod == 0]
+    assert len(bpsk) >= 10 and any(j.c > 1 for j in bpsk)
+    assert any(j.e0 % 2 for j in bpsk) and any(j.e1 % 2 for j in bpsk)
+    failures, store_failures = await run_uci_batches(bench, descs)
+    assert not failures, f"{len(failures)} of {len(descs)} slots differ:\n{report(failures)}"
+    assert not store_failures, "\n".join(store_failures[:20])
+
+
+def tp_error_descriptors():
+    """(descriptor, errors the model must give) for every transform-precoding rule,
+    with a passing case beside each."""
+    symbols = [(0, 1), (600, 0), (600, 0), (0, 1), (600, 0)]
+    with_uci = dict(uci_en=1, n_symb=5, symbols=symbols, n_re=1800, q_csi1=40,
+                    uci_addr=0x12_3456_7800)
+    cases = [
+        (tp_descriptor(), ()),
+        (tp_descriptor(tp_en=0), ("BPSK_WITHOUT_TP",)),
+        (tp_descriptor(mod=5), ("MOD",)),
+        (tp_descriptor(mod=7), ("MOD",)),
+        (tp_descriptor(mod=4), ()),
+        (tp_descriptor(layers_minus_1=1), ("TP_LAYERS",)),
+        (tp_descriptor(layers_minus_1=3, mod=2), ("TP_LAYERS",)),
+        (tp_descriptor(tp_mrb=0, n_re=600), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=7, n_re=84 * 7), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=14, n_re=168 * 4), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=271, n_re=3252), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=288, n_re=3456), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=511, n_re=6132), ("TP_MRB",)),
+        (tp_descriptor(tp_mrb=270, n_re=3240), ()),
+        (tp_descriptor(n_re=601), ("TP_N_RE",)),
+        (tp_descriptor(n_re=1199), ("TP_N_RE",)),
+        (tp_descriptor(n_re=1200), ()),
+        (tp_descriptor(tp_mrb=1, n_re=65532), ()),
+        (tp_descriptor(tp_mrb=1, n_re=65535), ("TP_N_RE",)),
+        (tp_descriptor(tp_mrb=243, n_re=2916 * 22 + 12), ("TP_N_RE",)),
+        # symbol counts with UCI: M_sc on every symbol without DMRS, 0 on DMRS
+        (tp_descriptor(**with_uci), ()),
+        (tp_descriptor(**{**with_uci, "symbols": [(0, 1), (1200, 0), (0, 0), (0, 1), (600, 0)]}),
+         ("UCI_TP_SYMBOLS",)),
+        (tp_descriptor(**{**with_uci, "symbols": [(600, 1), (600, 0), (600, 0), (0, 1), (0, 0)]}),
+         ("UCI_TP_SYMBOLS",)),
+        (tp_descriptor(**{**with_uci, "symbols": [(12, 1), (600, 0), (600, 0), (0, 1), (588, 0)]}),
+         ("UCI_TP_SYMBOLS",)),
+        (tp_descriptor(**{**with_uci, "n_symb": 4, "n_re": 1200}), ()),
+        (tp_descriptor(**{**with_uci, "tp_en": 0, "mod": 1}), ()),
+    ]
+    for descriptor, errors in cases:
+        seen = P.derive(descriptor, p=P_BUILD).errors
+        assert set(errors) <= set(seen) and bool(seen) == bool(errors), (descriptor, errors, seen)
+    return [descriptor for descriptor, _ in cases]
+
+
+@cocotb.test()
+async def transform_precoding_parameter_errors(dut):
+    """Every rule of transform precoding and pi/2-BPSK gives PARAM_ERR, with the
+    passing case beside it, and the rejected jobs leave the HARQ context alone."""
+    bench = Bench(dut, 23)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    good = tp_descriptor(ctx=3, mod=1, tp_en=0)
+    descs = [good] + tp_error_descriptors() + [good]
+    failures, store_failures = await run_uci_batches(bench, descs)
+    assert not failures, report(failures)
+    assert not store_failures, "\n".join(store_failures[:20])
+    jobs = bench.jobs
+    assert sum(j.param_err for j in jobs) >= 15 and sum(not j.param_err for j in jobs) >= 9
+    assert jobs[-1].harq_retx == 1 and not jobs[-1].harq_lost
+
+
+@cocotb.test()
+async def transform_precoding_and_modulation_change_between_transmissions(dut):
+    """Retransmissions that switch transform precoding on or off, or change the
+    modulation to or from pi/2-BPSK, are combined with no HARQ_LOST."""
+    bench = Bench(dut, 24)
+    await bench.start()
+    await bench.open_ring(16)
+    descs = []
+    plans = ((30, ((1, 0), (0, 1), (4, 0), (2, 1))), (31, ((0, 1), (3, 0), (0, 1), (1, 1))),
+             (32, ((4, 1), (0, 1), (2, 0), (0, 1))))
+    for ctx, order in plans:
+        for rv, (mod, tp_en) in enumerate(order):
+            descs.append(tp_descriptor(ctx=ctx, rnti=0x400 + ctx, ndi=1, rv=rv, mod=mod,
+                                       tp_en=tp_en, tp_mrb=25, n_re=300 * (2 + rv)))
+    failures = await run_batches(bench, descs)
+    assert not failures, report(failures)
+    classes = [(j.harq_retx, j.harq_lost) for j in bench.jobs]
+    assert classes == [(0, 0), (1, 0), (1, 0), (1, 0)] * 3, classes
+
+
+@cocotb.test()
+async def transform_precoding_setup_time(dut):
+    """Setup cycles of one TB without transform precoding, with it, and with it
+    and 14 symbols of UCI; the N_RE check adds one division to a transform-precoded job."""
+    bench = Bench(dut, 25)
+    await bench.start(watchdog_cycles=1_000_000)
+    await bench.open_ring(16)
+    durations = []
+    cocotb.start_soon(setup_cycles(dut, durations))
+    symbols = [(0, int(l in (2, 9))) if l in (2, 9) else (600, 0) for l in range(14)]
+    descs = [tp_descriptor(mod=2, tp_en=0, n_re=7200), tp_descriptor(mod=2, n_re=7200),
+             tp_descriptor(mod=2, n_re=7200, uci_en=1, fh=1, n_symb=14, symbols=symbols,
+                           ack_mode=2, q_ack=20, q_csi1=30, uci_addr=0x4_0000)]
+    failures, store_failures = await run_uci_batches(bench, descs, batch_limit=1)
+    assert not failures, report(failures)
+    assert not store_failures, "\n".join(store_failures[:20])
+    assert len(durations) == 3 and not any(j.param_err for j in bench.jobs)
+    plain, precoded, with_uci = durations
+    dut._log.info("setup: %d cycles, %d more with transform precoding, %d more with UCI",
+                  plain, precoded - plain, with_uci - precoded)
+    assert precoded > plain

@@ -640,6 +640,24 @@ def random_job_descriptor(draw, ctx, zc=None, bg2=None, limited=None, repetition
     raise AssertionError("no descriptor found")
 
 
+def bpsk_job_descriptor(draw, ctx, limited=None, repetition=False):
+    """pi/2-BPSK on one transform-precoded layer, N_RE whole symbols of a few PRBs."""
+    for _ in range(500):
+        desc = random_job_descriptor(draw, ctx, limited=limited)
+        desc.mod, desc.tp_en, desc.layers_minus_1 = 0, 1, 0
+        desc.tp_mrb = draw.choice((1, 2, 3, 4, 5, 6, 8))
+        m_sc = 12 * desc.tp_mrb
+        job = P.derive(desc, p=P_BUILD)
+        if repetition:
+            llrs = draw.randint(job.ncb_free + 1, 3 * job.ncb_free + 1)
+        else:
+            llrs = draw.randint(1, max(1, 2 * job.ncb_free))
+        desc.n_re = m_sc * max(-(-job.c // m_sc), -(-min(llrs, 8000) // m_sc))
+        if not P.derive(desc, p=P_BUILD).param_err:
+            return desc
+    raise AssertionError("no descriptor found")
+
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -1046,3 +1064,53 @@ async def prefetch_error_inside_a_cb(dut):
         assert not retx.as_new and retx.flags & FLAG_HARQ_RD
         assert not later.as_new
 
+
+
+@cocotb.test()
+async def pi2_bpsk_one_row(dut):
+    """Qm = 1: one LLR per symbol on one interleaver row, with odd E, limited
+    buffers, repetition and several CBs."""
+    bench = Bench(dut, 16)
+    await bench.start()
+    draw = bench.draw
+    descs = [bpsk_job_descriptor(draw, ctx=40 + index, limited=index % 2 == 1,
+                                 repetition=index % 3 == 2) for index in range(9)]
+    for zc in (3, 5):   # fillers on graph 2
+        desc = random_job_descriptor(draw, ctx=50 + zc, zc=zc, bg2=1)
+        desc.mod, desc.tp_en, desc.layers_minus_1, desc.tp_mrb = 0, 1, 0, 1
+        desc.n_re = 12 * draw.randint(1, 6)
+        descs.append(desc)
+    # four CBs of 303 and of 243 LLRs
+    descs.append(four_block_descriptor(draw, ctx=58, mod=0, tp_en=1, tp_mrb=1, n_re=1212))
+    descs.append(four_block_descriptor(draw, ctx=59, mod=0, tp_en=1, tp_mrb=3, n_re=972))
+    jobs = [bench.add(d) for d in descs]
+    for job in jobs:
+        assert job.params.qm == 1
+        dut._log.info("job %d: %s", job.number, job.params.desc)
+    assert any(job.params.e0 % 2 or job.params.e1 % 2 for job in jobs)
+    assert any(job.params.c > 1 for job in jobs)
+    await bench.run(jobs)
+
+
+@cocotb.test()
+async def modulation_changes_to_and_from_pi2_bpsk(dut):
+    """One context through RV 0, 2, 3, 1 in pi/2-BPSK and other orders: each
+    retransmission combines the stored buffer with its own Qm."""
+    bench = Bench(dut, 17)
+    await bench.start()
+    draw = bench.draw
+    first = bpsk_job_descriptor(draw, ctx=60, limited=False)
+    first.rv = 0
+    await bench.run([bench.add(first)])
+    llrs = P.derive(first, p=P_BUILD).e1 * P.derive(first, p=P_BUILD).c
+    for rv, mod, amplitude in ((2, 2, 40), (3, 0, 127), (1, 4, 5)):
+        desc = P.Descriptor(**{**first.__dict__, "rv": rv, "mod": mod})
+        if mod:
+            desc.tp_en = draw.getrandbits(1)
+            desc.n_re = max(P.derive(first).c, llrs // desc.qm)
+            if desc.tp_en:
+                desc.n_re = 12 * desc.tp_mrb * -(-desc.n_re // (12 * desc.tp_mrb))
+        job = bench.add(desc, stored=amplitude)
+        assert job.params.harq_retx
+        await bench.run([job])
+        assert not job.as_new

@@ -266,3 +266,15 @@ async def reset_in_traffic(dut):
     bench.sch.start()
     bench.uci.start()
     await bench.run(bench.jobs(6))
+
+
+@cocotb.test()
+async def one_llr_per_symbol(dut):
+    """pi/2-BPSK: one-layer jobs of one LLR a beat, punctured REs included,
+    between jobs of two LLRs and more a symbol."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    jobs = bench.jobs(10, layers=1, qm=1)
+    jobs += bench.jobs(2)
+    jobs += bench.jobs(4, layers=1, qm=1, uci_share=0.9, punct_share=0.4)
+    await bench.run(jobs)

@@ -180,6 +180,31 @@ def random_uci_desc(draw, prbs_max=6, **fixed):
     raise AssertionError("no valid UCI configuration drawn")
 
 
+def tp_uci_desc(draw, **fixed):
+    """A transform-precoded UCI job: one layer, M_sc REs on every symbol
+    without DMRS and none on a DMRS symbol, pi/2-BPSK unless MOD is fixed."""
+    for _ in range(200):
+        n_symb = fixed.get("n_symb", draw.randint(1, 14))
+        fh = fixed.get("fh", draw.getrandbits(1))
+        dmrs = dmrs_pattern(draw, n_symb, fh, fixed.get("style", draw.choice(("A", "B", "random"))))
+        if all(dmrs):
+            continue
+        mrb = fixed.get("tp_mrb", draw.choice((1, 2, 3, 4, 5, 6, 8)))
+        symbols = [(0 if flag else RE_PER_PRB * mrb, flag) for flag in dmrs]
+        symbols += [(draw.randint(0, 40), draw.getrandbits(1)) for _ in range(14 - n_symb)]
+        desc = descriptor(uci_en=1, fh=fh, n_symb=n_symb, symbols=symbols, layers_minus_1=0,
+                          mod=fixed.get("mod", 0), tp_en=1, tp_mrb=mrb,
+                          ack_kind=draw.randint(0, 2), csi1_kind=draw.randint(0, 2),
+                          csi2_kind=draw.randint(0, 2), uci_addr=32 * draw.randint(0, 1000))
+        steps = ("none", "small", "fill", "any", "any", "any")
+        shape = {"a": draw.choice(steps), "b": draw.choice(steps), "c": draw.choice(steps),
+                 "d": draw.choice(("zero", "below", "any", "any"))}
+        uci_counts(draw, desc, fixed.get("ack_mode", draw.randint(0, 2)), shape)
+        if not P.derive(desc).param_err:
+            return desc
+    raise AssertionError("no valid transform-precoded UCI configuration drawn")
+
+
 def plain_desc(draw, n_re=None):
     return descriptor(n_re=n_re or draw.randint(1, 300), layers_minus_1=draw.randint(0, 3),
                       mod=draw.randint(1, 4))
@@ -681,3 +706,22 @@ async def reset_in_traffic(dut):
     bench.number = 0
     await bench.run([random_uci_desc(bench.draw), plain_desc(bench.draw),
                      random_uci_desc(bench.draw)])
+
+
+@cocotb.test()
+async def transform_precoded_jobs(dut):
+    """Transform-precoded jobs of one layer, whole symbols and DMRS symbols
+    without data, in pi/2-BPSK and other orders, every ACK mode, beside
+    two-layer jobs; the tags carry Qm = 1 for pi/2-BPSK."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    draw = bench.draw
+    descs = [tp_uci_desc(draw, ack_mode=n % 3, mod=0 if n % 4 else draw.randint(1, 4))
+             for n in range(18)]
+    descs += [tp_uci_desc(draw, n_symb=14, fh=1, tp_mrb=25, ack_mode=2),
+              tp_uci_desc(draw, n_symb=1, fh=0), random_uci_desc(draw), plain_desc(draw)]
+    draw.shuffle(descs)
+    jobs = [Job(0, d) for d in descs]
+    assert sum(job.qm == 1 for job in jobs) >= 12
+    assert all(not job.rejected for job in jobs)
+    await bench.run(descs)

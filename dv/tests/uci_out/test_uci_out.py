@@ -712,3 +712,28 @@ async def punctured_full_rate(dut):
         stalls = bench.stall_by_job.get(job.number, 0)
         assert stalls <= JOB_START_CYCLES + 3, \
             f"job {job.number}: input waited {stalls} cycles with two classes and a ready memory"
+
+
+@cocotb.test()
+async def one_llr_per_symbol(dut):
+    """pi/2-BPSK: one-layer jobs of one LLR a beat, classes of odd byte counts
+    that end mid-beat and below 4 KB boundaries, punctured REs included."""
+    bench = Bench(dut, 9, aw_busy=0.3, w_busy=0.3)
+    await bench.start()
+    draw = bench.draw
+    jobs = []
+    for n in range(12):
+        job = random_job(n, draw, 0x17_0000_0000 + n * 0x10000)
+        job.layers, job.qm = 1, 1
+        job.res = tuple(draw.choice((0, 1, 31, 33, draw.randint(1, 700))) for _ in CLASSES)
+        jobs.append(job)
+    jobs[0].res = (1, 1, 1)
+    jobs[1].res = (33, 0, 4097)
+    jobs[2].punct = 1.0
+    jobs[2].res = (120, 7, 200)
+    jobs.insert(6, random_job(12, draw, 0x17_0000_0000 + 12 * 0x10000))
+    for n, job in enumerate(jobs):
+        job.number = n
+    await bench.run(jobs)
+    await bench.settle()
+    bench.verdict(jobs)

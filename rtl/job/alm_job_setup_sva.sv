@@ -115,6 +115,44 @@ module alm_job_setup_sva
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
+  // Transform precoding and pi/2-BPSK
+  // ---------------------------------------------------------------------------
+
+  localparam int Word1 = 32;
+  localparam int Word13 = 13 * 32;
+
+  logic [2:0] mod_read;
+  logic [3:0] qm_read;
+  logic       tp_whole;
+
+  assign mod_read = desc_words[Word1+26:Word1+24];
+  assign qm_read  = (mod_read == 3'd0) ? 4'd1 : {mod_read, 1'b0};
+  assign tp_whole = (slot_param.tp_mrb != '0)
+                 && (SizeW'(slot_param.n_re) % (12 * SizeW'(slot_param.tp_mrb)) == '0);
+
+  // verilog_format: off
+
+  a_tp_loaded    : assert property (desc_valid && desc_ready && !desc_skip
+                                    |=> desc.tp_en == $past(desc_words[Word13+16])
+                                        && desc.tp_mrb == $past(desc_words[Word13+TP_MRB_W-1:Word13])
+                                        && desc.qm == $past(qm_read));
+  a_bpsk_tp      : assert property (accepted && (slot_param.qm == 4'd1) |-> slot_param.tp_en);
+  a_tp_one_layer : assert property (accepted && slot_param.tp_en |-> slot_param.layers_minus_1 == '0);
+  a_tp_whole     : assert property (accepted && slot_param.tp_en |-> tp_whole);
+  a_tp_size      : assert property (accepted && slot_param.tp_en
+                                    |-> slot_param.tp_size < TP_SIZE_W'(TP_SIZES));
+  a_tp_size_off  : assert property (slot_write && !(accepted && slot_param.tp_en)
+                                    |-> slot_param.tp_size == '0);
+
+  c_bpsk         : cover property (accepted && (slot_param.qm == 4'd1) && (cbs > 1));
+  c_tp_qam       : cover property (accepted && slot_param.tp_en && (slot_param.qm == 4'd8));
+  c_tp_largest   : cover property (accepted && slot_param.tp_en
+                                   && (slot_param.tp_size == TP_SIZE_W'(TP_SIZES - 1)));
+  c_tp_rejected  : cover property (slot_write && slot_param.param_err && slot_param.tp_en);
+
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
   // UCI store entry written with the slot
   // ---------------------------------------------------------------------------
 

@@ -190,6 +190,12 @@ decoder-gap:
 sb-quality:
 	python3 dv/model/sb_quality.py --blocks 500 --workers 2
 
+# Fixed-point transform deprecoding against floating point: SQNR at every size
+# and the loss at 10% BLER, outside CI
+.PHONY: tp-quality
+tp-quality:
+	python3 dv/model/tp_quality.py --blocks 1000 --workers 3
+
 # The reference model's own checks against py3gpp and hand-worked values
 model:
 	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests

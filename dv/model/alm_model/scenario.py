@@ -83,26 +83,43 @@ class Job:
         return [beat.tuser() for beat in self.beats]
 
 
+def tp_fields(tp_mrb):
+    """Descriptor fields of transform precoding at M_RB = tp_mrb, none for 0."""
+    return {"tp_en": 1, "tp_mrb": tp_mrb} if tp_mrb else {}
+
+
 def tb_job(tbs, bg2=0, zc=None, mod=1, layers=1, rv=0, rate=None, n_re=None, snr_db=None,
            scale=None, noise_layers=None, seed=0, ctx=0, iter_max=8, et_en=0, new_ctx=1,
-           ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, name=""):
-    """One encoded TB as a job; n_re comes from rate when not given."""
+           ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, tp_mrb=0, channel=None,
+           name=""):
+    """One encoded TB as a job; n_re comes from rate when not given.
+
+    A nonzero tp_mrb makes a transform-precoded job of M_RB = tp_mrb, whose
+    N_RE from rate is rounded up to whole DFT-s-OFDM symbols; channel holds
+    the keywords of vectors.tp_channel.
+    """
     tb = encode_tb(tbs, bg2=bg2, zc=zc, seed=seed)
     if n_re is None:
         n_re = n_re_for_rate(tb, rate if rate is not None else 1 / 3, mod, layers)
+        if tp_mrb:
+            n_re = -(-n_re // (12 * tp_mrb)) * 12 * tp_mrb
     tx = transmit(tb, n_re, mod=mod, layers=layers, rv=rv, rnti=rnti, n_id=n_id, snr_db=snr_db,
                   scale=scale, seed=seed + 1, noise_layers=noise_layers, iter_max=iter_max,
                   et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx, scr_offset=scr_offset,
-                  tbs_lbrm=tbs_lbrm)
+                  tbs_lbrm=tbs_lbrm, channel=channel, **tp_fields(tp_mrb))
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
-    return Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={tx.desc.qm} "
-               f"NL={layers} RV{rv}", tb=tb, noiseless=noiseless)
+    job = Job(tx.desc, tx.beats, name or f"A={tbs} BG{2 if bg2 else 1} Zc={tb.zc} Qm={tx.desc.qm} "
+              f"NL={layers} RV{rv}" + (f" TP M_RB={tp_mrb}" if tp_mrb else ""), tb=tb,
+              noiseless=noiseless)
+    job.extra["tx"] = tx
+    return job
 
 
 def uci_job(tbs, symbols, fh=0, ack_bits=0, csi1_bits=0, csi2_bits=0, q_ack=0, q_rvd=0,
             q_csi1=0, q_csi2=0, ack_mode=None, bg2=0, zc=None, mod=1, layers=1, rv=0,
             snr_db=None, scale=None, noise_layers=None, seed=0, ctx=0, iter_max=8, et_en=0,
-            new_ctx=1, ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, name=""):
+            new_ctx=1, ndi=0, rnti=0x4321, n_id=123, scr_offset=0, tbs_lbrm=0, tp_mrb=0,
+            channel=None, name=""):
     """One encoded TB with UCI multiplexed, on a symbol table of (REs, DMRS) pairs.
 
     N_RE is the table's sum. ACK_MODE follows from ack_bits unless given: none
@@ -119,7 +136,7 @@ def uci_job(tbs, symbols, fh=0, ack_bits=0, csi1_bits=0, csi2_bits=0, q_ack=0, q
                   et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx, scr_offset=scr_offset,
                   tbs_lbrm=tbs_lbrm, uci_bits=bits, uci_en=1, fh=fh, n_symb=len(symbols),
                   symbols=list(symbols), ack_mode=ack_mode, q_ack=q_ack, q_rvd=q_rvd,
-                  q_csi1=q_csi1, q_csi2=q_csi2)
+                  q_csi1=q_csi1, q_csi2=q_csi2, channel=channel, **tp_fields(tp_mrb))
     noiseless = snr_db is None and (noise_layers is None or all(v is None for v in noise_layers))
     job = Job(tx.desc, tx.beats, name or f"A={tbs} UCI {ack_bits}/{csi1_bits}/{csi2_bits} bits "
               f"Q'={q_ack}/{q_rvd}/{q_csi1}/{q_csi2} FH{fh} Qm={tx.desc.qm} NL={layers}",

@@ -552,3 +552,20 @@ def test_selective_channel_gain_and_scale():
     assert tx.tp.gain[0] == round(64 / mu)
     assert tx.tp.sinr_db[0] == pytest.approx(10 * np.log10(mu / (1 - mu)))
     assert tx.tp.scale[0] == V.default_scale(4, tx.tp.sinr_db[0])
+
+
+def test_rate_recovery_with_qm_1():
+    from alm_model.ratematch import accumulate, deinterleave, rate_recover_reference
+    desc = tp_descriptor(tbs=200, n_re=540, tp_mrb=5, zc=24, rv=2)
+    params = P.derive(desc)
+    llrs = np.random.default_rng(4).integers(-20, 21, params.e1)
+    assert np.array_equal(deinterleave(llrs, 1), llrs)
+    assert np.array_equal(accumulate(llrs, params), rate_recover_reference(llrs, params))
+
+
+def test_scenario_job():
+    from alm_model import scenario
+    job = scenario.tb_job(400, bg2=1, mod=0, rate=0.3, tp_mrb=6, scr_offset=5, seed=3)
+    assert job.desc.tp_en == 1 and job.desc.n_re % 72 == 0
+    result = DecoderModel().run_job(job.desc, job.beats)
+    assert result.tb_crc_ok and result.payload == job.tb.payload

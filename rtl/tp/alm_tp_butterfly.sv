@@ -218,16 +218,18 @@ module alm_tp_butterfly
   // Stage 2: integer sums and constant products
   // ---------------------------------------------------------------------------
 
-  // Lane q of radix 3 and 5 adds real_k + j imag_k (lanes 1, 2) or
-  // real_k - j imag_k (lanes 3, 4), k = 1 for lanes 1 and 4 and 2 for lanes 2
-  // and 3. Radix 3 stores -s t2 as imag_2 so that lane 2 keeps that pattern.
+  // Radix 5 lane q adds real_k + j imag_k (lanes 1, 2) or real_k - j imag_k
+  // (lanes 3, 4), with k = 1 for lanes 1 and 4 and k = 2 for lanes 2 and 3.
+  // The radix is chosen in stage 3, which has the slack for it.
   tp_radix_t       s2_radix;
   logic      [1:0] s2_shift;
-  base_t           s2_base   [Lanes];
+  base_t           s2_base       [Lanes];
   product_t        s2_real_1;
   product_t        s2_imag_1;
   product_t        s2_real_2;
   product_t        s2_imag_2;
+  product_t        s2_third_real;
+  product_t        s2_third_imag;
 
   function automatic base_t widen(pre_t value);
     return '{re: BaseW'(value.re), im: BaseW'(value.im)};
@@ -293,26 +295,12 @@ module alm_tp_butterfly
       end
     endcase
 
-    unique case (s1_radix)
-      TP_RADIX_3: begin
-        s2_real_1 <= mix(s1_p_sum, Third.re, s1_p_sum, '0);
-        s2_imag_1 <= mix(s1_p_diff, Third.im, s1_p_diff, '0);
-        s2_real_2 <= mix(s1_p_sum, Third.re, s1_p_sum, '0);
-        s2_imag_2 <= mix(s1_p_diff, -Third.im, s1_p_diff, '0);
-      end
-      TP_RADIX_5: begin
-        s2_real_1 <= mix(s1_p_sum, Fifth.re, s1_q_sum, TwoFifths.re);
-        s2_imag_1 <= mix(s1_p_diff, Fifth.im, s1_q_diff, TwoFifths.im);
-        s2_real_2 <= mix(s1_p_sum, TwoFifths.re, s1_q_sum, Fifth.re);
-        s2_imag_2 <= mix(s1_p_diff, TwoFifths.im, s1_q_diff, -Fifth.im);
-      end
-      default: begin
-        s2_real_1 <= '0;
-        s2_imag_1 <= '0;
-        s2_real_2 <= '0;
-        s2_imag_2 <= '0;
-      end
-    endcase
+    s2_real_1     <= mix(s1_p_sum, Fifth.re, s1_q_sum, TwoFifths.re);
+    s2_imag_1     <= mix(s1_p_diff, Fifth.im, s1_q_diff, TwoFifths.im);
+    s2_real_2     <= mix(s1_p_sum, TwoFifths.re, s1_q_sum, Fifth.re);
+    s2_imag_2     <= mix(s1_p_diff, TwoFifths.im, s1_q_diff, -Fifth.im);
+    s2_third_real <= mix(s1_p_sum, Third.re, s1_p_sum, '0);
+    s2_third_imag <= mix(s1_p_diff, Third.im, s1_p_diff, '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -322,6 +310,7 @@ module alm_tp_butterfly
   tp_radix_t              s3_radix;
   logic        [     1:0] s3_shift;
   acc_t                   s3_sum   [Lanes];
+  acc_t                   rotation [Lanes];
   logic signed [AccW-1:0] rounding;
 
   assign rounding = AccW'(1) <<< (Frac - 1 + int'(s2_shift));
@@ -330,26 +319,42 @@ module alm_tp_butterfly
     return AccW'(value) <<< Frac;
   endfunction
 
+  // r + j i and r - j i
+  function automatic acc_t rotate_plus(product_t r, product_t i);
+    return '{re: AccW'(r.re) - AccW'(i.im), im: AccW'(r.im) + AccW'(i.re)};
+  endfunction
+
+  function automatic acc_t rotate_minus(product_t r, product_t i);
+    return '{re: AccW'(r.re) + AccW'(i.im), im: AccW'(r.im) - AccW'(i.re)};
+  endfunction
+
+  always_comb begin
+    rotation = '{default: '0};
+    unique case (s2_radix)
+      TP_RADIX_3: begin
+        rotation[1] = rotate_plus(s2_third_real, s2_third_imag);
+        rotation[2] = rotate_minus(s2_third_real, s2_third_imag);
+      end
+      TP_RADIX_5: begin
+        rotation[1] = rotate_plus(s2_real_1, s2_imag_1);
+        rotation[2] = rotate_plus(s2_real_2, s2_imag_2);
+        rotation[3] = rotate_minus(s2_real_2, s2_imag_2);
+        rotation[4] = rotate_minus(s2_real_1, s2_imag_1);
+      end
+      default: begin
+      end
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     s3_radix <= s2_radix;
     s3_shift <= s2_shift;
-    s3_sum[0] <= '{re: q14(s2_base[0].re) + rounding, im: q14(s2_base[0].im) + rounding};
-    s3_sum[1] <= '{
-        re: q14(s2_base[1].re) + AccW'(s2_real_1.re) - AccW'(s2_imag_1.im) + rounding,
-        im: q14(s2_base[1].im) + AccW'(s2_real_1.im) + AccW'(s2_imag_1.re) + rounding
-    };
-    s3_sum[2] <= '{
-        re: q14(s2_base[2].re) + AccW'(s2_real_2.re) - AccW'(s2_imag_2.im) + rounding,
-        im: q14(s2_base[2].im) + AccW'(s2_real_2.im) + AccW'(s2_imag_2.re) + rounding
-    };
-    s3_sum[3] <= '{
-        re: q14(s2_base[3].re) + AccW'(s2_real_2.re) + AccW'(s2_imag_2.im) + rounding,
-        im: q14(s2_base[3].im) + AccW'(s2_real_2.im) - AccW'(s2_imag_2.re) + rounding
-    };
-    s3_sum[4] <= '{
-        re: q14(s2_base[4].re) + AccW'(s2_real_1.re) + AccW'(s2_imag_1.im) + rounding,
-        im: q14(s2_base[4].im) + AccW'(s2_real_1.im) - AccW'(s2_imag_1.re) + rounding
-    };
+    for (int lane = 0; lane < Lanes; lane++) begin
+      s3_sum[lane] <= '{
+          re: q14(s2_base[lane].re) + rotation[lane].re + rounding,
+          im: q14(s2_base[lane].im) + rotation[lane].im + rounding
+      };
+    end
   end
 
   // ---------------------------------------------------------------------------

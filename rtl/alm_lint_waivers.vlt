@@ -29,3 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*alm_pkg.sv" -match "*function variable*'para
 // The whole-table view is read by the bound checkers only.
 lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'param'*"
 lint_off -rule UNUSEDSIGNAL -file "*alm_slot_view_if.sv" -match "*'status'*"
+
+// The generated deprecoder tables hold every field of a size, and each unit
+// reads only the fields it needs.
+lint_off -rule UNUSEDPARAM -file "*alm_tp_table_pkg.sv"

@@ -23,6 +23,7 @@ module alm_tp_butterfly
   // Widths and kernel constants
   // ---------------------------------------------------------------------------
 
+  localparam int Stages = 6;
   localparam int Lanes = TP_RADIX_MAX;
   localparam int Frac = 14;
   localparam int PreW = TP_W + 1;
@@ -83,6 +84,10 @@ module alm_tp_butterfly
     return ProductW'(value) * ProductW'(factor);
   endfunction
 
+  function automatic product_t times(pre_t x, logic signed [TP_TW_W-1:0] a);
+    return '{re: scale(x.re, a), im: scale(x.im, a)};
+  endfunction
+
   // a x + b y for real constants a and b, per component
   function automatic product_t mix(pre_t x, logic signed [TP_TW_W-1:0] a, pre_t y,
                                    logic signed [TP_TW_W-1:0] b);
@@ -105,6 +110,14 @@ module alm_tp_butterfly
   // ---------------------------------------------------------------------------
   // Valid pipeline
   // ---------------------------------------------------------------------------
+
+  if (TP_BFLY_LATENCY != Stages) begin : g_latency_check
+    $error(
+        "alm_tp_butterfly: the datapath has %0d stages, TP_BFLY_LATENCY is %0d",
+        Stages,
+        TP_BFLY_LATENCY
+    );
+  end
 
   logic [TP_BFLY_LATENCY-1:0] valid;
 
@@ -299,8 +312,8 @@ module alm_tp_butterfly
     s2_imag_1     <= mix(s1_p_diff, Fifth.im, s1_q_diff, TwoFifths.im);
     s2_real_2     <= mix(s1_p_sum, TwoFifths.re, s1_q_sum, Fifth.re);
     s2_imag_2     <= mix(s1_p_diff, TwoFifths.im, s1_q_diff, -Fifth.im);
-    s2_third_real <= mix(s1_p_sum, Third.re, s1_p_sum, '0);
-    s2_third_imag <= mix(s1_p_diff, Third.im, s1_p_diff, '0);
+    s2_third_real <= times(s1_p_sum, Third.re);
+    s2_third_imag <= times(s1_p_diff, Third.im);
   end
 
   // ---------------------------------------------------------------------------

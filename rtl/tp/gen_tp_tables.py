@@ -7,10 +7,10 @@
 The package holds, for each of the 53 transform-precoding sizes M_RB =
 2^a 3^b 5^c <= 270 in ascending order, the factors of M_sc = 12 M_RB, the
 stage count and per-stage shifts, the output constant C and the output digit
-steps u_d, all by the rules of the interface specification's section on
-transform deprecoding. It also holds the twiddle tables T_1024, T_729 and T_125
-in reduced form: a quarter wave for T_1024 and half tables for T_729 and T_125,
-unfolded in the butterfly by the symmetries that the rounding rule keeps.
+steps u_d, all by the rules of the interface specification, section 6.10. It
+also holds the twiddle tables in reduced form, a quarter wave of T_1024 and
+half tables of T_729 and T_125, which the butterfly unfolds by the symmetries
+that the rounding rule keeps.
 """
 
 import argparse

@@ -16,7 +16,7 @@ PACKAGE = ROOT / "rtl" / "tp" / "alm_tp_table_pkg.sv"
 GENERATOR = ROOT / "rtl" / "tp" / "gen_tp_tables.py"
 STAGES = 7
 
-# Rows of the sizes table in the specification: radices, shifts h_t and C
+# Sizes table of the interface specification, section 6.10: radices, shifts h_t, C
 SPEC_ROWS = {
     1: ([4, 3], [1, 1], 18919),
     2: ([4, 2, 3], [1, 1, 0], 13377),
@@ -28,7 +28,7 @@ SPEC_ROWS = {
 
 
 # =============================================================================
-# Rules, written from the specification
+# Rules (interface specification, section 6.10)
 # =============================================================================
 
 

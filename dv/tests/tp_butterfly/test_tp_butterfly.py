@@ -25,7 +25,7 @@ POINT_MIN = -(1 << (W - 1))
 
 
 # =============================================================================
-# Reference stage, from the transform deprecoding rules of the specification
+# Reference stage (interface specification, section 6.10)
 # =============================================================================
 
 

@@ -233,6 +233,45 @@ package alm_tp_table_pkg;
     return size;
   endfunction
 
+  typedef struct packed {
+    logic [TP_MRB_W-1:0]        mrb;
+    logic [11:0]                msc;
+    logic [3:0]                 p;
+    logic [2:0]                 q;
+    logic [1:0]                 s;
+    logic [2:0]                 stages;
+    logic [TP_STAGES-1:0][1:0]  shift;
+    logic [15:0]                c;
+    logic [9:0]                 u1;
+    logic [9:0]                 u2;
+    logic [6:0]                 u3;
+  } tp_size_t;
+
+  // Every field of a size, zero past the last size. A read of the arrays with
+  // an index of TP_SIZE_W bits must be guarded like this one, because the
+  // index can pass their end.
+  function automatic tp_size_t tp_size_info(logic [TP_SIZE_W-1:0] index);
+    tp_size_t info;
+    info = '0;
+    if (index < TP_SIZE_W'(TP_SIZES)) begin
+      info = '{
+          mrb: TP_SIZE_MRB[index],
+          msc: TP_SIZE_MSC[index],
+          p: TP_SIZE_P[index],
+          q: TP_SIZE_Q[index],
+          s: TP_SIZE_S[index],
+          stages: TP_SIZE_STAGES[index],
+          shift: TP_SIZE_SHIFT[index],
+          c: TP_SIZE_C[index],
+          u1: TP_SIZE_U1[index],
+          u2: TP_SIZE_U2[index],
+          u3: TP_SIZE_U3[index]
+      };
+    end
+    return info;
+  endfunction
+
+
   // ---------------------------------------------------------------------------
   // Twiddles
   // ---------------------------------------------------------------------------

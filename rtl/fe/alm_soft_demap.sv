@@ -148,7 +148,9 @@ module alm_soft_demap
     end
   end
 
-  // Both sums are formed ahead of the parity, which comes from the slot read
+  // Both sums are formed ahead of the parity, which comes from the slot read.
+  // D spans -65536 to 65535 and fills the 17-bit lane value, and |D| up to
+  // 2^16 still fits the magnitude, the slope product and the scale product.
   for (genvar s = 0; s < Symbols; s++) begin : g_bpsk
     z_t sum;
     z_t difference;

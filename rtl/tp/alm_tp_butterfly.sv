@@ -96,15 +96,17 @@ module alm_tp_butterfly
 
   function automatic logic signed [TP_W-1:0] saturate(logic signed [AccW-Frac-1:0] value,
                                                       output logic clipped);
-    clipped = 1'b1;
-    if (value > (AccW - Frac)'(PointMax)) begin
-      return PointMax;
-    end
-    if (value < (AccW - Frac)'(PointMin)) begin
-      return PointMin;
-    end
+    logic signed [TP_W-1:0] limited;
+    limited = TP_W'(value);
     clipped = 1'b0;
-    return TP_W'(value);
+    if (value > (AccW - Frac)'(PointMax)) begin
+      limited = PointMax;
+      clipped = 1'b1;
+    end else if (value < (AccW - Frac)'(PointMin)) begin
+      limited = PointMin;
+      clipped = 1'b1;
+    end
+    return limited;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -208,8 +210,7 @@ module alm_tp_butterfly
   end
 
   // ---------------------------------------------------------------------------
-  // Twiddle ROMs: radix 4 needs lane 3 from T_1024, radix 5 lanes 3 and 4
-  // from T_125
+  // Twiddle ROMs: T_125 in every lane, T_1024 up to lane 3, T_729 up to lane 2
   // ---------------------------------------------------------------------------
 
   tp_twiddle_t twiddle[1:Lanes-1];
@@ -217,8 +218,7 @@ module alm_tp_butterfly
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_twiddle
     alm_tp_twiddle #(
         .HOLDS_1024(lane <= 3),
-        .HOLDS_729 (lane <= 2),
-        .HOLDS_125 (1'b1)
+        .HOLDS_729 (lane <= 2)
     ) u_twiddle (
         .clk        (clk),
         .in_dim     (s1_dim),

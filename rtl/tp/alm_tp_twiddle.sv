@@ -7,8 +7,7 @@ module alm_tp_twiddle
   import alm_tp_table_pkg::*;
 #(
     parameter bit HOLDS_1024 = 1'b1,
-    parameter bit HOLDS_729  = 1'b1,
-    parameter bit HOLDS_125  = 1'b1
+    parameter bit HOLDS_729  = 1'b1
 ) (
     input  logic                       clk,
     input  tp_dim_t                    in_dim,
@@ -75,9 +74,7 @@ module alm_tp_twiddle
         end
       end
       TP_DIM_3: begin
-        if (HOLDS_125) begin
-          read_value <= tp_twiddle_125(fold_index[5:0]);
-        end
+        read_value <= tp_twiddle_125(fold_index[5:0]);
       end
       default: begin
         if (HOLDS_1024) begin

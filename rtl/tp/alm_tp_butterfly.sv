@@ -28,8 +28,13 @@ module alm_tp_butterfly
   localparam int Frac = 14;
   localparam int PreW = TP_W + 1;
   localparam int BaseW = TP_W + 3;
-  localparam int ProductW = PreW + TP_TW_W + 1;
-  localparam int AccW = BaseW + Frac + 3;
+
+  // Every kernel constant is below 2^14 in magnitude, so a sum of two
+  // constant products fits PreW + 15 bits and a kernel sum with its rounding
+  // constant stays below 2^34. The widths are cut to that because the carry
+  // chains of stages 2 and 3 set the clock.
+  localparam int ProductW = PreW + Frac + 1;
+  localparam int AccW = BaseW + Frac + 1;
   localparam int TwiddleW = TP_W + TP_TW_W;
   localparam int RotateW = TwiddleW + 2;
 

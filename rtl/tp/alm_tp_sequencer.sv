@@ -72,44 +72,50 @@ module alm_tp_sequencer
   // ===========================================================================
 
   function automatic logic [TP_EXP_W-1:0] power_of_3(logic [2:0] exponent);
+    logic [TP_EXP_W-1:0] value;
     unique case (exponent)
-      3'd0:    return 10'd1;
-      3'd1:    return 10'd3;
-      3'd2:    return 10'd9;
-      3'd3:    return 10'd27;
-      3'd4:    return 10'd81;
-      default: return 10'd243;
+      3'd0:    value = 10'd1;
+      3'd1:    value = 10'd3;
+      3'd2:    value = 10'd9;
+      3'd3:    value = 10'd27;
+      3'd4:    value = 10'd81;
+      default: value = 10'd243;
     endcase
+    return value;
   endfunction
 
   function automatic logic [TP_EXP_W-1:0] power_of_5(logic [1:0] exponent);
+    logic [TP_EXP_W-1:0] value;
     unique case (exponent)
-      2'd0:    return 10'd1;
-      2'd1:    return 10'd5;
-      default: return 10'd25;
+      2'd0:    value = 10'd1;
+      2'd1:    value = 10'd5;
+      default: value = 10'd25;
     endcase
+    return value;
   endfunction
 
   // 3^k 5^s for the pairs that some size reaches, 1 for the others
   function automatic logic [TP_ADDR_W-1:0] power_of_15(logic [2:0] k, logic [1:0] s);
+    logic [TP_ADDR_W-1:0] value;
     unique case ({
       k, s
     })
-      {3'd0, 2'd1} : return 10'd5;
-      {3'd0, 2'd2} : return 10'd25;
-      {3'd0, 2'd3} : return 10'd125;
-      {3'd1, 2'd0} : return 10'd3;
-      {3'd1, 2'd1} : return 10'd15;
-      {3'd1, 2'd2} : return 10'd75;
-      {3'd2, 2'd0} : return 10'd9;
-      {3'd2, 2'd1} : return 10'd45;
-      {3'd2, 2'd2} : return 10'd225;
-      {3'd3, 2'd0} : return 10'd27;
-      {3'd3, 2'd1} : return 10'd135;
-      {3'd4, 2'd0} : return 10'd81;
-      {3'd5, 2'd0} : return 10'd243;
-      default:       return 10'd1;
+      {3'd0, 2'd1} : value = 10'd5;
+      {3'd0, 2'd2} : value = 10'd25;
+      {3'd0, 2'd3} : value = 10'd125;
+      {3'd1, 2'd0} : value = 10'd3;
+      {3'd1, 2'd1} : value = 10'd15;
+      {3'd1, 2'd2} : value = 10'd75;
+      {3'd2, 2'd0} : value = 10'd9;
+      {3'd2, 2'd1} : value = 10'd45;
+      {3'd2, 2'd2} : value = 10'd225;
+      {3'd3, 2'd0} : value = 10'd27;
+      {3'd3, 2'd1} : value = 10'd135;
+      {3'd4, 2'd0} : value = 10'd81;
+      {3'd5, 2'd0} : value = 10'd243;
+      default:       value = 10'd1;
     endcase
+    return value;
   endfunction
 
   // Largest digit of stage t
@@ -118,14 +124,22 @@ module alm_tp_sequencer
     logic [StageW-1:0] fours;
     logic [StageW-1:0] first_3;
     logic [StageW-1:0] first_5;
+    logic [DigitW-1:0] largest;
     fours   = StageW'(p >> 1);
     first_3 = fours + StageW'(p[0]);
     first_5 = first_3 + q;
-    if (t < fours) return 3'd3;
-    else if (t < first_3) return 3'd1;
-    else if (t < first_5) return 3'd2;
-    else if (t < stages) return 3'd4;
-    else return 3'd0;
+    if (t < fours) begin
+      largest = 3'd3;
+    end else if (t < first_3) begin
+      largest = 3'd1;
+    end else if (t < first_5) begin
+      largest = 3'd2;
+    end else if (t < stages) begin
+      largest = 3'd4;
+    end else begin
+      largest = 3'd0;
+    end
+    return largest;
   endfunction
 
   // Parameters of stage t >= 1 of the size (p, q, s); stage 0 is set apart

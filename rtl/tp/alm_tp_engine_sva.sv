@@ -7,8 +7,9 @@ module alm_tp_engine_sva
   import alm_tp_pkg::*;
   import alm_tp_table_pkg::*;
 #(
-    parameter  int WRITE_DELAY = 11,
-    localparam int StageW      = $clog2(TP_STAGES)
+    parameter  int WRITE_DELAY     = 11,
+    parameter  int ROTATION_CYCLES = 4,
+    localparam int StageW          = $clog2(TP_STAGES)
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -54,6 +55,8 @@ module alm_tp_engine_sva
   logic [           15:0]             writes;
   logic [           15:0]             points;
   logic [            3:0]             settle;
+  logic [           15:0]             elapsed;
+  logic [           15:0]             budget;
   logic [            2:0]             lanes;
 
   assign accept = start && !busy;
@@ -77,6 +80,16 @@ module alm_tp_engine_sva
     end
   end
 
+  // Cycles from start to done, against the carrier pace of 3.5 cycles per RE
+  // less the buffer rotation
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      elapsed <= 16'd1;
+    end else if (pending && !done) begin
+      elapsed <= elapsed + 16'd1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       reads  <= '0;
@@ -92,6 +105,7 @@ module alm_tp_engine_sva
     if (accept) begin
       stages  <= TP_SIZE_STAGES[start_size];
       quarter <= (TP_ADDR_W + 1)'(TP_SIZE_MSC[start_size] >> 2);
+      budget  <= ((16'(TP_SIZE_MSC[start_size]) * 16'd7) >> 1) - 16'(ROTATION_CYCLES);
       for (int k = 0; k < TP_BANKS; k++) begin
         for (int a = 0; a < TP_BANK_WORDS; a++) begin
           version[k][a] <= '0;
@@ -139,6 +153,7 @@ module alm_tp_engine_sva
   a_busy_until_done: assert property (busy && !done |=> busy);
   a_done_sat       : assert property (done_sat |-> done);
   a_busy_after     : assert property (accept |=> busy);
+  a_budget         : assert property (pending |-> elapsed <= budget);
 
   // ===========================================================================
   // Banks

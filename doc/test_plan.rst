@@ -85,6 +85,16 @@ sb_codec                    soft-buffer packer and unpacker alone and back to ba
                             shifts, line counts 1 to 9, 17, 33, 792 and random,
                             formats mixed back to back, random R gaps, full-rate
                             8-bit timing and the R rate at 6 and 4 bits
+tp_engine                   deprecoder engine on banks modelled in the testbench,
+                            against the stage arithmetic of the specification
+                            written in the test: every size on random 16-bit
+                            symbols (eight up to 120 points, three above), an
+                            impulse at every position up to 36 points, full-scale
+                            and limit-constant symbols with done_sat and a quiet
+                            symbol after them, a start in the cycle after done,
+                            reset in mid-transform with a start in the first cycle
+                            after it, and every size's cycles from start to done
+                            against 3.5 M_sc - 4 and 12 per stage
 ldpc                        decoder against the bit-exact model, cycles per iteration
 dec_dispatch                decoder dispatch against a model of its rules: hand-off
                             to the lowest-numbered idle core, one copy at a time,

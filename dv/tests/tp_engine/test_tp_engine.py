@@ -2,7 +2,6 @@
 # test_tp_engine.py : deprecoder engine against the stage arithmetic
 # =============================================================================
 
-import math
 
 import cocotb
 import numpy as np
@@ -80,14 +79,12 @@ class Size:
         n1, n2, n3 = self.n
         b = np.indices(self.n)
         digit_sum = np.zeros(self.n, dtype=np.int64)
-        weights = {}
         for d in range(3):
             radices = [r for dim, r in self.stages if dim == d]
             length = self.n[d]
             for radix in radices:
                 length //= radix
                 digit_sum += (b[d] // length) % radix
-            weights[d] = radices
         bank = digit_sum % BANKS
         addr = ((b[0] % (n1 // 4)) * n2 + b[1]) * n3 + b[2]
         return bank, addr
@@ -198,12 +195,11 @@ def natural_order(size, values):
         radices = [r for dim, r in size.stages if dim == d]
         positions = np.zeros(size.n[d], dtype=np.int64)
         for k in range(size.n[d]):
-            rest, weight, b, length = k, 1, 0, size.n[d]
+            rest, b, length = k, 0, size.n[d]
             for radix in radices:
                 length //= radix
                 b += (rest % radix) * length
                 rest //= radix
-                weight *= radix
             positions[k] = b
         out = np.take(out, positions, axis=d)
     return out

@@ -2,7 +2,6 @@
 # test_tp_engine.py : deprecoder engine against the stage arithmetic
 # =============================================================================
 
-
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge

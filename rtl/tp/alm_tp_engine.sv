@@ -25,8 +25,8 @@ module alm_tp_engine
   // Pipeline
   // ===========================================================================
 
-  // issue register, read port, TP_RD_LATENCY, lane register, butterfly, write
-  // port. A write leaves WriteDelay cycles after its read.
+  // Issue register, read port, bank read latency, lane register, butterfly and
+  // write port, so a butterfly's writes leave WriteDelay cycles after its reads
   localparam int BankW = $clog2(TP_BANKS);
   localparam int StageW = $clog2(TP_STAGES);
   localparam int ReadDelay = TP_RD_LATENCY;

@@ -65,6 +65,9 @@ module alm_tp_sequencer
     logic [2:0]                stages;
     logic [MscW-1:0]           msc;
     logic [TP_STAGES-1:0][1:0] shift;
+    logic [TP_STAGES-1:0][2:0] digit_max;
+    logic [TP_STAGES-1:0]      inner;
+    logic [TP_EXP_W-1:0]       stride;
   } size_row_t;
 
   // ===========================================================================
@@ -212,7 +215,8 @@ module alm_tp_sequencer
     return shift;
   endfunction
 
-  // Table row of a size index, zero past the last size
+  // Table row of a size index, zero past the last size. The fields of stage 0
+  // are worked out here from constants, so that start meets only the select.
   function automatic size_row_t size_row_of(logic [TP_SIZE_W-1:0] index);
     size_row_t row;
     row = '0;
@@ -224,6 +228,12 @@ module alm_tp_sequencer
         row.stages = TP_SIZE_STAGES[i];
         row.msc    = TP_SIZE_MSC[i];
         row.shift  = TP_SIZE_SHIFT[i];
+        row.inner  = first_inner(TP_SIZE_P[i]);
+        row.stride = TP_EXP_W'(1) << (4'd10 - TP_SIZE_P[i]);
+        for (int u = 0; u < TP_STAGES; u++) begin
+          row.digit_max[u] =
+              digit_max_of(TP_SIZE_P[i], TP_SIZE_Q[i], TP_SIZE_STAGES[i], StageW'(u));
+        end
       end
     end
     return row;
@@ -405,23 +415,21 @@ module alm_tp_sequencer
   // address, so its lanes share one address
   always_ff @(posedge clk) begin
     if (state == SEQ_IDLE && start) begin
-      size_p      <= start_row.p;
-      size_q      <= start_row.q;
-      size_s      <= start_row.s;
-      size_stages <= start_row.stages;
-      size_msc    <= start_row.msc;
-      size_shift  <= start_row.shift;
-      for (int u = 0; u < TP_STAGES; u++) begin
-        digit_max[u] <= digit_max_of(start_row.p, start_row.q, start_row.stages, StageW'(u));
-      end
+      size_p         <= start_row.p;
+      size_q         <= start_row.q;
+      size_s         <= start_row.s;
+      size_stages    <= start_row.stages;
+      size_msc       <= start_row.msc;
+      size_shift     <= start_row.shift;
+      digit_max      <= start_row.digit_max;
 
       current.radix  <= TP_RADIX_4;
       current.dim    <= TP_DIM_1;
       current.shift  <= start_row.shift[0];
       current.weight <= '0;
-      current.stride <= TP_EXP_W'(1) << (4'd10 - start_row.p);
+      current.stride <= start_row.stride;
       current.outer  <= '0;
-      current.inner  <= first_inner(start_row.p);
+      current.inner  <= start_row.inner;
       triple         <= '0;
       jump           <= '0;
     end else if (load_next) begin

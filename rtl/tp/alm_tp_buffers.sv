@@ -60,28 +60,80 @@ module alm_tp_buffers
 
   localparam int PointW = $bits(tp_point_t);
 
-  tp_buffer_state_t                   state            [TP_BUFS];
-  logic             [   TP_BUF_W-1:0] input_ptr;
-  logic             [   TP_BUF_W-1:0] transform_ptr;
-  logic             [   TP_BUF_W-1:0] output_ptr;
-  logic                               skip_pad;
-  job_tag_t                           meta_job         [TP_BUFS];
-  logic             [  TP_SIZE_W-1:0] meta_size        [TP_BUFS];
-  logic             [    SCALE_W-1:0] meta_scale       [TP_BUFS];
-  logic             [TP_FACTOR_W-1:0] meta_factor      [TP_BUFS];
-  logic                               meta_pad         [TP_BUFS];
-  logic                               meta_last        [TP_BUFS];
-  logic                               meta_sat         [TP_BUFS];
-  logic             [   TP_BUF_W-1:0] engine_buffer_d1;
-  logic             [   TP_BUF_W-1:0] engine_buffer_d2;
-  logic             [   TP_BUF_W-1:0] read_buffer_d1;
-  logic             [   TP_BUF_W-1:0] read_buffer_d2;
-  logic             [  TP_BANK_W-1:0] read_bank_d1;
-  logic             [  TP_BANK_W-1:0] read_bank_d2;
-  tp_point_t        [   TP_BANKS-1:0] bank_rdata       [TP_BUFS];
+  typedef struct packed {
+    job_tag_t               job;
+    logic [TP_SIZE_W-1:0]   size;
+    logic [SCALE_W-1:0]     scale;
+    logic [TP_FACTOR_W-1:0] factor;
+    logic                   pad;
+    logic                   last;
+    logic                   sat;
+  } record_t;
+
+  typedef tp_point_t [TP_BANKS-1:0] bank_points_t;
+
+  tp_buffer_state_t                 state            [TP_BUFS];
+  record_t                          record           [TP_BUFS];
+  logic             [ TP_BUF_W-1:0] input_ptr;
+  logic             [ TP_BUF_W-1:0] transform_ptr;
+  logic             [ TP_BUF_W-1:0] output_ptr;
+  tp_buffer_state_t                 input_state;
+  tp_buffer_state_t                 transform_state;
+  tp_buffer_state_t                 output_state;
+  record_t                          transform_record;
+  record_t                          output_record;
+  logic                             skip_pad;
+  logic                             transform_done;
+  logic             [ TP_BUF_W-1:0] engine_buffer_d1;
+  logic             [ TP_BUF_W-1:0] engine_buffer_d2;
+  logic             [ TP_BUF_W-1:0] read_buffer_d1;
+  logic             [ TP_BUF_W-1:0] read_buffer_d2;
+  logic             [TP_BANK_W-1:0] read_bank_d1;
+  logic             [TP_BANK_W-1:0] read_bank_d2;
+  bank_points_t                     bank_rdata       [TP_BUFS];
 
   function automatic logic [TP_BUF_W-1:0] next_buffer(logic [TP_BUF_W-1:0] buffer);
     return (buffer == TP_BUF_W'(TP_BUFS - 1)) ? '0 : buffer + 1'b1;
+  endfunction
+
+  // Selections by a buffer or bank index. Index values past the last buffer
+  // or bank never occur and select entry 0, so no read passes an array's end.
+  function automatic tp_buffer_state_t state_of(tp_buffer_state_t states[TP_BUFS],
+                                                logic [TP_BUF_W-1:0] buffer);
+    tp_buffer_state_t picked;
+    picked = states[0];
+    for (int index = 1; index < TP_BUFS; index++) begin
+      if (buffer == TP_BUF_W'(index)) picked = states[index];
+    end
+    return picked;
+  endfunction
+
+  function automatic record_t record_of(record_t records[TP_BUFS], logic [TP_BUF_W-1:0] buffer);
+    record_t picked;
+    picked = records[0];
+    for (int index = 1; index < TP_BUFS; index++) begin
+      if (buffer == TP_BUF_W'(index)) picked = records[index];
+    end
+    return picked;
+  endfunction
+
+  function automatic bank_points_t points_of(bank_points_t points[TP_BUFS],
+                                             logic [TP_BUF_W-1:0] buffer);
+    bank_points_t picked;
+    picked = points[0];
+    for (int index = 1; index < TP_BUFS; index++) begin
+      if (buffer == TP_BUF_W'(index)) picked = points[index];
+    end
+    return picked;
+  endfunction
+
+  function automatic tp_point_t point_of(bank_points_t points, logic [TP_BANK_W-1:0] bank);
+    tp_point_t picked;
+    picked = points[0];
+    for (int index = 1; index < TP_BANKS; index++) begin
+      if (bank == TP_BANK_W'(index)) picked = points[index];
+    end
+    return picked;
   endfunction
 
   // ===========================================================================
@@ -91,23 +143,35 @@ module alm_tp_buffers
   // Every buffer passes FREE, INPUT, FULL, TRANSFORM, READY and OUTPUT in
   // turn, and each role takes the buffers in symbol order. A padded symbol
   // goes from FULL to READY without the engine.
-  assign claim_ok = (state[input_ptr] == TP_BUF_FREE);
+  assign input_state = state_of(state, input_ptr);
+  assign transform_state = state_of(state, transform_ptr);
+  assign output_state = state_of(state, output_ptr);
+  assign transform_record = record_of(record, transform_ptr);
+  assign output_record = record_of(record, output_ptr);
+
+  assign claim_ok = (input_state == TP_BUF_FREE);
   assign claim_buffer = input_ptr;
 
-  assign skip_pad = (state[transform_ptr] == TP_BUF_FULL) && meta_pad[transform_ptr];
-  assign engine_start = (state[transform_ptr] == TP_BUF_FULL) && !meta_pad[transform_ptr]
-                     && !engine_busy;
-  assign engine_size = meta_size[transform_ptr];
+  assign skip_pad = (transform_state == TP_BUF_FULL) && transform_record.pad;
+  assign engine_start = (transform_state == TP_BUF_FULL) && !transform_record.pad && !engine_busy;
+  assign engine_size = transform_record.size;
 
-  assign ready_ok = (state[output_ptr] == TP_BUF_READY);
+  // Only the size and the pad mark of a symbol matter to the engine
+  logic unused_transform_record;
+  assign unused_transform_record = ^{transform_record.job, transform_record.scale,
+                                     transform_record.factor, transform_record.last,
+                                     transform_record.sat};
+  assign transform_done = (transform_state == TP_BUF_TRANSFORM) && engine_done;
+
+  assign ready_ok = (output_state == TP_BUF_READY);
   assign ready_buffer = output_ptr;
-  assign ready_job = meta_job[output_ptr];
-  assign ready_size = meta_size[output_ptr];
-  assign ready_scale = meta_scale[output_ptr];
-  assign ready_factor = meta_factor[output_ptr];
-  assign ready_pad = meta_pad[output_ptr];
-  assign ready_last = meta_last[output_ptr];
-  assign ready_sat = meta_sat[output_ptr];
+  assign ready_job = output_record.job;
+  assign ready_size = output_record.size;
+  assign ready_scale = output_record.scale;
+  assign ready_factor = output_record.factor;
+  assign ready_pad = output_record.pad;
+  assign ready_last = output_record.last;
+  assign ready_sat = output_record.sat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,7 +192,7 @@ module alm_tp_buffers
       if (engine_start) begin
         state[transform_ptr] <= TP_BUF_TRANSFORM;
       end
-      if (skip_pad || ((state[transform_ptr] == TP_BUF_TRANSFORM) && engine_done)) begin
+      if (skip_pad || transform_done) begin
         state[transform_ptr] <= TP_BUF_READY;
         transform_ptr        <= next_buffer(transform_ptr);
       end
@@ -154,16 +218,18 @@ module alm_tp_buffers
   // Symbol records
   always_ff @(posedge clk) begin
     if (close) begin
-      meta_job[write_buffer]    <= close_job;
-      meta_size[write_buffer]   <= close_size;
-      meta_scale[write_buffer]  <= close_scale;
-      meta_factor[write_buffer] <= close_factor;
-      meta_pad[write_buffer]    <= close_pad;
-      meta_last[write_buffer]   <= close_last;
-      meta_sat[write_buffer]    <= 1'b0;
+      record[write_buffer] <= '{
+          job: close_job,
+          size: close_size,
+          scale: close_scale,
+          factor: close_factor,
+          pad: close_pad,
+          last: close_last,
+          sat: 1'b0
+      };
     end
-    if ((state[transform_ptr] == TP_BUF_TRANSFORM) && engine_done) begin
-      meta_sat[transform_ptr] <= engine_done_sat;
+    if (transform_done) begin
+      record[transform_ptr].sat <= engine_done_sat;
     end
   end
 
@@ -236,8 +302,8 @@ module alm_tp_buffers
   end
 
   always_ff @(posedge clk) begin
-    engine_rd_data <= bank_rdata[engine_buffer_d2];
-    read_data      <= bank_rdata[read_buffer_d2][read_bank_d2];
+    engine_rd_data <= points_of(bank_rdata, engine_buffer_d2);
+    read_data      <= point_of(points_of(bank_rdata, read_buffer_d2), read_bank_d2);
   end
 
 endmodule

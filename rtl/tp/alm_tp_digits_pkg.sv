@@ -6,6 +6,7 @@ package alm_tp_digits_pkg;
 
   import alm_pkg::*;
   import alm_tp_pkg::*;
+  import alm_tp_table_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -63,7 +64,17 @@ package alm_tp_digits_pkg;
     endcase
   endfunction
 
-  // Digits of a constant, by comparison rather than division
+  typedef struct packed {
+    logic [3:0]          p;
+    logic [2:0]          q;
+    logic [1:0]          s;
+    logic [TP_MSC_W-1:0] msc;
+    logic [15:0]         c;
+    tp_dim1_t            u1;
+    tp_base3_t           u2;
+    tp_base5_t           u3;
+  } tp_size_fields_t;
+
   function automatic tp_base3_t tp_base3_of(int value);
     tp_base3_t digits;
     int rest;
@@ -99,6 +110,26 @@ package alm_tp_digits_pkg;
       rest = rest - int'(digits[digit]) * weight;
     end
     return digits;
+  endfunction
+
+  // Fields of a size index. The table is read with constant indices only, so an
+  // index past the last size reads zeros rather than past the table's end.
+  function automatic tp_size_fields_t tp_size_fields(logic [TP_SIZE_W-1:0] size);
+    tp_size_fields_t fields;
+    fields = '0;
+    for (int index = 0; index < TP_SIZES; index++) begin
+      if (size == TP_SIZE_W'(index)) begin
+        fields.p   = TP_SIZE_P[index];
+        fields.q   = TP_SIZE_Q[index];
+        fields.s   = TP_SIZE_S[index];
+        fields.msc = TP_SIZE_MSC[index];
+        fields.c   = TP_SIZE_C[index];
+        fields.u1  = TP_SIZE_U1[index];
+        fields.u2  = tp_base3_of(int'(TP_SIZE_U2[index]));
+        fields.u3  = tp_base5_of(int'(TP_SIZE_U3[index]));
+      end
+    end
+    return fields;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -5,7 +5,6 @@
 module alm_tp_input
   import alm_pkg::*;
   import alm_tp_pkg::*;
-  import alm_tp_table_pkg::*;
   import alm_tp_digits_pkg::*;
 (
     input  logic                                   clk,
@@ -39,33 +38,35 @@ module alm_tp_input
     tp_point_t           point;
   } write_t;
 
-  sym_beat_t                 beat;
-  logic                      beat_tp;
-  logic                      at_start;
-  logic                      take;
-  logic                      symbol_end;
-  logic      [TP_SIZE_W-1:0] size;
-  logic      [          3:0] size_p;
-  logic      [          2:0] size_q;
-  logic      [          1:0] size_s;
-  logic      [ TP_MSC_W-1:0] size_last_re;
-  logic      [TP_SIZE_W-1:0] symbol_size;
-  logic      [ TP_BUF_W-1:0] symbol_buffer;
-  logic                      symbol_pad;
-  logic      [ TP_MSC_W-1:0] re_count;
-  tp_dim1_t                  position_1;
-  tp_base3_t                 position_2;
-  tp_base5_t                 position_3;
-  logic                      entry_valid;
-  write_t                    entry;
-  logic      [          3:0] entry_p;
-  logic      [  TP_N2_W-1:0] entry_n2;
-  logic      [  TP_N3_W-1:0] entry_n3;
-  tp_dim1_t                  entry_b1;
-  tp_base3_t                 entry_b2;
-  tp_base5_t                 entry_b3;
-  write_t                    located;
-  logic      [TP_GAIN_W-1:0] close_gain;
+  sym_beat_t                       beat;
+  logic                            beat_tp;
+  logic                            at_start;
+  logic                            take;
+  logic                            symbol_end;
+  logic            [TP_SIZE_W-1:0] size;
+  logic            [          3:0] size_p;
+  logic            [          2:0] size_q;
+  logic            [          1:0] size_s;
+  logic            [ TP_MSC_W-1:0] size_last_re;
+  logic            [TP_SIZE_W-1:0] symbol_size;
+  logic            [ TP_BUF_W-1:0] symbol_buffer;
+  logic                            symbol_pad;
+  logic            [ TP_MSC_W-1:0] re_count;
+  tp_dim1_t                        position_1;
+  tp_base3_t                       position_2;
+  tp_base5_t                       position_3;
+  logic                            entry_valid;
+  write_t                          entry;
+  logic            [          3:0] entry_p;
+  logic            [  TP_N2_W-1:0] entry_n2;
+  logic            [  TP_N3_W-1:0] entry_n3;
+  tp_dim1_t                        entry_b1;
+  tp_base3_t                       entry_b2;
+  tp_base5_t                       entry_b3;
+  write_t                          located;
+  logic            [TP_GAIN_W-1:0] close_gain;
+  logic            [         15:0] close_c;
+  tp_size_fields_t                 size_fields;
 
   // ---------------------------------------------------------------------------
   // Job of the offered beat
@@ -78,11 +79,16 @@ module alm_tp_input
   // A symbol's size comes from the slot at its first RE and is held after
   assign at_start     = (re_count == '0);
   assign size         = at_start ? slot_rd.fields.tp_size : symbol_size;
-  assign size_p       = TP_SIZE_P[size];
-  assign size_q       = TP_SIZE_Q[size];
-  assign size_s       = TP_SIZE_S[size];
-  assign size_last_re = TP_SIZE_MSC[size] - 1'b1;
+  assign size_fields  = tp_size_fields(size);
+  assign size_p       = size_fields.p;
+  assign size_q       = size_fields.q;
+  assign size_s       = size_fields.s;
+  assign size_last_re = size_fields.msc - 1'b1;
   assign symbol_end   = (re_count == size_last_re);
+
+  // The input steps by one in every dimension
+  logic unused_size_fields;
+  assign unused_size_fields = ^{size_fields.u1, size_fields.u2, size_fields.u3};
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -202,10 +208,11 @@ module alm_tp_input
       close_size  <= size;
       close_scale <= beat.scale[0];
       close_gain  <= beat.scale[1];
+      close_c     <= size_fields.c;
       close_pad   <= (!at_start && symbol_pad) || beat.pad;
       close_last  <= beat.last;
     end
-    close_factor <= TP_FACTOR_W'((TP_SIZE_C[close_size] * close_gain + 24'd32) >> 6);
+    close_factor <= TP_FACTOR_W'((close_c * close_gain + 24'd32) >> 6);
   end
 
 endmodule

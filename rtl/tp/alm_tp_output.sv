@@ -5,7 +5,6 @@
 module alm_tp_output
   import alm_pkg::*;
   import alm_tp_pkg::*;
-  import alm_tp_table_pkg::*;
   import alm_tp_digits_pkg::*;
 (
     input  logic                                  clk,
@@ -77,47 +76,46 @@ module alm_tp_output
   // Symbol readout in order of i
   // ===========================================================================
 
-  logic                        active;
-  logic      [   TP_BUF_W-1:0] symbol_buffer;
-  job_tag_t                    symbol_job;
-  logic      [    SCALE_W-1:0] symbol_scale;
-  logic      [TP_FACTOR_W-1:0] symbol_factor;
-  logic                        symbol_pad;
-  logic                        symbol_last;
-  logic                        symbol_sat;
-  logic      [            3:0] symbol_p;
-  logic      [            2:0] symbol_q;
-  logic      [            1:0] symbol_s;
-  logic      [    TP_N2_W-1:0] symbol_n2;
-  logic      [    TP_N3_W-1:0] symbol_n3;
-  logic      [   TP_MSC_W-1:0] symbol_last_i;
-  tp_dim1_t                    step_1;
-  tp_base3_t                   step_2;
-  tp_base5_t                   step_3;
-  logic      [   TP_MSC_W-1:0] sample_count;
-  tp_dim1_t                    output_1;
-  tp_base3_t                   output_2;
-  tp_base5_t                   output_3;
-  logic                        issue;
-  logic                        issue_end;
-  logic      [     CountW-1:0] in_flight;
-  logic      [     CountW-1:0] fifo_count;
-  logic                        push;
-  sample_t                     issued;
-  sample_t                     located;
-  tp_base3_t                   step_2_table  [TP_SIZES];
-  tp_base5_t                   step_3_table  [TP_SIZES];
+  logic                              active;
+  logic            [   TP_BUF_W-1:0] symbol_buffer;
+  job_tag_t                          symbol_job;
+  logic            [    SCALE_W-1:0] symbol_scale;
+  logic            [TP_FACTOR_W-1:0] symbol_factor;
+  logic                              symbol_pad;
+  logic                              symbol_last;
+  logic                              symbol_sat;
+  logic            [            3:0] symbol_p;
+  logic            [            2:0] symbol_q;
+  logic            [            1:0] symbol_s;
+  logic            [    TP_N2_W-1:0] symbol_n2;
+  logic            [    TP_N3_W-1:0] symbol_n3;
+  logic            [   TP_MSC_W-1:0] symbol_last_i;
+  tp_dim1_t                          step_1;
+  tp_base3_t                         step_2;
+  tp_base5_t                         step_3;
+  logic            [   TP_MSC_W-1:0] sample_count;
+  tp_dim1_t                          output_1;
+  tp_base3_t                         output_2;
+  tp_base5_t                         output_3;
+  logic                              issue;
+  logic                              issue_end;
+  logic            [     CountW-1:0] in_flight;
+  logic            [     CountW-1:0] fifo_count;
+  logic                              push;
+  sample_t                           issued;
+  sample_t                           located;
+  tp_size_fields_t                   ready_fields;
 
-  // Steps u_2 and u_3 as digits, constants per size
-  for (genvar size = 0; size < TP_SIZES; size++) begin : g_step
-    assign step_2_table[size] = tp_base3_of(int'(TP_SIZE_U2[size]));
-    assign step_3_table[size] = tp_base5_of(int'(TP_SIZE_U3[size]));
-  end
+  assign ready_fields = tp_size_fields(ready_size);
+
+  // C was folded into the factor at the input
+  logic unused_ready_c;
+  assign unused_ready_c = ^ready_fields.c;
 
   // A new symbol is taken once the last sample of the one before is issued
-  assign out_claim = rst_n && ready_ok && !active;
-  assign issue     = active && ((in_flight + fifo_count) < CountW'(FifoDepth));
-  assign issue_end = (sample_count == symbol_last_i);
+  assign out_claim      = rst_n && ready_ok && !active;
+  assign issue          = active && ((in_flight + fifo_count) < CountW'(FifoDepth));
+  assign issue_end      = (sample_count == symbol_last_i);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -138,15 +136,15 @@ module alm_tp_output
       symbol_pad    <= ready_pad;
       symbol_last   <= ready_last;
       symbol_sat    <= ready_sat && !ready_pad;
-      symbol_p      <= TP_SIZE_P[ready_size];
-      symbol_q      <= TP_SIZE_Q[ready_size];
-      symbol_s      <= TP_SIZE_S[ready_size];
-      symbol_n2     <= tp_n2_of(TP_SIZE_Q[ready_size]);
-      symbol_n3     <= tp_n3_of(TP_SIZE_S[ready_size]);
-      symbol_last_i <= TP_SIZE_MSC[ready_size] - 1'b1;
-      step_1        <= TP_SIZE_U1[ready_size];
-      step_2        <= step_2_table[ready_size];
-      step_3        <= step_3_table[ready_size];
+      symbol_p      <= ready_fields.p;
+      symbol_q      <= ready_fields.q;
+      symbol_s      <= ready_fields.s;
+      symbol_n2     <= tp_n2_of(ready_fields.q);
+      symbol_n3     <= tp_n3_of(ready_fields.s);
+      symbol_last_i <= ready_fields.msc - 1'b1;
+      step_1        <= ready_fields.u1;
+      step_2        <= ready_fields.u2;
+      step_3        <= ready_fields.u3;
     end
   end
 

@@ -47,7 +47,7 @@ module alm_tp_input
   logic            [          3:0] size_p;
   logic            [          2:0] size_q;
   logic            [          1:0] size_s;
-  logic            [ TP_MSC_W-1:0] size_last_re;
+  logic            [ TP_MSC_W-1:0] symbol_last_re;
   logic            [TP_SIZE_W-1:0] symbol_size;
   logic            [ TP_BUF_W-1:0] symbol_buffer;
   logic                            symbol_pad;
@@ -83,8 +83,9 @@ module alm_tp_input
   assign size_p       = size_fields.p;
   assign size_q       = size_fields.q;
   assign size_s       = size_fields.s;
-  assign size_last_re = size_fields.msc - 1'b1;
-  assign symbol_end   = (re_count == size_last_re);
+
+  // Every symbol has at least 12 REs, so its first RE is never its last
+  assign symbol_end   = !at_start && (re_count == symbol_last_re);
 
   // The input steps by one in every dimension
   logic unused_size_fields;
@@ -140,8 +141,9 @@ module alm_tp_input
   // Symbol fields
   always_ff @(posedge clk) begin
     if (claim) begin
-      symbol_size   <= slot_rd.fields.tp_size;
-      symbol_buffer <= claim_buffer;
+      symbol_size    <= slot_rd.fields.tp_size;
+      symbol_last_re <= size_fields.msc - 1'b1;
+      symbol_buffer  <= claim_buffer;
     end
     if (take) begin
       symbol_pad <= (!at_start && symbol_pad) || beat.pad;

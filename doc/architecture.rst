@@ -50,6 +50,10 @@ Job control                 alm_job_ctrl, alm_regs,            registers, ring f
 AXI sharing                 alm_axi_rd_mux, alm_axi_wr_mux,    one AXI4 master for five requesters
                             alm_axi_resp_slice
 Layer demapper              alm_layer_demap                    packet framing, symbol order
+Transform deprecoder        alm_tp_deprecode, alm_tp_input,    inverse transform of each
+                            alm_tp_buffers, alm_tp_output,     DFT-s-OFDM symbol, bypass of
+                            alm_tp_locate, alm_tp_engine,      other jobs
+                            alm_tp_butterfly
 Soft demapper               alm_soft_demap                     max-log LLRs, scale, clip
 UCI RE map                  alm_uci_map                        class and placeholder kind of
                                                                every beat
@@ -820,6 +824,113 @@ cycle, a punctured one included, and adds one cycle of latency.
 counts no stall cycle at full rate with punctured CSI2 beats, and shows UCI
 beats passing while the CB splitter side is held.
 
+4.6 Transform deprecoder
+------------------------
+
+``alm_tp_deprecode`` sits between the layer demapper and the soft demapper.
+It passes a job without transform precoding on a bypass of one register
+stage and turns every symbol of a transform-precoded job into M_sc samples in
+order of i, by the arithmetic of the interface specification, section 6.10.
+The unit has an input side, three symbol buffers, the engine
+(``alm_tp_engine``) and an output side. The slot-read port gives TP_EN and
+the size index of the job whose beat is at the input.
+
+Each buffer is five banks of ``alm_ram_1r1w`` of 810 words of 36 bits, in
+every build. A point's position b_d in dimension d is written in the digits
+of that dimension's stages: bit pairs from the top in dimension 1 (the last
+digit a single bit when p is odd), base-3 digits in dimension 2 and base-5
+digits in dimension 3. The point lies in bank (sum of all digits) mod 5 at
+address ((b1 mod N1/4) * N2 + b2) * N3 + b3. The points of one butterfly
+differ in one digit, so they lie in different banks, and every bank holds
+M_sc / 4 words. ``alm_tp_locate`` forms bank and address from the digits in
+three pipeline stages. Its two products stay below 810, so they are built
+ten bits wide, and no divider or modulo is needed because every position is
+kept as digits.
+
+The buffers take their roles in turn, and each role takes the buffers in
+symbol order. The roles are given in the next table.
+
+==========  ==============================  =====================================
+Role        Entered when                    Access
+==========  ==============================  =====================================
+FREE        the output side has issued the  none
+            symbol's last read
+INPUT       the input side takes the first  input side writes one point per RE
+            RE of a symbol
+FULL        the last RE's write is issued   none
+TRANSFORM   the engine starts               engine reads and writes every bank
+READY       the engine is done, or at once  none
+            for a padded symbol
+OUTPUT      the output side starts the      output side reads one point per
+            readout                         cycle
+==========  ==============================  =====================================
+
+The input side writes RE n to the point (n mod N1, n mod N2, n mod N3),
+stepping the three positions by one as digit counters. It keeps for the
+symbol the job tag, the size, whether any RE was a padding RE, whether the
+symbol ends the job, and the scale and gain of the last RE. The factor
+F = rnd(C * G, 6) is formed from the gain while the last write is in the
+locate pipeline, so the output side needs no multiplier for it. A symbol's
+first RE waits only while no buffer is FREE.
+
+The engine's bank ports go to the buffer in TRANSFORM. Requests are
+registered on the way in and read data on the way out, so read data returns
+three cycles after the request and a read sees every write issued a cycle
+before it. A padded symbol is never transformed, and its samples leave as
+zeros with scale 0 and ``pad`` set.
+
+The output side steps k_d = (i * u_d) mod N_d as digit counters by the
+per-size steps u_d, reverses the digits of each k_d to its position and reads
+the point through the same locate pipeline. Each component z gives
+x = sat_16(rnd(z * F, 14)), and the sample leaves as a one-symbol beat with
+the symbol's scale. Samples pass a 16-entry FIFO, and a read is issued only
+while the samples in flight and in the FIFO number fewer than 16, so the
+readout stops with the soft demapper and the FIFO never overruns. A job on
+which the engine or sat_16 saturated in a symbol that is not padded gets one
+``TP_SAT`` pulse, raised as its last sample enters the FIFO, so it comes no
+later than that sample leaves.
+
+A beat of a job without transform precoding is taken only while every buffer
+is FREE and the output side is empty. A bypass beat therefore never overtakes
+a sample, and while it is held it leaves ahead of any sample of a later job.
+A transform-precoded job behind a bypass job enters at once.
+
+The cycles of the rotation are given in the next table. They were measured
+by ``make test T=tp_wrap_smoke``.
+
+==============================================  ===============
+Interval                                        Cycles
+==============================================  ===============
+Last RE taken to engine start                   4
+Engine done to the next start, symbol waiting   1
+Engine done to the symbol's first sample        11
+Readout of a symbol at full output rate         M_sc + 1
+==============================================  ===============
+
+With three buffers the symbol period is the largest of the input time, the
+transform time plus one cycle and the readout time. The transform times
+measured at full input rate are given in the next table for the sizes of the
+interface specification, section 6.10, against the budget of 3.5 * M_sc
+cycles per symbol. The same run covers all 53 sizes, and the worst is
+12 points at 2.67 cycles per point. ``make test T=tp_wrap_smoke`` also runs
+270 PRBs with the input at one RE per 3.5 cycles and counts no stall cycle.
+
+======  ======  ==================  ======================  ==========
+M_RB    M_sc    Transform cycles    Symbol period at 1 RE   Budget
+                                    per cycle (cycles)
+======  ======  ==================  ======================  ==========
+1       12      32                  33                      42
+2       24      62                  63                      84
+5       60      83                  84                      210
+27      324     571                 572                     1,134
+162     1,944   4,778               4,779                   6,804
+270     3,240   7,478               7,479                   11,340
+======  ======  ==================  ======================  ==========
+
+On reset every buffer returns to FREE, the engine and both sides go idle and
+queued samples are dropped. The input is not ready during reset and takes a
+beat in the first cycle after it.
+
 5. Rate recovery, CB buffers and HARQ
 =====================================
 
@@ -1088,6 +1199,8 @@ CB bit buffer         2 x 22 x 384          1R1W     readout to desegmentation
 Write-back lines      32 x 256              1R1W     HARQ write-back data queue
 UCI lines             64 x 256              1R1W     four 16-line segments of the
                                                      UCI writer
+Symbol buffers        3 x 5 x 810 x 36      1R1W     transform deprecoder, in every
+                                                     build
 ====================  ====================  =======  ==================================
 
 8. Budgets

@@ -329,13 +329,14 @@ class Monitor:
         self.beats = []
         self.flags = []
         self.in_stalls = 0
+        self.hold = False
         self.task = None
 
     async def _run(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            ready = self.draw.random() >= self.stall
+            ready = self.draw.random() >= self.stall and not self.hold
             dut.out_ready.value = int(ready)
             await ReadOnly()
             if int(dut.flag_valid.value):
@@ -648,6 +649,37 @@ async def test_rotation_cycles(dut):
     watcher.cancel()
     monitor.stop()
     check(dut, jobs, monitor)
+
+    # Readout alone: with the output held, every buffer fills, and once it is
+    # let go the claims of transformed symbols follow at the readout pace
+    claims = []
+
+    async def watch_claims():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(inner.out_claim.value):
+                claims.append(cycle)
+
+    more = [Job(1, draw, mrb=1, symbols=4)]
+    monitor.beats.clear()
+    monitor.hold = True
+    monitor.start()
+    claim_watcher = cocotb.start_soon(watch_claims())
+    sender = cocotb.start_soon(send_jobs(dut, source, more))
+    await ClockCycles(dut.clk, 400)
+    monitor.hold = False
+    await sender
+    await wait_beats(dut, monitor, len(more[0].expected), 20_000)
+    await ClockCycles(dut.clk, 20)
+    claim_watcher.cancel()
+    monitor.stop()
+    check(dut, more, monitor)
+    readout = min(later - earlier for earlier, later in zip(claims, claims[1:]))
+    dut._log.info("readout of a 12-point symbol: %d cycles from claim to claim", readout)
+    assert readout == 12 + 1, f"readout took {readout} cycles"
 
     gaps = [start - done for done, start in zip(events["done"], events["start"][1:])]
     to_start = events["start"][0] - events["take_last"][0]

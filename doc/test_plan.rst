@@ -538,7 +538,7 @@ ports from shared testbench modules in ``dv/tests/tb_helpers``, which the
 Python tests write and read through the same handles as before. Each wrapper
 answers the read ports of its units from the whole table that the shared
 slot table shows, with the projections of the design's package. The
-``job_ctrl`` wrapper brings out the 14 parameter read ports of job control
+``job_ctrl`` wrapper brings out the 15 parameter read ports of job control
 and the two read ports of the UCI store instead, each with its own slot index,
 and the test compares every field with the model's value for the job in that
 slot. Of the decoder and CB CRC ports, which job control has once per decoder

@@ -51,7 +51,7 @@ module alm_layer_demap
   logic                      at_last_beat;
   logic                      count_beat;
   logic                      one_symbol;
-  logic                      odd_layer;
+  logic                      layer_two_only;
   sym_beat_t                 beat;
   logic                      flag_short;
   logic                      flag_long;
@@ -202,8 +202,8 @@ module alm_layer_demap
   // One symbol from one layer and from the second beat of three layers. On
   // one layer scale[1] carries TUSER 15:8, the gain of a transform-precoded
   // symbol, and units that demap a one-symbol beat never read it.
-  assign one_symbol = (layers_minus_1 == 2'd0) || ((layers_minus_1 == 2'd2) && second_beat);
-  assign odd_layer  = (layers_minus_1 == 2'd2) && second_beat;
+  assign layer_two_only = (layers_minus_1 == 2'd2) && second_beat;
+  assign one_symbol     = (layers_minus_1 == 2'd0) || layer_two_only;
 
   always_comb begin
     re_beat.job         = job;
@@ -214,7 +214,7 @@ module alm_layer_demap
     re_beat.scale[0]    = s_axis_tuser[7:0];
     re_beat.sample_i[1] = one_symbol ? '0 : s_axis_tdata[47:32];
     re_beat.sample_q[1] = one_symbol ? '0 : s_axis_tdata[63:48];
-    re_beat.scale[1]    = odd_layer ? '0 : s_axis_tuser[15:8];
+    re_beat.scale[1]    = layer_two_only ? '0 : s_axis_tuser[15:8];
     re_beat.pad         = 1'b0;
   end
 

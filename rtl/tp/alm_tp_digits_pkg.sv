@@ -23,6 +23,10 @@ package alm_tp_digits_pkg;
   localparam int TP_GAIN_W   = SCALE_W;
   localparam int TP_FACTOR_W = 17;  // rnd(C * G, 6) stays below 2^17
   localparam int TP_BUF_W    = 2;
+  localparam int TP_P_W      = 4;   // N1 = 2^p
+  localparam int TP_Q_W      = 3;   // N2 = 3^q
+  localparam int TP_S_W      = 2;   // N3 = 5^s
+  localparam int TP_C_W      = 16;
   // verilog_format: on
 
   // Role of a symbol buffer
@@ -43,7 +47,7 @@ package alm_tp_digits_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
 
-  function automatic logic [TP_N2_W-1:0] tp_n2_of(logic [2:0] q);
+  function automatic logic [TP_N2_W-1:0] tp_n2_of(logic [TP_Q_W-1:0] q);
     unique case (q)
       3'd0:    return TP_N2_W'(1);
       3'd1:    return TP_N2_W'(3);
@@ -55,7 +59,7 @@ package alm_tp_digits_pkg;
     endcase
   endfunction
 
-  function automatic logic [TP_N3_W-1:0] tp_n3_of(logic [1:0] s);
+  function automatic logic [TP_N3_W-1:0] tp_n3_of(logic [TP_S_W-1:0] s);
     unique case (s)
       2'd0:    return TP_N3_W'(1);
       2'd1:    return TP_N3_W'(5);
@@ -65,11 +69,11 @@ package alm_tp_digits_pkg;
   endfunction
 
   typedef struct packed {
-    logic [3:0]          p;
-    logic [2:0]          q;
-    logic [1:0]          s;
+    logic [TP_P_W-1:0]   p;
+    logic [TP_Q_W-1:0]   q;
+    logic [TP_S_W-1:0]   s;
     logic [TP_MSC_W-1:0] msc;
-    logic [15:0]         c;
+    logic [TP_C_W-1:0]   c;
     tp_dim1_t            u1;
     tp_base3_t           u2;
     tp_base5_t           u3;
@@ -136,14 +140,15 @@ package alm_tp_digits_pkg;
   // Steps modulo N_d
   // ---------------------------------------------------------------------------
 
-  function automatic tp_dim1_t tp_dim1_step(tp_dim1_t value, tp_dim1_t step, logic [3:0] p);
+  function automatic tp_dim1_t tp_dim1_step(tp_dim1_t value, tp_dim1_t step, logic [TP_P_W-1:0] p);
     tp_dim1_t mask;
-    mask = TP_DIM1_W'((11'd1 << p) - 11'd1);
+    mask = TP_DIM1_W'(((TP_DIM1_W + 1)'(1) << p) - 1'b1);
     return (value + step) & mask;
   endfunction
 
   // Digits at or above q stay zero, which drops the carry out of 3^q
-  function automatic tp_base3_t tp_base3_step(tp_base3_t value, tp_base3_t step, logic [2:0] q);
+  function automatic tp_base3_t tp_base3_step(tp_base3_t value, tp_base3_t step,
+                                              logic [TP_Q_W-1:0] q);
     tp_base3_t result;
     logic [2:0] sum;
     logic carry;
@@ -152,14 +157,15 @@ package alm_tp_digits_pkg;
       sum = 3'(value[digit]) + 3'(step[digit]) + 3'(carry);
       carry = (sum >= 3'd3);
       result[digit] = carry ? 2'(sum - 3'd3) : 2'(sum);
-      if (3'(digit) >= q) begin
+      if (TP_Q_W'(digit) >= q) begin
         result[digit] = 2'd0;
       end
     end
     return result;
   endfunction
 
-  function automatic tp_base5_t tp_base5_step(tp_base5_t value, tp_base5_t step, logic [1:0] s);
+  function automatic tp_base5_t tp_base5_step(tp_base5_t value, tp_base5_t step,
+                                              logic [TP_S_W-1:0] s);
     tp_base5_t result;
     logic [3:0] sum;
     logic carry;
@@ -168,7 +174,7 @@ package alm_tp_digits_pkg;
       sum = 4'(value[digit]) + 4'(step[digit]) + 4'(carry);
       carry = (sum >= 4'd5);
       result[digit] = carry ? 3'(sum - 4'd5) : 3'(sum);
-      if (2'(digit) >= s) begin
+      if (TP_S_W'(digit) >= s) begin
         result[digit] = 3'd0;
       end
     end
@@ -182,11 +188,11 @@ package alm_tp_digits_pkg;
   // Output k of a dimension sits at the position whose digits, read from the
   // top, are the digits of k from the bottom. In dimension 1 the digits of k
   // are bit pairs from bit 0 with the radix-2 digit on top when p is odd.
-  function automatic tp_dim1_t tp_dim1_reverse(tp_dim1_t k, logic [3:0] p);
+  function automatic tp_dim1_t tp_dim1_reverse(tp_dim1_t k, logic [TP_P_W-1:0] p);
     tp_dim1_t position;
     position = '0;
     for (int size = 2; size <= TP_DIM1_W; size++) begin
-      if (p == 4'(size)) begin
+      if (p == TP_P_W'(size)) begin
         for (int pair = 0; pair < size / 2; pair++) begin
           position[size-2-2*pair+:2] = k[2*pair+:2];
         end
@@ -198,11 +204,11 @@ package alm_tp_digits_pkg;
     return position;
   endfunction
 
-  function automatic tp_base3_t tp_base3_reverse(tp_base3_t k, logic [2:0] q);
+  function automatic tp_base3_t tp_base3_reverse(tp_base3_t k, logic [TP_Q_W-1:0] q);
     tp_base3_t position;
     position = '0;
     for (int size = 1; size <= TP_DIGITS3; size++) begin
-      if (q == 3'(size)) begin
+      if (q == TP_Q_W'(size)) begin
         for (int digit = 0; digit < size; digit++) begin
           position[digit] = k[size-1-digit];
         end
@@ -211,11 +217,11 @@ package alm_tp_digits_pkg;
     return position;
   endfunction
 
-  function automatic tp_base5_t tp_base5_reverse(tp_base5_t k, logic [1:0] s);
+  function automatic tp_base5_t tp_base5_reverse(tp_base5_t k, logic [TP_S_W-1:0] s);
     tp_base5_t position;
     position = '0;
     for (int size = 1; size <= TP_DIGITS5; size++) begin
-      if (s == 2'(size)) begin
+      if (s == TP_S_W'(size)) begin
         for (int digit = 0; digit < size; digit++) begin
           position[digit] = k[size-1-digit];
         end

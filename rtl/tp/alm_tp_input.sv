@@ -32,6 +32,11 @@ module alm_tp_input
     output logic                                   close_last
 );
 
+  // F = rnd(C * G, 6)
+  localparam int FactorShift = 6;
+  localparam int GainProductW = TP_C_W + TP_GAIN_W;
+  localparam logic [GainProductW-1:0] FactorHalf = GainProductW'(1) << (FactorShift - 1);
+
   typedef struct packed {
     logic [TP_BUF_W-1:0] buffer;
     logic                close;
@@ -44,9 +49,9 @@ module alm_tp_input
   logic                            take;
   logic                            symbol_end;
   logic            [TP_SIZE_W-1:0] size;
-  logic            [          3:0] size_p;
-  logic            [          2:0] size_q;
-  logic            [          1:0] size_s;
+  logic            [   TP_P_W-1:0] size_p;
+  logic            [   TP_Q_W-1:0] size_q;
+  logic            [   TP_S_W-1:0] size_s;
   logic            [ TP_MSC_W-1:0] symbol_last_re;
   logic            [TP_SIZE_W-1:0] symbol_size;
   logic            [ TP_BUF_W-1:0] symbol_buffer;
@@ -57,7 +62,7 @@ module alm_tp_input
   tp_base5_t                       position_3;
   logic                            entry_valid;
   write_t                          entry;
-  logic            [          3:0] entry_p;
+  logic            [   TP_P_W-1:0] entry_p;
   logic            [  TP_N2_W-1:0] entry_n2;
   logic            [  TP_N3_W-1:0] entry_n3;
   tp_dim1_t                        entry_b1;
@@ -65,7 +70,7 @@ module alm_tp_input
   tp_base5_t                       entry_b3;
   write_t                          located;
   logic            [TP_GAIN_W-1:0] close_gain;
-  logic            [         15:0] close_c;
+  logic            [   TP_C_W-1:0] close_c;
   tp_size_fields_t                 size_fields;
 
   // ---------------------------------------------------------------------------
@@ -214,7 +219,7 @@ module alm_tp_input
       close_pad   <= (!at_start && symbol_pad) || beat.pad;
       close_last  <= beat.last;
     end
-    close_factor <= TP_FACTOR_W'((close_c * close_gain + 24'd32) >> 6);
+    close_factor <= TP_FACTOR_W'((close_c * close_gain + FactorHalf) >> FactorShift);
   end
 
 endmodule

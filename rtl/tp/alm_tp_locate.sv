@@ -18,7 +18,7 @@ module alm_tp_locate
     input  logic                      rst_n,
     input  logic                      in_valid,
     input  T                          in_data,
-    input  logic      [          3:0] in_p,
+    input  logic      [   TP_P_W-1:0] in_p,
     input  logic      [      N2W-1:0] in_n2,
     input  logic      [      N3W-1:0] in_n3,
     input  tp_dim1_t                  in_b1,
@@ -47,8 +47,8 @@ module alm_tp_locate
     return sum;
   endfunction
 
-  function automatic logic [Dim1W-1:0] low_mask(logic [3:0] p);
-    return Dim1W'((11'd1 << (p - 4'd2)) - 11'd1);
+  function automatic logic [Dim1W-1:0] low_mask(logic [TP_P_W-1:0] p);
+    return Dim1W'(((Dim1W + 1)'(1) << (p - TP_P_W'(2))) - 1'b1);
   endfunction
 
   function automatic logic [N2W-1:0] base3_value(tp_base3_t digits);

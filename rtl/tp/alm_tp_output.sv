@@ -84,9 +84,9 @@ module alm_tp_output
   logic                              symbol_pad;
   logic                              symbol_last;
   logic                              symbol_sat;
-  logic            [            3:0] symbol_p;
-  logic            [            2:0] symbol_q;
-  logic            [            1:0] symbol_s;
+  logic            [     TP_P_W-1:0] symbol_p;
+  logic            [     TP_Q_W-1:0] symbol_q;
+  logic            [     TP_S_W-1:0] symbol_s;
   logic            [    TP_N2_W-1:0] symbol_n2;
   logic            [    TP_N3_W-1:0] symbol_n3;
   logic            [   TP_MSC_W-1:0] symbol_last_i;

@@ -357,8 +357,9 @@ class Monitor:
             self.task = None
 
 
-async def setup(dut):
-    start_clock(dut.clk, reset_n=dut.rst_n)
+async def setup(dut, clock=True):
+    if clock:
+        start_clock(dut.clk, reset_n=dut.rst_n)
     dut.slot_write.value = 0
     dut.slot_index.value = 0
     dut.slot_tp_en.value = 0
@@ -416,8 +417,8 @@ def check(dut, jobs, monitor):
     dut._log.info("%d beats and %d flags checked", len(expected), len(monitor.flags))
 
 
-async def run(dut, jobs, stall=0.0, gap=0.0, seed=2):
-    source = await setup(dut)
+async def run(dut, jobs, stall=0.0, gap=0.0, seed=2, clock=True):
+    source = await setup(dut, clock)
     source.gap = gap
     monitor = Monitor(dut, rng(seed), stall).start()
     watchdog = Watchdog(dut.clk, 400_000).start()
@@ -690,3 +691,28 @@ async def test_rotation_cycles(dut):
     assert len(events["start"]) == 6 and len(events["done"]) == 6
     # The rotation may cost the engine at most 4 cycles per symbol
     assert max(gaps) <= 4, f"rotation took {max(gaps)} cycles"
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random sizes, padding, saturation and bypass jobs, with reset between rounds."""
+    for round_number in range(3):
+        draw = rng(30 + round_number)
+        jobs = []
+        for number in range(14):
+            kind = draw.random()
+            if kind < 0.3:
+                jobs.append(Job(number, draw, layers=draw.choice((1, 2)),
+                                beats=draw.randint(1, 12)))
+                continue
+            mrb = draw.choice([m for m in SIZES if m <= 30])
+            symbols = draw.randint(1, 3)
+            total = symbols * 12 * mrb
+            pad_from = draw.randint(0, total - 1) if draw.random() < 0.2 else None
+            jobs.append(Job(number, draw, mrb=mrb, symbols=symbols, pad_from=pad_from,
+                            big=draw.random() < 0.15))
+        dut._log.info("round %d: %d jobs, %d saturated", round_number, len(jobs),
+                      sum(job.sat for job in jobs))
+        await run(dut, jobs, stall=draw.choice((0.0, 0.3, 0.7)),
+                  gap=draw.choice((0.0, 0.2, 0.5)), seed=40 + round_number,
+                  clock=round_number == 0)

@@ -83,6 +83,10 @@ module alm_tp_buffers
   record_t                          transform_record;
   record_t                          output_record;
   logic                             skip_pad;
+  logic                             closing;
+  logic                             transform_full;
+  logic                             transform_pad;
+  logic                             pass_done;
   logic                             transform_done;
   logic             [ TP_BUF_W-1:0] engine_buffer_d1;
   logic             [ TP_BUF_W-1:0] engine_buffer_d2;
@@ -152,18 +156,26 @@ module alm_tp_buffers
   assign claim_ok = (input_state == TP_BUF_FREE);
   assign claim_buffer = input_ptr;
 
-  assign skip_pad = (transform_state == TP_BUF_FULL) && transform_record.pad;
-  assign engine_start = (transform_state == TP_BUF_FULL) && !transform_record.pad && !engine_busy;
-  assign engine_size = transform_record.size;
+  // The engine may start in the cycle the last write is issued, because its
+  // first read comes at least a cycle after start and so reaches the bank
+  // after that write
+  assign closing = close && (write_buffer == transform_ptr);
+  assign transform_full = closing || (transform_state == TP_BUF_FULL);
+  assign transform_pad = closing ? close_pad : transform_record.pad;
+  assign skip_pad = transform_full && transform_pad;
+  assign engine_start = transform_full && !transform_pad && !engine_busy;
+  assign engine_size = closing ? close_size : transform_record.size;
+  assign transform_done = (transform_state == TP_BUF_TRANSFORM) && engine_done;
 
   // Only the size and the pad mark of a symbol matter to the engine
   logic unused_transform_record;
   assign unused_transform_record = ^{transform_record.job, transform_record.scale,
                                      transform_record.factor, transform_record.last,
                                      transform_record.sat};
-  assign transform_done = (transform_state == TP_BUF_TRANSFORM) && engine_done;
 
-  assign ready_ok = (output_state == TP_BUF_READY);
+  // The output side may take a symbol in the cycle its transform is done
+  assign pass_done = transform_done && (transform_ptr == output_ptr);
+  assign ready_ok = (output_state == TP_BUF_READY) || pass_done;
   assign ready_buffer = output_ptr;
   assign ready_job = output_record.job;
   assign ready_size = output_record.size;
@@ -171,8 +183,10 @@ module alm_tp_buffers
   assign ready_factor = output_record.factor;
   assign ready_pad = output_record.pad;
   assign ready_last = output_record.last;
-  assign ready_sat = output_record.sat;
+  assign ready_sat = pass_done ? engine_done_sat : output_record.sat;
 
+  // A buffer's later role is written last, so a buffer that closes and
+  // starts, or finishes and is taken, in one cycle ends in the later role
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_ptr     <= '0;

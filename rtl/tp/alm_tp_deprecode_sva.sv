@@ -134,8 +134,15 @@ module alm_tp_deprecode_sva
   else $error("input claimed a buffer that is not free");
 
   a_out_claim_ready :
-  assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY)
+  assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY
+                   || (state[ready_buffer] == TP_BUF_TRANSFORM && engine_done))
   else $error("output claimed a buffer that is not transformed");
+
+  // The engine is started in the cycle of the symbol's last write, which
+  // needs its first read at least a cycle later
+  a_start_no_read :
+  assert property (engine_start |-> !(|engine_rd_en))
+  else $error("engine read in its start cycle");
 
   a_release_output :
   assert property (out_release |-> state[release_buffer] == TP_BUF_OUTPUT)

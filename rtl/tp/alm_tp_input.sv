@@ -60,14 +60,7 @@ module alm_tp_input
   tp_dim1_t                        position_1;
   tp_base3_t                       position_2;
   tp_base5_t                       position_3;
-  logic                            entry_valid;
   write_t                          entry;
-  logic            [   TP_P_W-1:0] entry_p;
-  logic            [  TP_N2_W-1:0] entry_n2;
-  logic            [  TP_N3_W-1:0] entry_n3;
-  tp_dim1_t                        entry_b1;
-  tp_base3_t                       entry_b2;
-  tp_base5_t                       entry_b3;
   write_t                          located;
   logic            [TP_GAIN_W-1:0] close_gain;
   logic            [   TP_C_W-1:0] close_c;
@@ -156,43 +149,27 @@ module alm_tp_input
   end
 
   // ---------------------------------------------------------------------------
-  // Write entry
+  // Write
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      entry_valid <= 1'b0;
-    end else begin
-      entry_valid <= take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    entry.buffer   <= at_start ? claim_buffer : symbol_buffer;
-    entry.close    <= symbol_end;
-    entry.point.re <= TP_W'(signed'(beat.sample_i[0]));
-    entry.point.im <= TP_W'(signed'(beat.sample_q[0]));
-    entry_p        <= size_p;
-    entry_n2       <= tp_n2_of(size_q);
-    entry_n3       <= tp_n3_of(size_s);
-    entry_b1       <= position_1;
-    entry_b2       <= position_2;
-    entry_b3       <= position_3;
-  end
+  assign entry.buffer   = at_start ? claim_buffer : symbol_buffer;
+  assign entry.close    = symbol_end;
+  assign entry.point.re = TP_W'(signed'(beat.sample_i[0]));
+  assign entry.point.im = TP_W'(signed'(beat.sample_q[0]));
 
   alm_tp_locate #(
       .T(write_t)
   ) u_locate (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (entry_valid),
+      .in_valid (take),
       .in_data  (entry),
-      .in_p     (entry_p),
-      .in_n2    (entry_n2),
-      .in_n3    (entry_n3),
-      .in_b1    (entry_b1),
-      .in_b2    (entry_b2),
-      .in_b3    (entry_b3),
+      .in_p     (size_p),
+      .in_n2    (tp_n2_of(size_q)),
+      .in_n3    (tp_n3_of(size_s)),
+      .in_b1    (position_1),
+      .in_b2    (position_2),
+      .in_b3    (position_3),
       .out_valid(write_valid),
       .out_data (located),
       .out_bank (write_bank),
@@ -208,7 +185,7 @@ module alm_tp_input
   // ---------------------------------------------------------------------------
 
   // The scale and gain of a symbol are those of its last RE. The factor is
-  // ready long before the close, which trails the last RE by four cycles.
+  // ready before the close, which trails the last RE by three cycles.
   always_ff @(posedge clk) begin
     if (take && symbol_end) begin
       close_job   <= beat.job;

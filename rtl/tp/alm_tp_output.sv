@@ -76,35 +76,41 @@ module alm_tp_output
   // Symbol readout in order of i
   // ===========================================================================
 
-  logic                              active;
-  logic            [   TP_BUF_W-1:0] symbol_buffer;
-  job_tag_t                          symbol_job;
-  logic            [    SCALE_W-1:0] symbol_scale;
-  logic            [TP_FACTOR_W-1:0] symbol_factor;
-  logic                              symbol_pad;
-  logic                              symbol_last;
-  logic                              symbol_sat;
-  logic            [     TP_P_W-1:0] symbol_p;
-  logic            [     TP_Q_W-1:0] symbol_q;
-  logic            [     TP_S_W-1:0] symbol_s;
-  logic            [    TP_N2_W-1:0] symbol_n2;
-  logic            [    TP_N3_W-1:0] symbol_n3;
-  logic            [   TP_MSC_W-1:0] symbol_last_i;
-  tp_dim1_t                          step_1;
-  tp_base3_t                         step_2;
-  tp_base5_t                         step_3;
-  logic            [   TP_MSC_W-1:0] sample_count;
-  tp_dim1_t                          output_1;
-  tp_base3_t                         output_2;
-  tp_base5_t                         output_3;
-  logic                              issue;
-  logic                              issue_end;
-  logic            [     CountW-1:0] in_flight;
-  logic            [     CountW-1:0] fifo_count;
-  logic                              push;
-  sample_t                           issued;
-  sample_t                           located;
-  tp_size_fields_t                   ready_fields;
+  typedef struct packed {
+    logic [TP_BUF_W-1:0]    buffer;
+    job_tag_t               job;
+    logic [SCALE_W-1:0]     scale;
+    logic [TP_FACTOR_W-1:0] factor;
+    logic                   pad;
+    logic                   last;
+    logic                   sat;
+    logic [TP_P_W-1:0]      p;
+    logic [TP_Q_W-1:0]      q;
+    logic [TP_S_W-1:0]      s;
+    logic [TP_N2_W-1:0]     n2;
+    logic [TP_N3_W-1:0]     n3;
+    logic [TP_MSC_W-1:0]    last_i;
+    tp_dim1_t               step_1;
+    tp_base3_t              step_2;
+    tp_base5_t              step_3;
+  } symbol_t;
+
+  logic                           active;
+  symbol_t                        claimed;
+  symbol_t                        held;
+  symbol_t                        symbol;
+  logic            [TP_MSC_W-1:0] sample_count;
+  tp_dim1_t                       output_1;
+  tp_base3_t                      output_2;
+  tp_base5_t                      output_3;
+  logic                           issue;
+  logic                           issue_end;
+  logic            [  CountW-1:0] in_flight;
+  logic            [  CountW-1:0] fifo_count;
+  logic                           push;
+  sample_t                        issued;
+  sample_t                        located;
+  tp_size_fields_t                ready_fields;
 
   assign ready_fields = tp_size_fields(ready_size);
 
@@ -112,70 +118,74 @@ module alm_tp_output
   logic unused_ready_c;
   assign unused_ready_c = ^ready_fields.c;
 
-  // A new symbol is taken once the last sample of the one before is issued
+  assign claimed.buffer = ready_buffer;
+  assign claimed.job    = ready_job;
+  assign claimed.scale  = ready_pad ? '0 : ready_scale;
+  assign claimed.factor = ready_factor;
+  assign claimed.pad    = ready_pad;
+  assign claimed.last   = ready_last;
+  assign claimed.sat    = ready_sat && !ready_pad;
+  assign claimed.p      = ready_fields.p;
+  assign claimed.q      = ready_fields.q;
+  assign claimed.s      = ready_fields.s;
+  assign claimed.n2     = tp_n2_of(ready_fields.q);
+  assign claimed.n3     = tp_n3_of(ready_fields.s);
+  assign claimed.last_i = ready_fields.msc - 1'b1;
+  assign claimed.step_1 = ready_fields.u1;
+  assign claimed.step_2 = ready_fields.u2;
+  assign claimed.step_3 = ready_fields.u3;
+
+  // A symbol is taken once the last sample of the one before is issued, and
+  // its first sample is issued in the cycle it is taken
   assign out_claim      = rst_n && ready_ok && !active;
-  assign issue          = active && ((in_flight + fifo_count) < CountW'(FifoDepth));
-  assign issue_end      = (sample_count == symbol_last_i);
+  assign symbol         = out_claim ? claimed : held;
+  assign issue          = (active || out_claim) && ((in_flight + fifo_count) < CountW'(FifoDepth));
+  assign issue_end      = (sample_count == symbol.last_i);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active <= 1'b0;
-    end else if (out_claim) begin
-      active <= 1'b1;
     end else if (issue && issue_end) begin
       active <= 1'b0;
+    end else if (out_claim) begin
+      active <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_claim) begin
-      symbol_buffer <= ready_buffer;
-      symbol_job    <= ready_job;
-      symbol_scale  <= ready_pad ? '0 : ready_scale;
-      symbol_factor <= ready_factor;
-      symbol_pad    <= ready_pad;
-      symbol_last   <= ready_last;
-      symbol_sat    <= ready_sat && !ready_pad;
-      symbol_p      <= ready_fields.p;
-      symbol_q      <= ready_fields.q;
-      symbol_s      <= ready_fields.s;
-      symbol_n2     <= tp_n2_of(ready_fields.q);
-      symbol_n3     <= tp_n3_of(ready_fields.s);
-      symbol_last_i <= ready_fields.msc - 1'b1;
-      step_1        <= ready_fields.u1;
-      step_2        <= ready_fields.u2;
-      step_3        <= ready_fields.u3;
+      held <= claimed;
     end
   end
 
-  // Output x(i) is point k_d = (i u_d) mod N_d, stepped as digits
+  // Output x(i) is point k_d = (i u_d) mod N_d, stepped as digits from zero
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_count <= '0;
       output_1     <= '0;
       output_2     <= '0;
       output_3     <= '0;
-    end else if (out_claim) begin
+    end else if (issue && issue_end) begin
       sample_count <= '0;
       output_1     <= '0;
       output_2     <= '0;
       output_3     <= '0;
     end else if (issue) begin
       sample_count <= sample_count + 1'b1;
-      output_1     <= tp_dim1_step(output_1, step_1, symbol_p);
-      output_2     <= tp_base3_step(output_2, step_2, symbol_q);
-      output_3     <= tp_base5_step(output_3, step_3, symbol_s);
+      output_1     <= tp_dim1_step(output_1, symbol.step_1, symbol.p);
+      output_2     <= tp_base3_step(output_2, symbol.step_2, symbol.q);
+      output_3     <= tp_base5_step(output_3, symbol.step_3, symbol.s);
     end
   end
 
-  assign issued.buffer         = symbol_buffer;
+  assign issued.buffer         = symbol.buffer;
   assign issued.release_buffer = issue_end;
-  assign issued.job            = symbol_job;
-  assign issued.scale          = symbol_scale;
-  assign issued.factor         = symbol_factor;
-  assign issued.pad            = symbol_pad;
-  assign issued.sat            = symbol_sat;
-  assign issued.last           = symbol_last && issue_end;
+  assign issued.job            = symbol.job;
+  assign issued.scale          = symbol.scale;
+  assign issued.factor         = symbol.factor;
+  assign issued.pad            = symbol.pad;
+  assign issued.sat            = symbol.sat;
+  assign issued.last           = symbol.last && issue_end;
 
   alm_tp_locate #(
       .T(sample_t)
@@ -184,12 +194,12 @@ module alm_tp_output
       .rst_n    (rst_n),
       .in_valid (issue),
       .in_data  (issued),
-      .in_p     (symbol_p),
-      .in_n2    (symbol_n2),
-      .in_n3    (symbol_n3),
-      .in_b1    (tp_dim1_reverse(output_1, symbol_p)),
-      .in_b2    (tp_base3_reverse(output_2, symbol_q)),
-      .in_b3    (tp_base5_reverse(output_3, symbol_s)),
+      .in_p     (symbol.p),
+      .in_n2    (symbol.n2),
+      .in_n3    (symbol.n3),
+      .in_b1    (tp_dim1_reverse(output_1, symbol.p)),
+      .in_b2    (tp_base3_reverse(output_2, symbol.q)),
+      .in_b3    (tp_base5_reverse(output_3, symbol.s)),
       .out_valid(read_valid),
       .out_data (located),
       .out_bank (read_bank),
@@ -292,27 +302,21 @@ module alm_tp_output
   // TP_SAT
   // ===========================================================================
 
-  // The flag is raised as the job's last sample enters the FIFO, so it comes
-  // no later than that sample leaves
-  logic flag_pulse;
+  // The flag is raised as the job's last sample enters the FIFO, which can
+  // pass it on in the same cycle, so the flag comes no later than the sample
+  logic sample_sat;
 
-  assign flag.valid = rst_n && flag_pulse;
+  assign sample_sat = job_sat || result_sat || result_sample.sat;
+  assign flag.valid = rst_n && push && result_sample.last && sample_sat;
+  assign flag.job   = result_sample.job;
+  assign flag.flags = status_t'(1) << FLAG_TP_SAT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_sat    <= 1'b0;
-      flag_pulse <= 1'b0;
-    end else begin
-      flag_pulse <= push && result_sample.last && (job_sat || result_sat || result_sample.sat);
-      if (push) begin
-        job_sat <= !result_sample.last && (job_sat || result_sat || result_sample.sat);
-      end
+      job_sat <= 1'b0;
+    end else if (push) begin
+      job_sat <= !result_sample.last && sample_sat;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    flag.job   <= result_sample.job;
-    flag.flags <= status_t'(1) << FLAG_TP_SAT;
   end
 
   // ===========================================================================
@@ -336,8 +340,9 @@ module alm_tp_output
   assign fifo_in.last     = result_sample.last;
 
   alm_fifo #(
-      .WIDTH(OutWordW),
-      .DEPTH(FifoDepth)
+      .WIDTH       (OutWordW),
+      .DEPTH       (FifoDepth),
+      .FALL_THROUGH(1'b1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -680,7 +680,7 @@ async def test_rotation_cycles(dut):
     check(dut, more, monitor)
     readout = min(later - earlier for earlier, later in zip(claims, claims[1:]))
     dut._log.info("readout of a 12-point symbol: %d cycles from claim to claim", readout)
-    assert readout == 12 + 1, f"readout took {readout} cycles"
+    assert readout == 12, f"readout took {readout} cycles"
 
     gaps = [start - done for done, start in zip(events["done"], events["start"][1:])]
     to_start = events["start"][0] - events["take_last"][0]

@@ -88,6 +88,7 @@ module alm_top
   alm_slot_view_if slot_view ();
   alm_flag_if fe_flag ();
   alm_flag_if harq_flag ();
+  alm_flag_if tp_flag ();
   alm_harq_if harq ();
   alm_retire_if retire ();
   alm_packet_done_if packet_done ();
@@ -99,6 +100,10 @@ module alm_top
   alm_cbb_col_if dec_col ();
 
   alm_stream_if #(.T(sym_beat_t)) sym (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  alm_stream_if #(.T(sym_beat_t)) sym_deprecoded (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -150,6 +155,7 @@ module alm_top
   // Job-slot table read ports
   alm_slot_rd_if #(.T(layer_demap_slot_t)) layer_demap_rd ();
   alm_slot_rd_if #(.T(soft_demap_slot_t))  soft_demap_rd ();
+  alm_slot_rd_if #(.T(tp_slot_t))          tp_rd ();
   alm_slot_rd_if #(.T(descrambler_slot_t)) descrambler_rd ();
   alm_slot_rd_if #(.T(cb_split_slot_t))    cb_split_rd ();
   alm_slot_rd_if #(.T(rr_slot_t))          rr_rd ();
@@ -207,6 +213,7 @@ module alm_top
       .slot_view     (slot_view),
       .layer_demap_rd(layer_demap_rd),
       .soft_demap_rd (soft_demap_rd),
+      .tp_rd         (tp_rd),
       .descrambler_rd(descrambler_rd),
       .cb_split_rd   (cb_split_rd),
       .rr_rd         (rr_rd),
@@ -224,6 +231,7 @@ module alm_top
       .uci_out_rd    (uci_out_rd),
       .fe_flag       (fe_flag),
       .harq_flag     (harq_flag),
+      .tp_flag       (tp_flag),
       .harq          (harq),
       .retire        (retire),
       .packet_done   (packet_done),
@@ -298,12 +306,22 @@ module alm_top
       .sym_out      (sym)
   );
 
+  alm_tp_deprecode u_tp_deprecode (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slot_rd  (tp_rd),
+      .slot_view(slot_view),
+      .sym_in   (sym),
+      .sym_out  (sym_deprecoded),
+      .flag     (tp_flag)
+  );
+
   alm_soft_demap u_soft_demap (
       .clk      (clk),
       .rst_n    (rst_n),
       .slot_rd  (soft_demap_rd),
       .slot_view(slot_view),
-      .sym_in   (sym),
+      .sym_in   (sym_deprecoded),
       .llr_out  (llr_demapped)
   );
 

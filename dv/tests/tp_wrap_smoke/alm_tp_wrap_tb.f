@@ -1,0 +1,1 @@
+alm_tp_wrap_tb.sv

@@ -73,8 +73,10 @@ def model_deprecode(samples, m_rb, gain):
     """
     from alm_model import tp
 
-    out, saturated = tp.deprecode_symbol(samples, m_rb, gain)
-    return np.asarray(out), bool(saturated)
+    re = np.real(samples).astype(np.int64)[None, :]
+    im = np.imag(samples).astype(np.int64)[None, :]
+    out_re, out_im, flags = tp.deprecode(re, im, [gain], 12 * m_rb)
+    return out_re[0] + 1j * out_im[0], bool(flags[0])
 
 
 # =============================================================================

@@ -90,13 +90,14 @@ def idle_inputs(dut):
 # =============================================================================
 
 
-def bus_beats(beats, layers, draw=None):
+def bus_beats(beats, layers, draw=None, m_sc=0):
     """TDATA and TUSER of one packet, with the fields the block ignores drawn from draw.
 
     Bits 63:32 and TUSER 15:8 are ignored on every beat with one layer and on
     the second beat of every RE with three. The model reads only the other
     fields, so its result holds for any value here. Without draw they keep the
-    beats' own values.
+    beats' own values. A transform-precoded job (M_sc REs a symbol) keeps
+    TUSER 15:8 of each symbol's last RE, which carries the symbol's gain.
     """
     tdata = [beat.tdata() for beat in beats]
     tuser = [beat.tuser() for beat in beats]
@@ -105,7 +106,8 @@ def bus_beats(beats, layers, draw=None):
     for position in range(len(beats)):
         if layers == 1 or position % 2 == 1:
             tdata[position] = tdata[position] & 0xFFFF_FFFF | draw.getrandbits(32) << 32
-            tuser[position] = tuser[position] & 0xFF | draw.getrandbits(8) << 8
+            if not (m_sc and position % m_sc == m_sc - 1):
+                tuser[position] = tuser[position] & 0xFF | draw.getrandbits(8) << 8
     return tdata, tuser
 
 
@@ -346,7 +348,8 @@ class Block:
         await self.regs.write_ok(RING_TAIL, self.tail)
 
     async def send(self, job):
-        tdata, tuser = bus_beats(job.beats, job.desc.layers, self.ignored_draw)
+        tdata, tuser = bus_beats(job.beats, job.desc.layers, self.ignored_draw,
+                                 getattr(job.desc, "m_sc", 0))
         await self.stream.send(tdata, tuser)
 
     async def submit(self, jobs, send=True):

@@ -12,7 +12,7 @@ P = 64
 
 # M_RB 1, 3, 16 and 27 take radices 4 and 3, 2 and 10 add radix 2, and 5,
 # 10 and 25 radix 5. Each modulation and pi/2-BPSK runs on both base graphs.
-# Rates above 1/2 start at RV 0, so that every systematic bit is sent.
+# Rates above 0.3 start at RV 0, where one iteration needs every systematic bit.
 #   m_rb, mod, bg2, tbs, zc, rate
 FIRST = [
     (1,  0, 1, 40,   6,  0.30),
@@ -35,8 +35,9 @@ SECOND = [
 def jobs_of(cases, salt):
     jobs = []
     for number, (m_rb, mod, bg2, tbs, zc, rate) in enumerate(cases):
-        jobs.append(tp_job(tbs, m_rb, mod=mod, bg2=bg2, zc=zc, rate=rate, iter_max=1,
-                           rv=number % 4 if rate <= 0.5 else 0, ctx=salt + number, seed=salt * 100 + number,
+        rv = number % 4 if rate <= 0.3 else 0
+        jobs.append(tp_job(tbs, m_rb, mod=mod, bg2=bg2, zc=zc, rate=rate, iter_max=1, rv=rv,
+                           ctx=salt + number, seed=salt * 100 + number,
                            rnti=0x700 + salt + number, n_id=(53 * number + salt) % 1024))
     return jobs
 

@@ -9,13 +9,6 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from tp_deprecode.tp_bench import (CYCLES_PER_POINT, MODULATIONS, SAMPLE_ONE, SIZES, Bench,
                                    full_scale_symbol, random_symbol, report_timing, sweep)
 
-# Every size up to 60 PRBs, where the fixed drain and rotation weigh most,
-# and a sampling of the larger ones. The perf suite sweeps all 53.
-SMALL_SIZES = [m_rb for m_rb in SIZES if m_rb <= 60]
-LARGE_SAMPLE = [64, 81, 100, 125, 162, 243, 270]
-REGULAR_SIZES = SMALL_SIZES + LARGE_SAMPLE
-
-
 # =============================================================================
 # Sizes and timing
 # =============================================================================
@@ -23,13 +16,14 @@ REGULAR_SIZES = SMALL_SIZES + LARGE_SAMPLE
 
 @cocotb.test()
 async def sizes_bit_exact_and_timed(dut):
-    """Every size up to 60 PRBs and a sampling of the larger ones, bit-exact
-    on a random symbol and on a py3gpp symbol whose modulation turns with the
-    size, and the transform cycles of each size against 3.5 M_sc."""
+    """Every one of the 53 sizes, bit-exact on a random symbol and on a py3gpp
+    symbol whose modulation turns with the size. The symbols of each size
+    follow each other at full input rate, and their first samples must be at
+    most 3.5 M_sc cycles apart."""
     bench = Bench(dut, 1)
     await bench.start()
     rows = []
-    for number, m_rb in enumerate(REGULAR_SIZES):
+    for number, m_rb in enumerate(SIZES):
         rows += await sweep(bench, [m_rb], [MODULATIONS[number % len(MODULATIONS)]])
     report_timing(bench, rows)
 

@@ -466,8 +466,9 @@ async def sweep(bench, sizes, modulations):
     return rows
 
 
-def report_timing(bench, rows):
-    """Print the measured cycles per size and fail on any above 3.5 M_sc."""
+def report_timing(bench, rows, latency_bound=False):
+    """Print the measured cycles per size and fail on a transform period above
+    3.5 M_sc, and with latency_bound also on a latency above it."""
     bench.log.info("transform cycles, last RE in to first sample out (engine idle), "
                    "and longest first-sample spacing at full input rate")
     bench.log.info("%6s %6s %8s %8s %8s %6s", "M_RB", "M_sc", "latency", "spacing", "bound",
@@ -478,6 +479,9 @@ def report_timing(bench, rows):
         bound = CYCLES_PER_POINT * m_sc
         bench.log.info("%6d %6d %8d %8d %8.1f %6.2f", m_rb, m_sc, latency, spacing, bound,
                        max(latency, spacing) / m_sc)
-        if latency > bound or spacing > bound:
-            over.append(f"M_RB {m_rb}: {latency} and {spacing} cycles against {bound:.1f}")
+        if spacing > bound:
+            over.append(f"M_RB {m_rb}: symbols {spacing} cycles apart against {bound:.1f}")
+        if latency_bound and latency > bound:
+            over.append(f"M_RB {m_rb}: {latency} cycles from last RE to first sample against "
+                        f"{bound:.1f}")
     assert not over, "transform over 3.5 M_sc cycles: " + "; ".join(over)

@@ -7,11 +7,10 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import numpy as np
-import py3gpp
 
 from alm_model.frontend import SAMPLE_ONE, Beat
 from alm_model.params import derive
-from alm_model.vectors import MODULATION, default_scale, rate_match, scrambling_sequence
+from alm_model.vectors import default_scale, modulate, rate_match, scrambling_sequence, tp_channel
 
 SCH, ACK, CSI1, CSI2 = 0, 1, 2, 3
 CLASS_NAMES = {SCH: "UL-SCH", ACK: "HARQ-ACK", CSI1: "CSI part 1", CSI2: "CSI part 2"}
@@ -290,11 +289,15 @@ def coded_bits(kind, qm, length, draw):
 
     The block never decodes UCI, so a payload above two bits is represented by
     random coded bits. A one- or two-bit payload is repeated in the pattern of
-    TS 38.212 section 5.3.3 with its x and y placeholders.
+    TS 38.212 section 5.3.3 with its x and y placeholders. With Qm = 1
+    (pi/2-BPSK) the pattern has no placeholder.
     """
     if kind == KIND_NONE:
         return np.array([draw.getrandbits(1) for _ in range(length)], dtype=np.int64)
-    if kind == KIND_ONE:
+    if qm == 1:
+        c0, c1 = draw.getrandbits(1), draw.getrandbits(1)
+        pattern = [c0] if kind == KIND_ONE else [c0, c1, c0 ^ c1]
+    elif kind == KIND_ONE:
         first = draw.getrandbits(1)
         pattern = [first, Y] + [X] * (qm - 2)
     else:
@@ -363,21 +366,26 @@ def multiplex(sch_bits, coded, classes, punct, per_re):
     return out
 
 
-def transmit_uci(tb, section, desc, snr_db=None, scale=None, seed=1, p=384):
+def transmit_uci(tb, section, desc, snr_db=None, scale=None, seed=1, p=384, channel=None):
     """Beats of one TB with UCI multiplexed, noiseless unless snr_db is given.
 
     desc is the job's descriptor with its TB fields set. Its N_RE is taken from
-    the symbol table.
+    the symbol table. With TP_EN the symbols are transform precoded by the
+    model's channel, and channel holds its keywords.
     """
     draw = np.random.default_rng(seed)
     coder = __import__("random").Random(seed)
     layers, mod = desc.layers, desc.mod
-    qm = 2 * mod
+    qm = desc.qm
     per_re = layers * qm
     n_re = section.n_re
     assert not rejections(section, n_re), f"section rejected: {rejections(section, n_re)}"
     desc.n_re = n_re
-    params = sch_params(desc, n_re_sch(section, n_re), p)
+    if desc.tp_en:
+        # N_RE_SCH need not be whole symbols, so the full descriptor is derived
+        params = derive(with_section(copy.deepcopy(desc), section), p=p)
+    else:
+        params = sch_params(desc, n_re_sch(section, n_re), p)
     if params.param_err:
         raise ValueError(f"descriptor rejected: {params.errors}")
     sch_bits = np.concatenate([rate_match(tb, params, r) for r in range(params.c)])
@@ -388,7 +396,10 @@ def transmit_uci(tb, section, desc, snr_db=None, scale=None, seed=1, p=384):
     bits = multiplex(sch_bits, coded, classes, punct, per_re)
     c = scrambling_sequence(desc.rnti * (1 << 15) + desc.n_id, len(bits), desc.scr_offset)
     scrambled = scramble(bits, c)
-    symbols = np.asarray(py3gpp.nrSymbolModulate(scrambled, MODULATION[mod]))
+    symbols = modulate(scrambled, mod, desc.scr_offset)
+    if desc.tp_en:
+        _, beats, _ = tp_channel(symbols, desc, snr_db, scale, seed, **(channel or {}))
+        return UciTransmission(desc, section, classes, punct, coded, bits, beats)
 
     # codeword symbol NL * i + l is layer l of RE i
     per_layer = symbols.reshape(n_re, layers)
@@ -1071,18 +1082,23 @@ def with_section(desc, section):
 
 def uci_job(tbs, section, bg2=0, zc=None, mod=1, layers=1, rv=0, snr_db=None, seed=0, ctx=0,
             iter_max=8, et_en=0, new_ctx=1, ndi=0, rnti=0x4321, n_id=123, scr_offset=0,
-            tbs_lbrm=0, name="", p=64, tb=None, scale=None):
-    """One encoded TB with UCI multiplexed as a job; N_RE comes from the symbol table."""
+            tbs_lbrm=0, name="", p=64, tb=None, scale=None, tp_mrb=0, channel=None):
+    """One encoded TB with UCI multiplexed as a job; N_RE comes from the symbol table.
+
+    A TP_MRB other than 0 makes it a transform-precoded job of that M_RB.
+    """
     from alm_model.params import Descriptor
     from alm_model.scenario import Job
     from alm_model.vectors import encode_tb
     tb = tb if tb is not None else encode_tb(tbs, bg2=bg2, zc=zc, seed=seed)
     desc = Descriptor(tbs=tb.tbs, bg2=tb.bg2, layers_minus_1=layers - 1, rv=rv, mod=mod, zc=tb.zc,
                       iter_max=iter_max, et_en=et_en, new_ctx=new_ctx, ndi=ndi, ctx=ctx,
-                      rnti=rnti, n_id=n_id, scr_offset=scr_offset, tbs_lbrm=tbs_lbrm)
+                      rnti=rnti, n_id=n_id, scr_offset=scr_offset, tbs_lbrm=tbs_lbrm,
+                      tp_en=int(tp_mrb > 0), tp_mrb=tp_mrb)
     section = copy.deepcopy(section)
-    tx = transmit_uci(tb, section, desc, snr_db=snr_db, scale=scale, seed=seed + 1, p=p)
-    label = name or (f"A={tb.tbs} Zc={tb.zc} Qm={2 * mod} NL={layers} RV{rv} UCI "
+    tx = transmit_uci(tb, section, desc, snr_db=snr_db, scale=scale, seed=seed + 1, p=p,
+                      channel=channel)
+    label = name or (f"A={tb.tbs} Zc={tb.zc} Qm={desc.qm} NL={layers} RV{rv} UCI "
                      f"ACK{section.ack_mode}/{section.eff_ack} CSI {section.q_csi1}/{section.q_csi2}"
                      f"{' FH' if section.fh else ''}")
     job = Job(with_section(tx.desc, section), tx.beats, label, tb=tb, noiseless=snr_db is None)

@@ -430,6 +430,53 @@ top_uci_stall_small         top level at P = 288: input stall cycles of one UCI 
                             of two CBs at Zc = 208 with punctured CSI2 REs, whose
                             CB 1 starts in the symbol after an empty DMRS symbol,
                             which must be zero
+tp_deprecode                transform deprecoder bench: all 53 sizes bit-exact to
+                            the model on a random symbol and a py3gpp symbol of
+                            each modulation in turn, the first-sample spacing of
+                            back-to-back symbols against 3.5 M_sc, input at one RE
+                            per 3.5 cycles never held, TP_SAT exactly where the
+                            model saturates and never from a padded symbol, mixed
+                            sizes back to back across jobs, input gaps and output
+                            backpressure, the one-register bypass in both orders,
+                            packets ending inside a symbol, scale and gain from
+                            the last RE only, reset in mid-transform with a beat
+                            offered in the first cycle after it
+tp_deprecode_latency        transform deprecoder bench: one symbol of each of the
+                            53 sizes into an idle unit, last RE in to first sample
+                            out against 3.5 M_sc (known issue at one PRB)
+tp_deprecode_sweep          transform deprecoder bench (perf suite): all 53 sizes
+                            with a py3gpp symbol of every modulation, and with
+                            input gaps and output backpressure
+top_tp_noiseless            top level at P = 64: noiseless TP jobs at pi/2-BPSK and
+                            every QAM order on both graphs, at sizes that take
+                            radices 4, 3, 2 and 5, decoded with ITER_MAX = 1
+top_tp_noiseless_large      top level at P = 64 (perf suite): the same at 270 PRBs
+top_tp_pi2_parity           top level at P = 64: noiseless pi/2-BPSK from even and
+                            odd SCR_OFFSET up to 2^24 - 1 (review finding 30)
+top_tp_noisy                top level at P = 64, two seeds: noisy TP jobs near
+                            each modulation's threshold, random sizes, graphs and
+                            offsets, under memory backpressure
+top_tp_params               top level at P = 64: every TP rejection of sections
+                            4.2 and 4.3 (TP_MRB 0, 7, 11, 14, 271, 288, 300, 511,
+                            NL above 1, MOD = 0 without TP_EN, N_RE not whole
+                            symbols, the UCI symbol counts of review finding 31)
+                            beside valid neighbours
+top_tp_mixed                top level at P = 64: TP jobs and one- to four-layer
+                            jobs back to back in both orders under backpressure,
+                            TP packets ending inside a symbol, on a symbol boundary
+                            and past N_RE, ABORT while a TP packet streams, reset
+                            while a 270-PRB symbol is transformed with an ID read
+                            in the first cycle after it
+top_tp_harq                 top level at P = 64: retransmissions from 16-QAM to
+                            pi/2-BPSK and between TP and plain jobs, one in 4-bit
+                            soft buffers, combined without HARQ_LOST
+top_tp_uci                  top level at P = 64: UCI on TP jobs at pi/2-BPSK with
+                            one- and two-bit HARQ-ACK on reserved REs, and at
+                            16-QAM with FH
+top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
+                            selective channel and MMSE equalization with the gain
+                            away from 1.0, and the same transmissions with the gain
+                            held at 1.0, which the model fails (review finding 29)
 ==========================  =========================================================
 
 The UCI tests build their packets with the testbench's own UCI mapping

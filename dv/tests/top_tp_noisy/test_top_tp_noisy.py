@@ -5,6 +5,7 @@
 import cocotb
 
 from alm_model import record
+from alm_model.scenario import resize_packet
 from tb.driver import Block
 from tb.seeds import rng, seed
 from tb.tp import tp_job
@@ -48,4 +49,40 @@ async def noisy_bit_exact(dut):
     saturated = sum(bool(job.result.status & record.TP_SAT) for job in jobs)
     dut._log.info("model: %d of %d TBs pass, %d with TP_SAT", passed, len(jobs), saturated)
     assert 0 < passed < len(jobs), f"{passed} of {len(jobs)} pass: the SNRs miss the thresholds"
+    await block.check_idle()
+
+
+def saturating(job, gain, symbols=None):
+    """Raise the gain of the job's symbols (all, or those listed) to gain."""
+    m_sc = job.desc.m_sc
+    for s in range(job.desc.n_re // m_sc) if symbols is None else symbols:
+        job.beats[(s + 1) * m_sc - 1].scale1 = gain
+    job.name += f", gain {gain}"
+    return job
+
+
+@cocotb.test()
+async def saturation_in_the_record(dut):
+    """Gains that drive the deprecoder's output into saturation set TP_SAT in
+    the record, a saturating symbol that the packet cuts short does not, and
+    the LLRs of the clipped samples stay bit-exact to the model."""
+    block = Block(dut, P)
+    await block.start(2_000_000)
+    await block.configure()
+    jobs = [saturating(tp_job(400, 6, mod=2, bg2=1, zc=48, symbols=3, snr_db=15.0, iter_max=4,
+                              ctx=1, seed=7101), 255),
+            tp_job(400, 6, mod=2, bg2=1, zc=48, symbols=3, snr_db=15.0, iter_max=4, ctx=2,
+                   seed=7102),
+            saturating(tp_job(600, 25, mod=4, bg2=1, zc=64, symbols=2, snr_db=25.0,
+                              iter_max=4, ctx=3, seed=7103), 255, symbols=[1])]
+    # the packet ends 30 REs into symbol 2, whose REs are at full scale
+    short = tp_job(400, 6, mod=0, bg2=1, zc=48, symbols=4, iter_max=4, ctx=4, seed=7104)
+    resize_packet(short, 2 * 72 + 30, seed=1)
+    for beat in short.beats[2 * 72:]:
+        beat.i0 = beat.q0 = 32767
+    short.name += ", cut inside a full-scale symbol"
+    jobs.append(short)
+    await block.run(jobs, ahead=4)
+    flags = [bool(job.result.status & record.TP_SAT) for job in jobs]
+    assert flags == [True, False, True, False], f"model TP_SAT {flags}"
     await block.check_idle()

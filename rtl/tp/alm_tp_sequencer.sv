@@ -58,6 +58,15 @@ module alm_tp_sequencer
     logic [TP_STAGES-1:0] inner;
   } stage_param_t;
 
+  typedef struct packed {
+    logic [3:0]                p;
+    logic [2:0]                q;
+    logic [1:0]                s;
+    logic [2:0]                stages;
+    logic [MscW-1:0]           msc;
+    logic [TP_STAGES-1:0][1:0] shift;
+  } size_row_t;
+
   // ===========================================================================
   // Stage rules
   // ===========================================================================
@@ -69,8 +78,7 @@ module alm_tp_sequencer
       3'd2:    return 10'd9;
       3'd3:    return 10'd27;
       3'd4:    return 10'd81;
-      3'd5:    return 10'd243;
-      default: return 10'd729;
+      default: return 10'd243;
     endcase
   endfunction
 
@@ -78,34 +86,29 @@ module alm_tp_sequencer
     unique case (exponent)
       2'd0:    return 10'd1;
       2'd1:    return 10'd5;
-      2'd2:    return 10'd25;
-      default: return 10'd125;
+      default: return 10'd25;
     endcase
   endfunction
 
-  // 3^k 5^s, zero where no size reaches
+  // 3^k 5^s for the pairs that some size reaches, 1 for the others
   function automatic logic [TP_ADDR_W-1:0] power_of_15(logic [2:0] k, logic [1:0] s);
     unique case ({
       k, s
     })
-      {3'd0, 2'd0} : return 10'd1;
       {3'd0, 2'd1} : return 10'd5;
       {3'd0, 2'd2} : return 10'd25;
       {3'd0, 2'd3} : return 10'd125;
       {3'd1, 2'd0} : return 10'd3;
       {3'd1, 2'd1} : return 10'd15;
       {3'd1, 2'd2} : return 10'd75;
-      {3'd1, 2'd3} : return 10'd375;
       {3'd2, 2'd0} : return 10'd9;
       {3'd2, 2'd1} : return 10'd45;
       {3'd2, 2'd2} : return 10'd225;
       {3'd3, 2'd0} : return 10'd27;
       {3'd3, 2'd1} : return 10'd135;
-      {3'd3, 2'd2} : return 10'd675;
       {3'd4, 2'd0} : return 10'd81;
-      {3'd4, 2'd1} : return 10'd405;
       {3'd5, 2'd0} : return 10'd243;
-      default:       return 10'd0;
+      default:       return 10'd1;
     endcase
   endfunction
 
@@ -187,7 +190,29 @@ module alm_tp_sequencer
   endfunction
 
   function automatic logic [1:0] shift_of(logic [TP_STAGES-1:0][1:0] shifts, logic [StageW-1:0] t);
-    return (int'(t) < TP_STAGES) ? shifts[t] : 2'd0;
+    logic [1:0] shift;
+    shift = '0;
+    for (int u = 0; u < TP_STAGES; u++) begin
+      if (t == StageW'(u)) shift = shifts[u];
+    end
+    return shift;
+  endfunction
+
+  // Table row of a size index, zero past the last size
+  function automatic size_row_t size_row_of(logic [TP_SIZE_W-1:0] index);
+    size_row_t row;
+    row = '0;
+    for (int i = 0; i < TP_SIZES; i++) begin
+      if (index == TP_SIZE_W'(i)) begin
+        row.p      = TP_SIZE_P[i];
+        row.q      = TP_SIZE_Q[i];
+        row.s      = TP_SIZE_S[i];
+        row.stages = TP_SIZE_STAGES[i];
+        row.msc    = TP_SIZE_MSC[i];
+        row.shift  = TP_SIZE_SHIFT[i];
+      end
+    end
+    return row;
   endfunction
 
   function automatic logic [BankW-1:0] mod_5(logic [4:0] value);
@@ -215,6 +240,7 @@ module alm_tp_sequencer
   logic         [TP_ADDR_W-1:0]             addr;
   logic         [ TP_EXP_W-1:0]             step;
   logic         [   DrainW-1:0]             drain_count;
+  size_row_t                                start_row;
   stage_param_t                             current;
   stage_param_t                             upcoming;
   logic         [TP_ADDR_W-1:0]             triple;
@@ -349,7 +375,6 @@ module alm_tp_sequencer
             state <= SEQ_IDLE;
           end
         end
-        default: state <= SEQ_IDLE;
       endcase
     end
   end
@@ -360,28 +385,29 @@ module alm_tp_sequencer
   // Size and stage parameters
   // ===========================================================================
 
+  assign start_row = size_row_of(start_size);
+
   // Stage 0 is always radix 4 on dimension 1, and its digit is absent from the
   // address, so its lanes share one address
   always_ff @(posedge clk) begin
     if (state == SEQ_IDLE && start) begin
-      size_p      <= TP_SIZE_P[start_size];
-      size_q      <= TP_SIZE_Q[start_size];
-      size_s      <= TP_SIZE_S[start_size];
-      size_stages <= TP_SIZE_STAGES[start_size];
-      size_msc    <= TP_SIZE_MSC[start_size];
-      size_shift  <= TP_SIZE_SHIFT[start_size];
+      size_p      <= start_row.p;
+      size_q      <= start_row.q;
+      size_s      <= start_row.s;
+      size_stages <= start_row.stages;
+      size_msc    <= start_row.msc;
+      size_shift  <= start_row.shift;
       for (int u = 0; u < TP_STAGES; u++) begin
-        digit_max[u] <= digit_max_of(TP_SIZE_P[start_size], TP_SIZE_Q[start_size],
-                                     TP_SIZE_STAGES[start_size], StageW'(u));
+        digit_max[u] <= digit_max_of(start_row.p, start_row.q, start_row.stages, StageW'(u));
       end
 
       current.radix  <= TP_RADIX_4;
       current.dim    <= TP_DIM_1;
-      current.shift  <= TP_SIZE_SHIFT[start_size][0];
+      current.shift  <= start_row.shift[0];
       current.weight <= '0;
-      current.stride <= TP_EXP_W'(1) << (4'd10 - TP_SIZE_P[start_size]);
+      current.stride <= TP_EXP_W'(1) << (4'd10 - start_row.p);
       current.outer  <= '0;
-      current.inner  <= first_inner(TP_SIZE_P[start_size]);
+      current.inner  <= first_inner(start_row.p);
       triple         <= '0;
       jump           <= '0;
     end else if (load_next) begin

@@ -3,30 +3,8 @@
 // =============================================================================
 
 // The testbench stands in for job control and the layer demapper. It loads
-// the deprecoder's slot fields one slot at a time into the job-slot table,
-// which answers the unit's slot read port, and drives symbol beats with
-// flat fields. The ports are listed in the following table.
-//
-//   Port           Dir  Width  Meaning
-//   -------------  ---  -----  ---------------------------------------------
-//   clk            in   1      clock
-//   rst_n          in   1      synchronous reset, active low
-//   slot_write     in   1      load the fields below into slot slot_index
-//   slot_index     in   3      slot written
-//   slot_tp_en     in   1      tp_en of the slot
-//   slot_tp_size   in   6      tp_size of the slot, index of M_RB (0 to 52)
-//   slot_tp_mrb    in   9      tp_mrb of the slot
-//   in_valid       in   1      symbol beat valid
-//   in_ready       out  1      symbol beat ready
-//   in_*           in          sym_beat_t fields (job, count, sample_i0,
-//                              sample_i1, sample_q0, sample_q1, scale0,
-//                              scale1, pad, last)
-//   out_valid      out  1      symbol beat valid
-//   out_ready      in   1      symbol beat ready
-//   out_*          out         sym_beat_t fields, named as on the input
-//   flag_valid     out  1      one-cycle pulse: flags raised for a job
-//   flag_job       out  4      job tag of the flags
-//   flag_flags     out  16     status bits (TP_SAT 11)
+// the deprecoder's fields into the job-slot table one slot at a time, and
+// the table answers the unit's slot read port.
 module alm_tp_deprecode_tb
   import alm_pkg::*;
 (

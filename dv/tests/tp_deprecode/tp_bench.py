@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 from py3gpp.nrSymbolModulate import nrSymbolModulate
 from py3gpp.nrTransformPrecode import nrTransformPrecode
 
+from alm_model import tp as tp_model
 from tb.clock_reset import reset, start_clock
 from tb.seeds import rng
 from tb.slots import SLOTS, job_tag
@@ -19,7 +20,6 @@ PROGRESS_LIMIT = 15_000
 
 FLAG_TP_SAT = 1 << 11
 SAMPLE_ONE = 8192
-GAIN_ONE = 64
 CYCLES_PER_POINT = 3.5
 
 MODULATIONS = ("pi/2-BPSK", "QPSK", "16QAM", "64QAM", "256QAM")
@@ -56,6 +56,12 @@ def u16(value):
     return int(value) & 0xFFFF
 
 
+def signed(beat):
+    """A beat with its samples shown as signed values."""
+    return {name: value - 0x10000 if name.startswith("sample") and value & 0x8000 else value
+            for name, value in beat.items()}
+
+
 def clip16(values):
     return np.clip(np.round(values), -32768, 32767).astype(np.int64)
 
@@ -71,11 +77,9 @@ def model_deprecode(samples, m_rb, gain):
     samples holds the M_sc REs as complex integers. Returns the M_sc output
     samples as complex integers in order of i and whether any value saturated.
     """
-    from alm_model import tp
-
     re = np.real(samples).astype(np.int64)[None, :]
     im = np.imag(samples).astype(np.int64)[None, :]
-    out_re, out_im, flags = tp.deprecode(re, im, [gain], 12 * m_rb)
+    out_re, out_im, flags = tp_model.deprecode(re, im, [gain], 12 * m_rb)
     return out_re[0] + 1j * out_im[0], bool(flags[0])
 
 
@@ -410,26 +414,32 @@ class Bench:
         assert len(seen) == total, f"{len(seen)} output beats, {total} expected"
         position = 0
         for job in jobs:
+            kind = f"M_RB {job.m_rb}" if job.tp else "plain"
             for index, want in enumerate(job.expected):
                 got = {name: seen[position][name] for name in job.fields}
                 want = {name: want[name] for name in job.fields}
-                assert got == want, (f"job {job.number} ({'M_RB ' + str(job.m_rb) if job.tp else 'plain'}) "
-                                     f"beat {index}: {got}, expected {want}")
+                assert got == want, (f"job {job.number} ({kind}) beat {index}: {signed(got)}, "
+                                     f"expected {signed(want)}")
                 position += 1
         self.check_flags(jobs)
 
     def check_flags(self, jobs):
         tags = {job.tag: job for job in jobs}
         counted = {}
+        raised = set()
         for tag, flags in self.flags.pulses:
             assert tag in tags, f"flag pulse for job tag {tag}, which is not in flight"
-            counted[tag] = counted.get(tag, 0) + 1
             assert flags & ~FLAG_TP_SAT == 0, f"job tag {tag}: flags {flags:#06x} beside TP_SAT"
+            counted[tag] = counted.get(tag, 0) + 1
+            if flags & FLAG_TP_SAT:
+                raised.add(tag)
         for job in jobs:
-            assert counted.get(job.tag, 0) <= 1, f"job {job.number}: {counted[job.tag]} flag pulses"
-            raised = any(tag == job.tag and flags & FLAG_TP_SAT for tag, flags in self.flags.pulses)
-            assert raised == job.saturated, (f"job {job.number}: TP_SAT {'raised' if raised else 'not raised'}, "
-                                             f"the model says {'saturated' if job.saturated else 'no saturation'}")
+            pulses = counted.get(job.tag, 0)
+            assert pulses <= 1, f"job {job.number}: {pulses} flag pulses"
+            seen = "raised" if job.tag in raised else "not raised"
+            want = "saturated" if job.saturated else "no saturation"
+            assert (job.tag in raised) == job.saturated, \
+                f"job {job.number}: TP_SAT {seen}, the model says {want}"
 
     def timings(self, jobs):
         spans = []

@@ -455,7 +455,9 @@ top_tp_pi2_parity           top level at P = 64: noiseless pi/2-BPSK from even a
                             odd SCR_OFFSET up to 2^24 - 1 (review finding 30)
 top_tp_noisy                top level at P = 64, two seeds: noisy TP jobs near
                             each modulation's threshold, random sizes, graphs and
-                            offsets, under memory backpressure
+                            offsets, under memory backpressure, and gains that
+                            saturate the output, with TP_SAT in the record, beside
+                            a full-scale symbol that the packet cuts short
 top_tp_params               top level at P = 64: every TP rejection of sections
                             4.2 and 4.3 (TP_MRB 0, 7, 11, 14, 271, 288, 300, 511,
                             NL above 1, MOD = 0 without TP_EN, N_RE not whole
@@ -478,6 +480,15 @@ top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
                             away from 1.0, and the same transmissions with the gain
                             held at 1.0, which the model fails (review finding 29)
 ==========================  =========================================================
+
+The deprecoder bench takes every expected sample from the model's fixed-point
+inverse transform (interface specification, section 6.10), symbol by symbol,
+and checks the scale, pad and last fields and the TP_SAT pulse from the rules
+of that section. A wrapper in the test folder stands in for job control, and
+every case runs with the unit's bound checkers. The transform-precoded top
+tests build their packets with py3gpp's modulator and transform precoding
+through the model's channel, and every record, payload and soft buffer is
+compared with the model.
 
 The UCI tests build their packets with the testbench's own UCI mapping
 (``dv/tb/uci.py``), written from the four steps of the interface

@@ -28,8 +28,13 @@ module alm_tp_butterfly
   localparam int Frac = 14;
   localparam int PreW = TP_W + 1;
   localparam int BaseW = TP_W + 3;
-  localparam int ProductW = PreW + TP_TW_W + 1;
-  localparam int AccW = BaseW + Frac + 3;
+
+  // Every kernel constant is below 2^14 in magnitude, so a sum of two
+  // constant products fits PreW + 15 bits and a kernel sum with its rounding
+  // constant stays below 2^34. The widths are cut to that because the carry
+  // chains of stages 2 and 3 set the clock.
+  localparam int ProductW = PreW + Frac + 1;
+  localparam int AccW = BaseW + Frac + 1;
   localparam int TwiddleW = TP_W + TP_TW_W;
   localparam int RotateW = TwiddleW + 2;
 
@@ -96,15 +101,17 @@ module alm_tp_butterfly
 
   function automatic logic signed [TP_W-1:0] saturate(logic signed [AccW-Frac-1:0] value,
                                                       output logic clipped);
-    clipped = 1'b1;
-    if (value > (AccW - Frac)'(PointMax)) begin
-      return PointMax;
-    end
-    if (value < (AccW - Frac)'(PointMin)) begin
-      return PointMin;
-    end
+    logic signed [TP_W-1:0] limited;
+    limited = TP_W'(value);
     clipped = 1'b0;
-    return TP_W'(value);
+    if (value > (AccW - Frac)'(PointMax)) begin
+      limited = PointMax;
+      clipped = 1'b1;
+    end else if (value < (AccW - Frac)'(PointMin)) begin
+      limited = PointMin;
+      clipped = 1'b1;
+    end
+    return limited;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -208,8 +215,7 @@ module alm_tp_butterfly
   end
 
   // ---------------------------------------------------------------------------
-  // Twiddle ROMs: radix 4 needs lane 3 from T_1024, radix 5 lanes 3 and 4
-  // from T_125
+  // Twiddle ROMs: T_125 in every lane, T_1024 up to lane 3, T_729 up to lane 2
   // ---------------------------------------------------------------------------
 
   tp_twiddle_t twiddle[1:Lanes-1];
@@ -217,8 +223,7 @@ module alm_tp_butterfly
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_twiddle
     alm_tp_twiddle #(
         .HOLDS_1024(lane <= 3),
-        .HOLDS_729 (lane <= 2),
-        .HOLDS_125 (1'b1)
+        .HOLDS_729 (lane <= 2)
     ) u_twiddle (
         .clk        (clk),
         .in_dim     (s1_dim),

@@ -65,6 +65,9 @@ module alm_tp_sequencer
     logic [2:0]                stages;
     logic [MscW-1:0]           msc;
     logic [TP_STAGES-1:0][1:0] shift;
+    logic [TP_STAGES-1:0][2:0] digit_max;
+    logic [TP_STAGES-1:0]      inner;
+    logic [TP_EXP_W-1:0]       stride;
   } size_row_t;
 
   // ===========================================================================
@@ -72,44 +75,50 @@ module alm_tp_sequencer
   // ===========================================================================
 
   function automatic logic [TP_EXP_W-1:0] power_of_3(logic [2:0] exponent);
+    logic [TP_EXP_W-1:0] value;
     unique case (exponent)
-      3'd0:    return 10'd1;
-      3'd1:    return 10'd3;
-      3'd2:    return 10'd9;
-      3'd3:    return 10'd27;
-      3'd4:    return 10'd81;
-      default: return 10'd243;
+      3'd0:    value = 10'd1;
+      3'd1:    value = 10'd3;
+      3'd2:    value = 10'd9;
+      3'd3:    value = 10'd27;
+      3'd4:    value = 10'd81;
+      default: value = 10'd243;
     endcase
+    return value;
   endfunction
 
   function automatic logic [TP_EXP_W-1:0] power_of_5(logic [1:0] exponent);
+    logic [TP_EXP_W-1:0] value;
     unique case (exponent)
-      2'd0:    return 10'd1;
-      2'd1:    return 10'd5;
-      default: return 10'd25;
+      2'd0:    value = 10'd1;
+      2'd1:    value = 10'd5;
+      default: value = 10'd25;
     endcase
+    return value;
   endfunction
 
   // 3^k 5^s for the pairs that some size reaches, 1 for the others
   function automatic logic [TP_ADDR_W-1:0] power_of_15(logic [2:0] k, logic [1:0] s);
+    logic [TP_ADDR_W-1:0] value;
     unique case ({
       k, s
     })
-      {3'd0, 2'd1} : return 10'd5;
-      {3'd0, 2'd2} : return 10'd25;
-      {3'd0, 2'd3} : return 10'd125;
-      {3'd1, 2'd0} : return 10'd3;
-      {3'd1, 2'd1} : return 10'd15;
-      {3'd1, 2'd2} : return 10'd75;
-      {3'd2, 2'd0} : return 10'd9;
-      {3'd2, 2'd1} : return 10'd45;
-      {3'd2, 2'd2} : return 10'd225;
-      {3'd3, 2'd0} : return 10'd27;
-      {3'd3, 2'd1} : return 10'd135;
-      {3'd4, 2'd0} : return 10'd81;
-      {3'd5, 2'd0} : return 10'd243;
-      default:       return 10'd1;
+      {3'd0, 2'd1} : value = 10'd5;
+      {3'd0, 2'd2} : value = 10'd25;
+      {3'd0, 2'd3} : value = 10'd125;
+      {3'd1, 2'd0} : value = 10'd3;
+      {3'd1, 2'd1} : value = 10'd15;
+      {3'd1, 2'd2} : value = 10'd75;
+      {3'd2, 2'd0} : value = 10'd9;
+      {3'd2, 2'd1} : value = 10'd45;
+      {3'd2, 2'd2} : value = 10'd225;
+      {3'd3, 2'd0} : value = 10'd27;
+      {3'd3, 2'd1} : value = 10'd135;
+      {3'd4, 2'd0} : value = 10'd81;
+      {3'd5, 2'd0} : value = 10'd243;
+      default:       value = 10'd1;
     endcase
+    return value;
   endfunction
 
   // Largest digit of stage t
@@ -118,14 +127,22 @@ module alm_tp_sequencer
     logic [StageW-1:0] fours;
     logic [StageW-1:0] first_3;
     logic [StageW-1:0] first_5;
+    logic [DigitW-1:0] largest;
     fours   = StageW'(p >> 1);
     first_3 = fours + StageW'(p[0]);
     first_5 = first_3 + q;
-    if (t < fours) return 3'd3;
-    else if (t < first_3) return 3'd1;
-    else if (t < first_5) return 3'd2;
-    else if (t < stages) return 3'd4;
-    else return 3'd0;
+    if (t < fours) begin
+      largest = 3'd3;
+    end else if (t < first_3) begin
+      largest = 3'd1;
+    end else if (t < first_5) begin
+      largest = 3'd2;
+    end else if (t < stages) begin
+      largest = 3'd4;
+    end else begin
+      largest = 3'd0;
+    end
+    return largest;
   endfunction
 
   // Parameters of stage t >= 1 of the size (p, q, s); stage 0 is set apart
@@ -198,7 +215,8 @@ module alm_tp_sequencer
     return shift;
   endfunction
 
-  // Table row of a size index, zero past the last size
+  // Table row of a size index, zero past the last size. The fields of stage 0
+  // are worked out here from constants, so that start meets only the select.
   function automatic size_row_t size_row_of(logic [TP_SIZE_W-1:0] index);
     size_row_t row;
     row = '0;
@@ -210,6 +228,12 @@ module alm_tp_sequencer
         row.stages = TP_SIZE_STAGES[i];
         row.msc    = TP_SIZE_MSC[i];
         row.shift  = TP_SIZE_SHIFT[i];
+        row.inner  = first_inner(TP_SIZE_P[i]);
+        row.stride = TP_EXP_W'(1) << (4'd10 - TP_SIZE_P[i]);
+        for (int u = 0; u < TP_STAGES; u++) begin
+          row.digit_max[u] =
+              digit_max_of(TP_SIZE_P[i], TP_SIZE_Q[i], TP_SIZE_STAGES[i], StageW'(u));
+        end
       end
     end
     return row;
@@ -391,23 +415,21 @@ module alm_tp_sequencer
   // address, so its lanes share one address
   always_ff @(posedge clk) begin
     if (state == SEQ_IDLE && start) begin
-      size_p      <= start_row.p;
-      size_q      <= start_row.q;
-      size_s      <= start_row.s;
-      size_stages <= start_row.stages;
-      size_msc    <= start_row.msc;
-      size_shift  <= start_row.shift;
-      for (int u = 0; u < TP_STAGES; u++) begin
-        digit_max[u] <= digit_max_of(start_row.p, start_row.q, start_row.stages, StageW'(u));
-      end
+      size_p         <= start_row.p;
+      size_q         <= start_row.q;
+      size_s         <= start_row.s;
+      size_stages    <= start_row.stages;
+      size_msc       <= start_row.msc;
+      size_shift     <= start_row.shift;
+      digit_max      <= start_row.digit_max;
 
       current.radix  <= TP_RADIX_4;
       current.dim    <= TP_DIM_1;
       current.shift  <= start_row.shift[0];
       current.weight <= '0;
-      current.stride <= TP_EXP_W'(1) << (4'd10 - start_row.p);
+      current.stride <= start_row.stride;
       current.outer  <= '0;
-      current.inner  <= first_inner(start_row.p);
+      current.inner  <= start_row.inner;
       triple         <= '0;
       jump           <= '0;
     end else if (load_next) begin

@@ -1277,6 +1277,29 @@ combined buffers of every variant are also checked against two jobs of the
 job model. The results and the recommended shift are given in the README,
 section 4, and the full run took 68 minutes with two worker processes.
 
+The transform deprecoder's cycles are measured in its own bench for each
+of the 53 sizes, with the unit idle at the start of a job, input at one RE
+per cycle and the output always ready. The latency runs from a symbol's last
+RE in to its first sample out (``make test T=tp_deprecode_latency``), and
+the spacing is that of the first samples of two symbols sent back to back
+(``make test T=tp_deprecode``), which is the transform's period. Both are
+held to the 3.5 M_sc cycles of the interface specification, section 6.10.
+Every size passes on the spacing, and input at one RE per 3.5 cycles is
+never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every size
+but M_RB 1, which is a known issue. The sizes with the highest ratio and the
+largest are given in the next table, and both tests log all 53.
+
+======  ======  ========  ========  ========  ==============
+M_RB    M_sc    Latency   Spacing   Bound     Highest ratio
+======  ======  ========  ========  ========  ==============
+1       12      47        32        42        3.92
+2       24      77        62        84        3.21
+6       72      164       149       252       2.28
+162     1,944   4,793     4,778     6,804     2.47
+216     2,592   6,143     6,128     9,072     2.37
+270     3,240   7,493     7,478     11,340    2.31
+======  ======  ========  ========  ========  ==============
+
 6. Planted faults
 =================
 

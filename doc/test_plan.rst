@@ -1286,11 +1286,12 @@ the spacing is that of the first samples of two symbols sent back to back
 held to the 3.5 M_sc cycles of the interface specification, section 6.10.
 Every size passes on the spacing, and input at one RE per 3.5 cycles is
 never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every size
-but M_RB 1, which is a known issue. The sizes with the highest ratio and the
-largest are given in the next table, and both tests log all 53.
+but M_RB 1, which is a known issue. The figures are in cycles. The sizes with
+the most cycles per point and the largest size are given in the next table,
+and both tests log all 53.
 
 ======  ======  ========  ========  ========  ==============
-M_RB    M_sc    Latency   Spacing   Bound     Highest ratio
+M_RB    M_sc    Latency   Spacing   Bound     Latency / M_sc
 ======  ======  ========  ========  ========  ==============
 1       12      47        32        42        3.92
 2       24      77        62        84        3.21

@@ -484,7 +484,8 @@ top_tp_harq                 top level at P = 64: retransmissions from 16-QAM to
                             soft buffers, combined without HARQ_LOST
 top_tp_uci                  top level at P = 64: UCI on TP jobs at pi/2-BPSK with
                             one- and two-bit HARQ-ACK on reserved REs, and at
-                            16-QAM with FH
+                            16-QAM with FH, noiseless, noisy and with packets
+                            ending inside a symbol
 top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
                             selective channel and MMSE equalization with the gain
                             away from 1.0, and the same transmissions with the gain

@@ -5,6 +5,7 @@
 import cocotb
 
 from alm_model import record
+from alm_model.scenario import resize_packet
 from tb import uci
 from tb.driver import Block
 
@@ -68,4 +69,49 @@ async def uci_on_transform_precoding(dut):
             failures.append(f"job {job.number}: model TB CRC failed on a noiseless UCI job")
         failures += [f"job {job.number}: {e}" for e in uci.model_classes_errors(job)]
     assert not failures, "\n".join(failures)
+    await block.check_idle()
+
+
+@cocotb.test()
+async def short_and_noisy_uci(dut):
+    """A TP packet with UCI that ends inside a symbol, whose UCI regions from
+    that symbol on get zero LLRs, and noisy TP jobs with UCI, all bit-exact
+    to the model."""
+    block = Block(dut, P)
+    await block.start(1_500_000)
+    capture = uci.UciCapture(dut).start()
+    await block.configure()
+    jobs = []
+    for number, (name, mod, m_rb, n_symb, dmrs, fh, ack_mode, kinds, fractions) in \
+            enumerate(CASES):
+        section = uci.sized(n_symb, dmrs, 12 * m_rb, 0, fh, ack_mode, kinds, **fractions)
+        qm = 1 if mod == 0 else 2 * mod
+        tbs = uci.tbs_for(section, 1, qm, 0.4, 1)
+        job = uci.uci_job(tbs, section, bg2=1, mod=mod, seed=2300 + 10 * number,
+                          ctx=10 + number, iter_max=8, et_en=1, rnti=0x2700 + number,
+                          n_id=5 * number, p=P, tp_mrb=m_rb,
+                          snr_db=None if number % 2 else (4.0 if mod == 0 else 12.0))
+        job.name = f"{name}; M_RB {m_rb}; A={job.desc.tbs}"
+        if number % 2:
+            cut = len(job.beats) // 2 + 12 * m_rb // 3
+            resize_packet(job, cut, seed=number)
+            job.extra["clean"] = False
+            job.name += f", packet of {cut} REs"
+        else:
+            job.name += ", noisy"
+        jobs.append(job)
+    for job in jobs:
+        uci.place(block, job)
+    await block.post()
+    for job in jobs:
+        await block.send(job)
+    await block.wait_completed(len(jobs))
+    for job in jobs:
+        job.extra["retired"] = True
+    failures = uci.check_jobs(block, jobs, capture)
+    for job in jobs[1::2]:
+        if not job.result.status & record.INPUT_SHORT:
+            failures.append(f"job {job.number}: model status {job.result.status:#x}")
+    assert not failures, "\n".join(failures)
+    await uci.drain(block, sum(len(job.beats) for job in jobs))
     await block.check_idle()

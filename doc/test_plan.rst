@@ -453,7 +453,7 @@ tp_deprecode                transform deprecoder bench: all 53 sizes bit-exact t
                             offered in the first cycle after it
 tp_deprecode_latency        transform deprecoder bench: one symbol of each of the
                             53 sizes into an idle unit, last RE in to first sample
-                            out against 3.5 M_sc (known issue at one PRB)
+                            out against 3.5 M_sc
 tp_deprecode_sweep          transform deprecoder bench (perf suite): all 53 sizes
                             with a py3gpp symbol of every modulation, and with
                             input gaps and output backpressure
@@ -1286,20 +1286,20 @@ the spacing is that of the first samples of two symbols sent back to back
 (``make test T=tp_deprecode``), which is the transform's period. Both are
 held to the 3.5 M_sc cycles of the interface specification, section 6.10.
 Every size passes on the spacing, and input at one RE per 3.5 cycles is
-never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every size
-but M_RB 1, which is a known issue. The figures are in cycles. The sizes with
-the most cycles per point and the largest size are given in the next table,
-and both tests log all 53.
+never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every
+size, at M_RB 1 with no cycle to spare. The figures are in cycles. The sizes
+with the most cycles per point and the largest size are given in the next
+table, and both tests log all 53.
 
 ======  ======  ========  ========  ========  ==============
 M_RB    M_sc    Latency   Spacing   Bound     Latency / M_sc
 ======  ======  ========  ========  ========  ==============
-1       12      47        32        42        3.92
-2       24      77        62        84        3.21
-6       72      164       149       252       2.28
-162     1,944   4,793     4,778     6,804     2.47
-216     2,592   6,143     6,128     9,072     2.37
-270     3,240   7,493     7,478     11,340    2.31
+1       12      42        32        42        3.50
+2       24      72        62        84        3.00
+6       72      159       149       252       2.21
+162     1,944   4,788     4,778     6,804     2.46
+216     2,592   6,138     6,128     9,072     2.37
+270     3,240   7,488     7,478     11,340    2.31
 ======  ======  ========  ========  ========  ==============
 
 6. Planted faults

@@ -440,7 +440,66 @@ top_uci_stall_small         top level at P = 288: input stall cycles of one UCI 
                             of two CBs at Zc = 208 with punctured CSI2 REs, whose
                             CB 1 starts in the symbol after an empty DMRS symbol,
                             which must be zero
+tp_deprecode                transform deprecoder bench: all 53 sizes bit-exact to
+                            the model on a random symbol and a py3gpp symbol of
+                            each modulation in turn, the first-sample spacing of
+                            back-to-back symbols against 3.5 M_sc, input at one RE
+                            per 3.5 cycles never held, TP_SAT exactly where the
+                            model saturates and never from a padded symbol, mixed
+                            sizes back to back across jobs, input gaps and output
+                            backpressure, the one-register bypass in both orders,
+                            packets ending inside a symbol, scale and gain from
+                            the last RE only, reset in mid-transform with a beat
+                            offered in the first cycle after it
+tp_deprecode_latency        transform deprecoder bench: one symbol of each of the
+                            53 sizes into an idle unit, last RE in to first sample
+                            out against 3.5 M_sc
+tp_deprecode_sweep          transform deprecoder bench (perf suite): all 53 sizes
+                            with a py3gpp symbol of every modulation, and with
+                            input gaps and output backpressure
+top_tp_noiseless            top level at P = 64: noiseless TP jobs at pi/2-BPSK and
+                            every QAM order on both graphs, at sizes that take
+                            radices 4, 3, 2 and 5, decoded with ITER_MAX = 1
+top_tp_noiseless_large      top level at P = 64 (perf suite): the same at 270 PRBs
+top_tp_pi2_parity           top level at P = 64: noiseless pi/2-BPSK from even and
+                            odd SCR_OFFSET up to 2^24 - 1 (review finding 30)
+top_tp_noisy                top level at P = 64, two seeds: noisy TP jobs near
+                            each modulation's threshold, random sizes, graphs and
+                            offsets, under memory backpressure, and gains that
+                            saturate the output, with TP_SAT in the record, beside
+                            a full-scale symbol that the packet cuts short
+top_tp_params               top level at P = 64: every TP rejection of sections
+                            4.2 and 4.3 (TP_MRB 0, 7, 11, 14, 271, 288, 300, 511,
+                            NL above 1, MOD = 0 without TP_EN, N_RE not whole
+                            symbols, the UCI symbol counts of review finding 31)
+                            beside valid neighbours
+top_tp_mixed                top level at P = 64: TP jobs and one- to four-layer
+                            jobs back to back in both orders under backpressure,
+                            TP packets ending inside a symbol, on a symbol boundary
+                            and past N_RE, ABORT while a TP packet streams, reset
+                            while a 270-PRB symbol is transformed with an ID read
+                            in the first cycle after it
+top_tp_harq                 top level at P = 64: retransmissions from 16-QAM to
+                            pi/2-BPSK and between TP and plain jobs, one in 4-bit
+                            soft buffers, combined without HARQ_LOST
+top_tp_uci                  top level at P = 64: UCI on TP jobs at pi/2-BPSK with
+                            one- and two-bit HARQ-ACK on reserved REs, and at
+                            16-QAM with FH, noiseless, noisy and with packets
+                            ending inside a symbol
+top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
+                            selective channel and MMSE equalization with the gain
+                            away from 1.0, and the same transmissions with the gain
+                            held at 1.0, which the model fails (review finding 29)
 ==========================  =========================================================
+
+The deprecoder bench takes every expected sample from the model's fixed-point
+inverse transform (interface specification, section 6.10), symbol by symbol,
+and checks the scale, pad and last fields and the TP_SAT pulse from the rules
+of that section. A wrapper in the test folder stands in for job control, and
+every case runs with the unit's bound checkers. The transform-precoded top
+tests build their packets with py3gpp's modulator and transform precoding
+through the model's channel, and every record, payload and soft buffer is
+compared with the model.
 
 The UCI tests build their packets with the testbench's own UCI mapping
 (``dv/tb/uci.py``), written from the four steps of the interface
@@ -1218,6 +1277,30 @@ crossing. The quick mode of the script runs under ``make model``, where the
 combined buffers of every variant are also checked against two jobs of the
 job model. The results and the recommended shift are given in the README,
 section 4, and the full run took 68 minutes with two worker processes.
+
+The transform deprecoder's cycles are measured in its own bench for each
+of the 53 sizes, with the unit idle at the start of a job, input at one RE
+per cycle and the output always ready. The latency runs from a symbol's last
+RE in to its first sample out (``make test T=tp_deprecode_latency``), and
+the spacing is that of the first samples of two symbols sent back to back
+(``make test T=tp_deprecode``), which is the transform's period. Both are
+held to the 3.5 M_sc cycles of the interface specification, section 6.10.
+Every size passes on the spacing, and input at one RE per 3.5 cycles is
+never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every
+size, at M_RB 1 with no cycle to spare. The figures are in cycles. The sizes
+with the most cycles per point and the largest size are given in the next
+table, and both tests log all 53.
+
+======  ======  ========  ========  ========  ==============
+M_RB    M_sc    Latency   Spacing   Bound     Latency / M_sc
+======  ======  ========  ========  ========  ==============
+1       12      42        32        42        3.50
+2       24      72        62        84        3.00
+6       72      159       149       252       2.21
+162     1,944   4,788     4,778     6,804     2.46
+216     2,592   6,138     6,128     9,072     2.37
+270     3,240   7,488     7,478     11,340    2.31
+======  ======  ========  ========  ========  ==============
 
 6. Planted faults
 =================

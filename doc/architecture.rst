@@ -883,29 +883,40 @@ The output side steps k_d = (i * u_d) mod N_d as digit counters by the
 per-size steps u_d, reverses the digits of each k_d to its position and reads
 the point through the same locate pipeline. Each component z gives
 x = sat_16(rnd(z * F, 14)), and the sample leaves as a one-symbol beat with
-the symbol's scale. Samples pass a 16-entry FIFO, and a read is issued only
-while the samples in flight and in the FIFO number fewer than 16, so the
-readout stops with the soft demapper and the FIFO never overruns. A job on
-which the engine or sat_16 saturated in a symbol that is not padded gets one
-``TP_SAT`` pulse, raised as its last sample enters the FIFO, so it comes no
-later than that sample leaves.
+the symbol's scale. Samples pass a 16-entry FIFO, which passes a sample
+straight on when it is empty. A read is issued only while the samples in
+flight and in the FIFO number fewer than 16, so the readout stops with the
+soft demapper and the FIFO never overruns. A job on which the engine or
+sat_16 saturated in a symbol that is not padded gets one ``TP_SAT`` pulse,
+raised as its last sample enters the FIFO, so it comes no later than that
+sample leaves.
 
 A beat of a job without transform precoding is taken only while every buffer
 is FREE and the output side is empty. A bypass beat therefore never overtakes
 a sample, and while it is held it leaves ahead of any sample of a later job.
 A transform-precoded job behind a bypass job enters at once.
 
-The cycles of the rotation are given in the next table. They were measured
-by ``make test T=tp_wrap_smoke``.
+The cycles of the rotation are given in the next table, counted between the
+clock edges at which the events are taken. They were measured by ``make test
+T=tp_wrap_smoke``.
 
-==============================================  ===============
-Interval                                        Cycles
-==============================================  ===============
-Last RE taken to engine start                   4
-Engine done to the next start, symbol waiting   1
-Engine done to the symbol's first sample        11
-Readout of a symbol at full output rate         M_sc + 1
-==============================================  ===============
+==================================================  ===============
+Interval                                            Cycles
+==================================================  ===============
+Last RE taken to engine start                       2
+Engine done to the next start, symbol waiting       1
+Engine done to the symbol's first sample            8
+Last RE taken to first sample, 12 points            41
+Readout of a symbol at full output rate             M_sc
+==================================================  ===============
+
+The engine starts in the cycle in which the symbol's last write is issued,
+because its first read comes at least one cycle after start, and the
+checker holds it to that. The output side takes a symbol in the cycle its
+transform is done and issues its first read in that cycle. At 12 points the
+last RE and the first sample are taken 41 edges apart against 3.5 * M_sc =
+42, and 32 of those cycles are the transform, so at most one cycle is left to
+spare there.
 
 With three buffers the symbol period is the largest of the input time, the
 transform time plus one cycle and the readout time. The transform times

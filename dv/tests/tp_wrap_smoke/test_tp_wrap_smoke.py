@@ -688,6 +688,9 @@ async def test_rotation_cycles(dut):
     dut._log.info("engine idle between symbols: %s cycles", gaps)
     dut._log.info("last RE taken to engine start: %d cycles", to_start)
     dut._log.info("engine done to first sample out: %s cycles", to_out)
+    latency = events["first_out"][0] - events["take_last"][0]
+    dut._log.info("last RE taken to first sample out, engine idle: %d cycles", latency)
+    assert latency <= 3.5 * 12, f"latency {latency} cycles above 3.5 M_sc"
     assert len(events["start"]) == 6 and len(events["done"]) == 6
     # The rotation may cost the engine at most 4 cycles per symbol
     assert max(gaps) <= 4, f"rotation took {max(gaps)} cycles"

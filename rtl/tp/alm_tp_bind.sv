@@ -53,7 +53,7 @@ bind alm_tp_deprecode alm_tp_deprecode_sva u_alm_tp_deprecode_sva (
     .engine_wr_en  (engine_wr_en),
     .out_claim     (out_claim),
     .ready_buffer  (ready_buffer),
-    .ready_size    (ready_size),
+    .ready_fields  (ready_fields),
     .out_release   (out_release),
     .release_buffer(release_buffer),
     .read_valid    (read_valid),

@@ -7,55 +7,56 @@ module alm_tp_buffers
   import alm_tp_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // input role
-    output logic                                       claim_ok,
-    output logic      [   TP_BUF_W-1:0]                claim_buffer,
-    input  logic                                       claim,
-    input  logic                                       write_valid,
-    input  logic      [   TP_BUF_W-1:0]                write_buffer,
-    input  logic      [  TP_BANK_W-1:0]                write_bank,
-    input  logic      [  TP_ADDR_W-1:0]                write_addr,
-    input  tp_point_t                                  write_data,
-    input  logic                                       close,
-    input  job_tag_t                                   close_job,
-    input  logic      [  TP_SIZE_W-1:0]                close_size,
-    input  logic      [    SCALE_W-1:0]                close_scale,
-    input  logic      [TP_FACTOR_W-1:0]                close_factor,
-    input  logic                                       close_pad,
-    input  logic                                       close_last,
+    output logic                                             claim_ok,
+    output logic            [   TP_BUF_W-1:0]                claim_buffer,
+    input  logic                                             claim,
+    input  logic                                             write_valid,
+    input  logic            [   TP_BUF_W-1:0]                write_buffer,
+    input  logic            [  TP_BANK_W-1:0]                write_bank,
+    input  logic            [  TP_ADDR_W-1:0]                write_addr,
+    input  tp_point_t                                        write_data,
+    input  logic                                             close,
+    input  job_tag_t                                         close_job,
+    input  logic            [  TP_SIZE_W-1:0]                close_size,
+    input  tp_size_fields_t                                  close_fields,
+    input  logic            [    SCALE_W-1:0]                close_scale,
+    input  logic            [TP_FACTOR_W-1:0]                close_factor,
+    input  logic                                             close_pad,
+    input  logic                                             close_last,
     // transform role
-    output logic                                       engine_start,
-    output logic      [  TP_SIZE_W-1:0]                engine_size,
-    input  logic                                       engine_busy,
-    input  logic                                       engine_done,
-    input  logic                                       engine_done_sat,
-    input  logic      [   TP_BANKS-1:0]                engine_rd_en,
-    input  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr,
-    output tp_point_t [   TP_BANKS-1:0]                engine_rd_data,
-    input  logic      [   TP_BANKS-1:0]                engine_wr_en,
-    input  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr,
-    input  tp_point_t [   TP_BANKS-1:0]                engine_wr_data,
+    output logic                                             engine_start,
+    output logic            [  TP_SIZE_W-1:0]                engine_size,
+    input  logic                                             engine_busy,
+    input  logic                                             engine_done,
+    input  logic                                             engine_done_sat,
+    input  logic            [   TP_BANKS-1:0]                engine_rd_en,
+    input  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr,
+    output tp_point_t       [   TP_BANKS-1:0]                engine_rd_data,
+    input  logic            [   TP_BANKS-1:0]                engine_wr_en,
+    input  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr,
+    input  tp_point_t       [   TP_BANKS-1:0]                engine_wr_data,
     // output role
-    output logic                                       ready_ok,
-    output logic      [   TP_BUF_W-1:0]                ready_buffer,
-    output job_tag_t                                   ready_job,
-    output logic      [  TP_SIZE_W-1:0]                ready_size,
-    output logic      [    SCALE_W-1:0]                ready_scale,
-    output logic      [TP_FACTOR_W-1:0]                ready_factor,
-    output logic                                       ready_pad,
-    output logic                                       ready_last,
-    output logic                                       ready_sat,
-    input  logic                                       out_claim,
-    input  logic                                       out_release,
-    input  logic      [   TP_BUF_W-1:0]                release_buffer,
-    input  logic                                       read_valid,
-    input  logic      [   TP_BUF_W-1:0]                read_buffer,
-    input  logic      [  TP_BANK_W-1:0]                read_bank,
-    input  logic      [  TP_ADDR_W-1:0]                read_addr,
-    output tp_point_t                                  read_data,
-    output logic                                       all_free
+    output logic                                             ready_ok,
+    output logic            [   TP_BUF_W-1:0]                ready_buffer,
+    output job_tag_t                                         ready_job,
+    output tp_size_fields_t                                  ready_fields,
+    output logic            [    SCALE_W-1:0]                ready_scale,
+    output logic            [TP_FACTOR_W-1:0]                ready_factor,
+    output logic                                             ready_pad,
+    output logic                                             ready_last,
+    output logic                                             ready_sat,
+    input  logic                                             out_claim,
+    input  logic                                             out_release,
+    input  logic            [   TP_BUF_W-1:0]                release_buffer,
+    input  logic                                             read_valid,
+    input  logic            [   TP_BUF_W-1:0]                read_buffer,
+    input  logic            [  TP_BANK_W-1:0]                read_bank,
+    input  logic            [  TP_ADDR_W-1:0]                read_addr,
+    output tp_point_t                                        read_data,
+    output logic                                             all_free
 );
 
   localparam int PointW = $bits(tp_point_t);
@@ -63,6 +64,7 @@ module alm_tp_buffers
   typedef struct packed {
     job_tag_t               job;
     logic [TP_SIZE_W-1:0]   size;
+    tp_size_fields_t        fields;
     logic [SCALE_W-1:0]     scale;
     logic [TP_FACTOR_W-1:0] factor;
     logic                   pad;
@@ -169,7 +171,7 @@ module alm_tp_buffers
 
   // Only the size and the pad mark of a symbol matter to the engine
   logic unused_transform_record;
-  assign unused_transform_record = ^{transform_record.job, transform_record.scale,
+  assign unused_transform_record = ^{transform_record.job, transform_record.fields, transform_record.scale,
                                      transform_record.factor, transform_record.last,
                                      transform_record.sat};
 
@@ -178,7 +180,11 @@ module alm_tp_buffers
   assign ready_ok = (output_state == TP_BUF_READY) || pass_done;
   assign ready_buffer = output_ptr;
   assign ready_job = output_record.job;
-  assign ready_size = output_record.size;
+  assign ready_fields = output_record.fields;
+
+  // The output side takes the size as fields, and only the engine the index
+  logic unused_output_size;
+  assign unused_output_size = ^output_record.size;
   assign ready_scale = output_record.scale;
   assign ready_factor = output_record.factor;
   assign ready_pad = output_record.pad;
@@ -235,6 +241,7 @@ module alm_tp_buffers
       record[write_buffer] <= '{
           job: close_job,
           size: close_size,
+          fields: close_fields,
           scale: close_scale,
           factor: close_factor,
           pad: close_pad,

@@ -20,55 +20,56 @@ module alm_tp_deprecode
   // Connections
   // ===========================================================================
 
-  logic                                       tp_idle;
-  logic                                       all_free;
-  logic                                       output_empty;
-  logic                                       bypass_valid;
-  sym_beat_t                                  bypass_data;
-  logic                                       bypass_ready;
-  logic                                       claim_ok;
-  logic      [   TP_BUF_W-1:0]                claim_buffer;
-  logic                                       claim;
-  logic                                       write_valid;
-  logic      [   TP_BUF_W-1:0]                write_buffer;
-  logic      [  TP_BANK_W-1:0]                write_bank;
-  logic      [  TP_ADDR_W-1:0]                write_addr;
-  tp_point_t                                  write_data;
-  logic                                       close;
-  job_tag_t                                   close_job;
-  logic      [  TP_SIZE_W-1:0]                close_size;
-  logic      [    SCALE_W-1:0]                close_scale;
-  logic      [TP_FACTOR_W-1:0]                close_factor;
-  logic                                       close_pad;
-  logic                                       close_last;
-  logic                                       engine_start;
-  logic      [  TP_SIZE_W-1:0]                engine_size;
-  logic                                       engine_busy;
-  logic                                       engine_done;
-  logic                                       engine_done_sat;
-  logic      [   TP_BANKS-1:0]                engine_rd_en;
-  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr;
-  tp_point_t [   TP_BANKS-1:0]                engine_rd_data;
-  logic      [   TP_BANKS-1:0]                engine_wr_en;
-  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr;
-  tp_point_t [   TP_BANKS-1:0]                engine_wr_data;
-  logic                                       ready_ok;
-  logic      [   TP_BUF_W-1:0]                ready_buffer;
-  job_tag_t                                   ready_job;
-  logic      [  TP_SIZE_W-1:0]                ready_size;
-  logic      [    SCALE_W-1:0]                ready_scale;
-  logic      [TP_FACTOR_W-1:0]                ready_factor;
-  logic                                       ready_pad;
-  logic                                       ready_last;
-  logic                                       ready_sat;
-  logic                                       out_claim;
-  logic                                       out_release;
-  logic      [   TP_BUF_W-1:0]                release_buffer;
-  logic                                       read_valid;
-  logic      [   TP_BUF_W-1:0]                read_buffer;
-  logic      [  TP_BANK_W-1:0]                read_bank;
-  logic      [  TP_ADDR_W-1:0]                read_addr;
-  tp_point_t                                  read_data;
+  logic                                             tp_idle;
+  logic                                             all_free;
+  logic                                             output_empty;
+  logic                                             bypass_valid;
+  sym_beat_t                                        bypass_data;
+  logic                                             bypass_ready;
+  logic                                             claim_ok;
+  logic            [   TP_BUF_W-1:0]                claim_buffer;
+  logic                                             claim;
+  logic                                             write_valid;
+  logic            [   TP_BUF_W-1:0]                write_buffer;
+  logic            [  TP_BANK_W-1:0]                write_bank;
+  logic            [  TP_ADDR_W-1:0]                write_addr;
+  tp_point_t                                        write_data;
+  logic                                             close;
+  job_tag_t                                         close_job;
+  logic            [  TP_SIZE_W-1:0]                close_size;
+  tp_size_fields_t                                  close_fields;
+  logic            [    SCALE_W-1:0]                close_scale;
+  logic            [TP_FACTOR_W-1:0]                close_factor;
+  logic                                             close_pad;
+  logic                                             close_last;
+  logic                                             engine_start;
+  logic            [  TP_SIZE_W-1:0]                engine_size;
+  logic                                             engine_busy;
+  logic                                             engine_done;
+  logic                                             engine_done_sat;
+  logic            [   TP_BANKS-1:0]                engine_rd_en;
+  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr;
+  tp_point_t       [   TP_BANKS-1:0]                engine_rd_data;
+  logic            [   TP_BANKS-1:0]                engine_wr_en;
+  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr;
+  tp_point_t       [   TP_BANKS-1:0]                engine_wr_data;
+  logic                                             ready_ok;
+  logic            [   TP_BUF_W-1:0]                ready_buffer;
+  job_tag_t                                         ready_job;
+  tp_size_fields_t                                  ready_fields;
+  logic            [    SCALE_W-1:0]                ready_scale;
+  logic            [TP_FACTOR_W-1:0]                ready_factor;
+  logic                                             ready_pad;
+  logic                                             ready_last;
+  logic                                             ready_sat;
+  logic                                             out_claim;
+  logic                                             out_release;
+  logic            [   TP_BUF_W-1:0]                release_buffer;
+  logic                                             read_valid;
+  logic            [   TP_BUF_W-1:0]                read_buffer;
+  logic            [  TP_BANK_W-1:0]                read_bank;
+  logic            [  TP_ADDR_W-1:0]                read_addr;
+  tp_point_t                                        read_data;
 
   // A job without transform precoding passes only once every sample of the
   // transform-precoded jobs ahead of it has left
@@ -98,6 +99,7 @@ module alm_tp_deprecode
       .close       (close),
       .close_job   (close_job),
       .close_size  (close_size),
+      .close_fields(close_fields),
       .close_scale (close_scale),
       .close_factor(close_factor),
       .close_pad   (close_pad),
@@ -122,6 +124,7 @@ module alm_tp_deprecode
       .close          (close),
       .close_job      (close_job),
       .close_size     (close_size),
+      .close_fields   (close_fields),
       .close_scale    (close_scale),
       .close_factor   (close_factor),
       .close_pad      (close_pad),
@@ -140,7 +143,7 @@ module alm_tp_deprecode
       .ready_ok       (ready_ok),
       .ready_buffer   (ready_buffer),
       .ready_job      (ready_job),
-      .ready_size     (ready_size),
+      .ready_fields   (ready_fields),
       .ready_scale    (ready_scale),
       .ready_factor   (ready_factor),
       .ready_pad      (ready_pad),
@@ -190,7 +193,7 @@ module alm_tp_deprecode
       .ready_ok      (ready_ok),
       .ready_buffer  (ready_buffer),
       .ready_job     (ready_job),
-      .ready_size    (ready_size),
+      .ready_fields  (ready_fields),
       .ready_scale   (ready_scale),
       .ready_factor  (ready_factor),
       .ready_pad     (ready_pad),

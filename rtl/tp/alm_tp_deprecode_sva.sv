@@ -34,7 +34,7 @@ module alm_tp_deprecode_sva
     input logic                    [ TP_BANKS-1:0] engine_wr_en,
     input logic                                    out_claim,
     input logic                    [ TP_BUF_W-1:0] ready_buffer,
-    input logic                    [TP_SIZE_W-1:0] ready_size,
+    input tp_size_fields_t                         ready_fields,
     input logic                                    out_release,
     input logic                    [ TP_BUF_W-1:0] release_buffer,
     input logic                                    read_valid,
@@ -185,7 +185,7 @@ module alm_tp_deprecode_sva
       if (out_claim) begin
         output_number              <= output_number + 1'b1;
         buffer_reads[ready_buffer] <= '0;
-        read_size[ready_buffer]    <= TP_SIZE_MSC[ready_size];
+        read_size[ready_buffer]    <= ready_fields.msc;
       end
       if (read_valid) begin
         buffer_reads[read_buffer] <= buffer_reads[read_buffer] + 1'b1;

@@ -26,6 +26,7 @@ module alm_tp_input
     output logic                                   close,
     output job_tag_t                               close_job,
     output logic                 [  TP_SIZE_W-1:0] close_size,
+    output tp_size_fields_t                        close_fields,
     output logic                 [    SCALE_W-1:0] close_scale,
     output logic                 [TP_FACTOR_W-1:0] close_factor,
     output logic                                   close_pad,
@@ -54,6 +55,9 @@ module alm_tp_input
   logic            [   TP_S_W-1:0] size_s;
   logic            [ TP_MSC_W-1:0] symbol_last_re;
   logic            [TP_SIZE_W-1:0] symbol_size;
+  logic            [   TP_P_W-1:0] symbol_p;
+  logic            [  TP_N2_W-1:0] symbol_n2;
+  logic            [  TP_N3_W-1:0] symbol_n3;
   logic            [ TP_BUF_W-1:0] symbol_buffer;
   logic                            symbol_pad;
   logic            [ TP_MSC_W-1:0] re_count;
@@ -86,8 +90,6 @@ module alm_tp_input
   assign symbol_end   = !at_start && (re_count == symbol_last_re);
 
   // The input steps by one in every dimension
-  logic unused_size_fields;
-  assign unused_size_fields = ^{size_fields.u1, size_fields.u2, size_fields.u3};
 
   // ---------------------------------------------------------------------------
   // Handshakes
@@ -141,6 +143,9 @@ module alm_tp_input
     if (claim) begin
       symbol_size    <= slot_rd.fields.tp_size;
       symbol_last_re <= size_fields.msc - 1'b1;
+      symbol_p       <= size_p;
+      symbol_n2      <= tp_n2_of(size_q);
+      symbol_n3      <= tp_n3_of(size_s);
       symbol_buffer  <= claim_buffer;
     end
     if (take) begin
@@ -157,6 +162,9 @@ module alm_tp_input
   assign entry.point.re = TP_W'(signed'(beat.sample_i[0]));
   assign entry.point.im = TP_W'(signed'(beat.sample_q[0]));
 
+  // The first RE of a symbol sits at position zero, which is bank 0 and
+  // address 0 at any size, so the locate pipeline takes the size held for
+  // the symbol, even where it still holds the last symbol's size for that RE
   alm_tp_locate #(
       .T(write_t)
   ) u_locate (
@@ -164,9 +172,9 @@ module alm_tp_input
       .rst_n    (rst_n),
       .in_valid (take),
       .in_data  (entry),
-      .in_p     (size_p),
-      .in_n2    (tp_n2_of(size_q)),
-      .in_n3    (tp_n3_of(size_s)),
+      .in_p     (symbol_p),
+      .in_n2    (symbol_n2),
+      .in_n3    (symbol_n3),
       .in_b1    (position_1),
       .in_b2    (position_2),
       .in_b3    (position_3),
@@ -188,13 +196,14 @@ module alm_tp_input
   // ready before the close, which trails the last RE by three cycles.
   always_ff @(posedge clk) begin
     if (take && symbol_end) begin
-      close_job   <= beat.job;
-      close_size  <= size;
-      close_scale <= beat.scale[0];
-      close_gain  <= beat.scale[1];
-      close_c     <= size_fields.c;
-      close_pad   <= (!at_start && symbol_pad) || beat.pad;
-      close_last  <= beat.last;
+      close_job    <= beat.job;
+      close_size   <= size;
+      close_fields <= size_fields;
+      close_scale  <= beat.scale[0];
+      close_gain   <= beat.scale[1];
+      close_c      <= size_fields.c;
+      close_pad    <= (!at_start && symbol_pad) || beat.pad;
+      close_last   <= beat.last;
     end
     close_factor <= TP_FACTOR_W'((close_c * close_gain + FactorHalf) >> FactorShift);
   end

@@ -17,7 +17,7 @@ module alm_tp_output
     input  logic                                  ready_ok,
     input  logic                [   TP_BUF_W-1:0] ready_buffer,
     input  job_tag_t                              ready_job,
-    input  logic                [  TP_SIZE_W-1:0] ready_size,
+    input  tp_size_fields_t                       ready_fields,
     input  logic                [    SCALE_W-1:0] ready_scale,
     input  logic                [TP_FACTOR_W-1:0] ready_factor,
     input  logic                                  ready_pad,
@@ -95,27 +95,25 @@ module alm_tp_output
     tp_base5_t              step_3;
   } symbol_t;
 
-  logic                           active;
-  symbol_t                        claimed;
-  symbol_t                        held;
-  symbol_t                        symbol;
-  logic            [TP_MSC_W-1:0] sample_count;
-  tp_dim1_t                       output_1;
-  tp_base3_t                      output_2;
-  tp_base5_t                      output_3;
-  logic                           issue;
-  logic                           issue_end;
-  logic            [  CountW-1:0] in_flight;
-  logic            [  CountW-1:0] fifo_count;
-  logic                           push;
-  sample_t                        issued;
-  sample_t                        located;
-  tp_size_fields_t                ready_fields;
+  logic                     active;
+  symbol_t                  claimed;
+  symbol_t                  held;
+  symbol_t                  symbol;
+  logic      [TP_MSC_W-1:0] sample_count;
+  tp_dim1_t                 output_1;
+  tp_base3_t                output_2;
+  tp_base5_t                output_3;
+  logic                     issue;
+  logic                     issue_end;
+  logic      [  CountW-1:0] in_flight;
+  logic      [  CountW-1:0] fifo_count;
+  logic                     push;
+  sample_t                  issued;
+  sample_t                  located;
 
-  assign ready_fields = tp_size_fields(ready_size);
 
   // C was folded into the factor at the input
-  logic unused_ready_c;
+  logic                     unused_ready_c;
   assign unused_ready_c = ^ready_fields.c;
 
   assign claimed.buffer = ready_buffer;
@@ -137,7 +135,7 @@ module alm_tp_output
 
   // A symbol is taken once the last sample of the one before is issued, and
   // its first sample is issued in the cycle it is taken
-  assign out_claim      = rst_n && ready_ok && !active;
+  assign out_claim      = ready_ok && !active;
   assign symbol         = out_claim ? claimed : held;
   assign issue          = (active || out_claim) && ((in_flight + fifo_count) < CountW'(FifoDepth));
   assign issue_end      = (sample_count == symbol.last_i);
@@ -158,7 +156,10 @@ module alm_tp_output
     end
   end
 
-  // Output x(i) is point k_d = (i u_d) mod N_d, stepped as digits from zero
+  // Output x(i) is point k_d = (i u_d) mod N_d, stepped as digits from zero.
+  // The first sample of a symbol is point zero, which is bank 0 and address
+  // 0 at any size, so the position and the locate pipeline take the size
+  // held for the symbol, even in the cycle that still holds the last one.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sample_count <= '0;
@@ -170,11 +171,16 @@ module alm_tp_output
       output_1     <= '0;
       output_2     <= '0;
       output_3     <= '0;
+    end else if (issue && out_claim) begin
+      sample_count <= TP_MSC_W'(1);
+      output_1     <= claimed.step_1;
+      output_2     <= claimed.step_2;
+      output_3     <= claimed.step_3;
     end else if (issue) begin
       sample_count <= sample_count + 1'b1;
-      output_1     <= tp_dim1_step(output_1, symbol.step_1, symbol.p);
-      output_2     <= tp_base3_step(output_2, symbol.step_2, symbol.q);
-      output_3     <= tp_base5_step(output_3, symbol.step_3, symbol.s);
+      output_1     <= tp_dim1_step(output_1, held.step_1, held.p);
+      output_2     <= tp_base3_step(output_2, held.step_2, held.q);
+      output_3     <= tp_base5_step(output_3, held.step_3, held.s);
     end
   end
 
@@ -194,12 +200,12 @@ module alm_tp_output
       .rst_n    (rst_n),
       .in_valid (issue),
       .in_data  (issued),
-      .in_p     (symbol.p),
-      .in_n2    (symbol.n2),
-      .in_n3    (symbol.n3),
-      .in_b1    (tp_dim1_reverse(output_1, symbol.p)),
-      .in_b2    (tp_base3_reverse(output_2, symbol.q)),
-      .in_b3    (tp_base5_reverse(output_3, symbol.s)),
+      .in_p     (held.p),
+      .in_n2    (held.n2),
+      .in_n3    (held.n3),
+      .in_b1    (tp_dim1_reverse(output_1, held.p)),
+      .in_b2    (tp_base3_reverse(output_2, held.q)),
+      .in_b3    (tp_base5_reverse(output_3, held.s)),
       .out_valid(read_valid),
       .out_data (located),
       .out_bank (read_bank),

@@ -184,14 +184,19 @@ module alm_tp_output
     end
   end
 
-  assign issued.buffer         = symbol.buffer;
+  // Size fields are read from the held symbol only
+  logic unused_symbol_size;
+  assign unused_symbol_size = ^{symbol.p, symbol.q, symbol.s, symbol.n2, symbol.n3,
+                                symbol.step_1, symbol.step_2, symbol.step_3};
+
+  assign issued.buffer = symbol.buffer;
   assign issued.release_buffer = issue_end;
-  assign issued.job            = symbol.job;
-  assign issued.scale          = symbol.scale;
-  assign issued.factor         = symbol.factor;
-  assign issued.pad            = symbol.pad;
-  assign issued.sat            = symbol.sat;
-  assign issued.last           = symbol.last && issue_end;
+  assign issued.job = symbol.job;
+  assign issued.scale = symbol.scale;
+  assign issued.factor = symbol.factor;
+  assign issued.pad = symbol.pad;
+  assign issued.sat = symbol.sat;
+  assign issued.last = symbol.last && issue_end;
 
   alm_tp_locate #(
       .T(sample_t)

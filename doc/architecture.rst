@@ -870,7 +870,9 @@ stepping the three positions by one as digit counters. It keeps for the
 symbol the job tag, the size, whether any RE was a padding RE, whether the
 symbol ends the job, and the scale and gain of the last RE. The factor
 F = rnd(C * G, 6) is formed from the gain while the last write is in the
-locate pipeline, so the output side needs no multiplier for it. A symbol's
+locate pipeline, so the output side needs no multiplier for it. The record
+also carries the constants of the size (p, q, s, M_sc and the steps u_d), so
+the readout reads no table. A symbol's
 first RE waits only while no buffer is FREE.
 
 The engine's bank ports go to the buffer in TRANSFORM. Requests are

@@ -182,7 +182,7 @@ module alm_tp_buffers
   assign ready_job = output_record.job;
   assign ready_fields = output_record.fields;
 
-  // The output side takes the size as fields, and only the engine the index
+  // The output side reads the size as fields, and only the engine its index
   logic unused_output_size;
   assign unused_output_size = ^output_record.size;
   assign ready_scale = output_record.scale;

@@ -181,15 +181,15 @@ module alm_tp_buffers
   assign ready_buffer = output_ptr;
   assign ready_job = output_record.job;
   assign ready_fields = output_record.fields;
-
-  // The output side reads the size as fields, and only the engine its index
-  logic unused_output_size;
-  assign unused_output_size = ^output_record.size;
   assign ready_scale = output_record.scale;
   assign ready_factor = output_record.factor;
   assign ready_pad = output_record.pad;
   assign ready_last = output_record.last;
   assign ready_sat = pass_done ? engine_done_sat : output_record.sat;
+
+  // The output side reads the size as fields, and only the engine its index
+  logic unused_output_size;
+  assign unused_output_size = ^output_record.size;
 
   // A buffer's later role is written last, so a buffer that closes and
   // starts, or finishes and is taken, in one cycle ends in the later role

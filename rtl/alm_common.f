@@ -1,4 +1,7 @@
 common/alm_pkg.sv
+tp/alm_tp_pkg.sv
+tp/alm_tp_table_pkg.sv
+tp/alm_tp_digits_pkg.sv
 ldpc/alm_ldpc_table_pkg.sv
 ldpc/alm_ldpc_pkg.sv
 out/alm_out_pkg.sv

@@ -1,6 +1,3 @@
-tp/alm_tp_pkg.sv
-tp/alm_tp_table_pkg.sv
-tp/alm_tp_digits_pkg.sv
 tp/alm_tp_twiddle.sv
 tp/alm_tp_butterfly.sv
 tp/alm_tp_sequencer.sv

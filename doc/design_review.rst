@@ -455,3 +455,82 @@ the fourth table.
        memory through the stride rule and a table of strides (interface
        specification, section 6.5).
      - model: test_strides; job_ctrl: cb_stride_every_group_count_and_format
+
+6. Transform precoding and pi/2-BPSK
+====================================
+
+The plan for transform precoding and pi/2-BPSK was reviewed in the same way
+before its design work. The review checked the inverse transform against
+py3gpp's transform precoding and deprecoding, the prime-factor index maps and
+output steps against an inverse FFT at 12, 600, 3,072 and 3,240 points, the
+five-bank digit-sum mapping, the 53 sizes and their stage counts, the
+butterfly counts and budgets, the token count through the deprecoder, UCI
+placement in order of i, the absence of placeholders at Qm = 1, the
+pi/2-BPSK distance terms and HARQ across changes of transform precoding or
+modulation, and found them consistent. Its findings are listed in the next
+table, numbered on from the fifth table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - The symbol scale cannot correct the amplitude for 16-QAM and above.
+       At 16-QAM on 50 PRBs, an MMSE equalizer on a frequency-selective
+       channel leaves a symbol gain of 0.9 after the inverse transform, so
+       the levels sit at 0.9A and 2.7A against the breakpoint at 2A, bit b2
+       loses about 2.2 dB, and below a gain of 2/3 it takes the wrong sign
+       without noise.
+     - serious
+     - The last RE of a symbol carries an amplitude gain in TUSER 15:8,
+       folded into the deprecoder's final multiplication (interface
+       specification, sections 5 and 6.10).
+     - top_tp_mmse (16-QAM and 256-QAM, gain away from 1.0);
+       tp_deprecode: gain taken from the last RE only; ``make tp-quality``:
+       selective channel with the gain applied and held at 1.0
+   * - 38
+     - The pi/2-BPSK parity ignored SCR_OFFSET. With MOD = 0 and
+       SCR_OFFSET = 1 the packet's first bit is codeword bit 1, which is
+       rotated by pi/2, so demapping it with D = I + Q gives D = 0 on a
+       noiseless symbol and every CB fails.
+     - serious
+     - The parity is that of SCR_OFFSET + j (interface specification,
+       section 6.1).
+     - top_tp_pi2_parity (even and odd SCR_OFFSET, noiseless); fe:
+       pi/2-BPSK cases with parity restart after odd-length jobs
+   * - 39
+     - Two rules were given for UCI symbol counts. With M_sc = 600, one
+       symbol of 1,200 REs and one data symbol of 0 passed one rule and
+       failed the other, and M_sc REs on a DMRS symbol passed.
+     - minor
+     - One rule: exactly M_sc REs on every symbol without DMRS and exactly
+       0 on every DMRS symbol, or PARAM_ERR (interface specification,
+       section 4.3).
+     - top_tp_params; job_ctrl: transform-precoded parameter errors;
+       model: parameter error tests
+   * - 40
+     - The worst-size budget did not match its own drain. Twelve points with
+       12-cycle drains take 31 cycles, not the 35 stated, unless the
+       rotation is counted, and 3.5 cycles per point breaks above about 15
+       cycles of drain.
+     - minor
+     - The drain and rotation overhead are engine requirements (at most 12
+       cycles a stage and 4 a symbol), and the cycles of every size are
+       measured.
+     - tp_engine (cycles of all 53 sizes); tp_deprecode and
+       tp_deprecode_latency (symbol spacing and last RE to first sample
+       against 3.5 M_sc at all 53 sizes)
+   * - 41
+     - The wait at a boundary from a transform-precoded job to another job
+       was understated at full input rate. At 270 PRBs and one beat a cycle,
+       followed by a two-layer job, the engine still owes earlier transforms
+       when the last RE is in, so the wait is about two transforms and a
+       readout.
+     - minor
+     - Both cases are stated, and the wait is measured and reported.
+     - top_tp_boundary (``make perf``)

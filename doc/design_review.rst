@@ -13,8 +13,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and again later by reading the plan against the
 requirements. The extension of the plan for UCI on PUSCH was reviewed in
 the same way before its design work (rows 27 and 28), and so were the plans
-for a second decoder core (section 4) and for compressed soft-buffer
-storage (section 5). Each row gives the
+for a second decoder core (section 4), for compressed soft-buffer
+storage (section 5) and for transform precoding with pi/2-BPSK (section 6). Each row gives the
 failing case, its severity, the fix now in
 the specification (or the reason for none) and the test or run that covers
 it. A test named "not yet written" does not exist in the repository.

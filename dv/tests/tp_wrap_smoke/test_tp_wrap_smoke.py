@@ -12,10 +12,8 @@ from tb.seeds import rng
 from tb.slots import FlatSource, job_tag
 from tb.watchdog import Watchdog
 
-# The engine of this build is the stand-in that leaves every point where the
-# input side wrote it, so a sample is the input RE that the two index maps
-# and the digit reversal of section 6.10 place at output i
-ENGINE_STUB = False
+# Expected samples come from the stages, index maps and output rounding of
+# the interface specification, section 6.10, implemented below
 
 SAMPLE_MAX = (1 << 15) - 1
 POINT_MAX = (1 << 17) - 1
@@ -80,14 +78,6 @@ class Size:
             place += (k % radix) * span
             k //= radix
         return place
-
-    def source_re(self, i):
-        """RE whose point the stand-in engine leaves at the place of x(i)."""
-        places = [self.position((i * self.steps[d]) % self.factors[d], d) for d in range(3)]
-        for n in range(self.m):
-            if all(n % self.factors[d] == places[d] for d in range(3)):
-                return n
-        raise AssertionError("no RE maps to that place")
 
 
 def rnd(value, shift):
@@ -194,26 +184,17 @@ def transform(size, res):
 
 def expected_symbol(size, res, gain):
     """Samples of one symbol and whether any value saturated."""
-    if ENGINE_STUB:
-        order = output_order(size)
-        points = None
-        saturated = False
-    else:
-        points, saturated = transform(size, res)
+    points, saturated = transform(size, res)
     factor = rnd(size.c * gain, 6)
     samples = []
     for i in range(size.m):
-        if points is None:
-            z = res[order[i]]
-        else:
-            place = tuple(size.position((i * size.steps[d]) % size.factors[d], d)
-                          for d in range(3))
-            z = points[place]
+        place = tuple(size.position((i * size.steps[d]) % size.factors[d], d) for d in range(3))
+        z = points[place]
         x_i, sat_i = sat16(rnd(z[0] * factor, 14))
         x_q, sat_q = sat16(rnd(z[1] * factor, 14))
         saturated |= sat_i or sat_q
         samples.append((x_i, x_q))
-    if not ENGINE_STUB and not saturated and gain == 64 and size.m <= FLOAT_CHECK_MAX:
+    if not saturated and gain == 64 and size.m <= FLOAT_CHECK_MAX:
         check_float(size, res, samples)
     return samples, saturated
 
@@ -229,15 +210,6 @@ def check_float(size, res, samples):
         total /= math.sqrt(size.m)
         worst = max(worst, abs(total - complex(*samples[i])))
     assert worst < 64, f"reference off the inverse transform by {worst:.1f} at M_sc {size.m}"
-
-
-ORDERS = {}
-
-
-def output_order(size):
-    if size.mrb not in ORDERS:
-        ORDERS[size.mrb] = [size.source_re(i) for i in range(size.m)]
-    return ORDERS[size.mrb]
 
 
 # =============================================================================
@@ -328,7 +300,6 @@ class Monitor:
         self.stall = stall
         self.beats = []
         self.flags = []
-        self.in_stalls = 0
         self.hold = False
         self.task = None
 
@@ -342,8 +313,6 @@ class Monitor:
             if int(dut.flag_valid.value):
                 self.flags.append((int(dut.flag_job.value), int(dut.flag_flags.value),
                                    len(self.beats)))
-            if int(dut.in_valid.value) and not int(dut.in_ready.value):
-                self.in_stalls += 1
             if ready and int(dut.out_valid.value):
                 self.beats.append({name: int(getattr(dut, name).value) for name in OUT_FIELDS})
 

@@ -61,5 +61,6 @@ bind alm_tp_deprecode alm_tp_deprecode_sva u_alm_tp_deprecode_sva (
     .fifo_push     (u_output.push),
     .fifo_in_ready (u_output.fifo_in_ready),
     .bypass_full   (u_output.bypass_full),
-    .tp_idle       (tp_idle)
+    .tp_idle       (tp_idle),
+    .symbol_end    (u_input.symbol_end)
 );

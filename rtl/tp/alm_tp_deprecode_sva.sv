@@ -42,7 +42,8 @@ module alm_tp_deprecode_sva
     input logic                                    fifo_push,
     input logic                                    fifo_in_ready,
     input logic                                    bypass_full,
-    input logic                                    tp_idle
+    input logic                                    tp_idle,
+    input logic                                    symbol_end
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +84,12 @@ module alm_tp_deprecode_sva
   a_tp_one_symbol :
   assert property (in_valid && in_tp |-> in_data.count == 2'd1)
   else $error("transform-precoded beat with more than one symbol");
+
+  // A transform-precoded job's packet ends with a whole symbol, because the
+  // layer demapper pads a short one
+  a_last_whole_symbol :
+  assert property (in_take && in_tp && in_data.last |-> symbol_end)
+  else $error("job %0h ends inside a symbol", in_job);
 
   a_reset_quiet :
   assert property (

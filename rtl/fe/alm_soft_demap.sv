@@ -310,7 +310,7 @@ module alm_soft_demap
     logic [TW-1:0] t;
     t = '0;
     for (int j = 1; j <= MaxT; j++) begin
-      if ((j <= int'(segment_top[level]))
+      if ((TW'(j) <= segment_top[level])
           && ((z >= segment_bound[j]) || (z <= -segment_bound[j]))) begin
         t = TW'(j);
       end
@@ -346,7 +346,7 @@ module alm_soft_demap
     end
     if (stage_bpsk[Stages-1]) begin
       for (int s = 0; s < Symbols; s++) begin
-        if (s < int'(stage_count[Stages-1])) begin
+        if (2'(s) < stage_count[Stages-1]) begin
           beat.llr[s] = lane_llr[s][0][0];
         end
       end
@@ -355,7 +355,7 @@ module alm_soft_demap
         if (stage_mod[Stages-1] == mod_t'(m)) begin
           for (int s = 0; s < Symbols; s++) begin
             for (int k = 0; k < 2 * (m + 1); k++) begin
-              if (s < int'(stage_count[Stages-1])) begin
+              if (2'(s) < stage_count[Stages-1]) begin
                 beat.llr[s*2*(m+1)+k] = lane_llr[s][k%2][k/2];
               end
             end

@@ -976,9 +976,11 @@ M_RB    M_sc    Radices               Shifts h_t              C
 ======  ======  ====================  ======================  ======
 
 Timing. The deprecoder takes a symbol's REs at up to one per cycle and emits
-its samples at up to one per cycle once its transform is done. A symbol of
-M_sc REs is transformed in at most 3.5 * M_sc cycles for every size, so
-input at the carrier pace of one RE per 3.5 cycles never waits. Beats of a
+its samples at up to one per cycle once its transform is done. At every
+size, a symbol's first sample is offered at most 3.5 * M_sc cycles after the
+cycle in which its last RE is taken, and symbols can follow each other every
+3.5 * M_sc cycles, so input at the carrier pace of one RE per 3.5 cycles never
+waits. Beats of a
 job without transform precoding pass in one cycle and leave after the last
 sample of any transform-precoded job ahead of them.
 

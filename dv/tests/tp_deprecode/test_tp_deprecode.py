@@ -246,3 +246,82 @@ async def reset_mid_transform(dut):
         bench.number = len(jobs)
         await bench.run(jobs, first_at_once=True)
         bench.number = 0
+
+
+# =============================================================================
+# Dense rotation
+# =============================================================================
+
+
+def dense_symbol(bench, m_sc):
+    """A symbol of one of four kinds: random at unit power, random over the
+    full 16-bit range, a constant that saturates, or quiet random REs."""
+    draw = bench.draw
+    kind = draw.randrange(4)
+    if kind == 0:
+        return random_symbol(draw, m_sc)
+    if kind == 1:
+        return full_scale_symbol(draw, m_sc)
+    if kind == 2:
+        return np.full(m_sc, 20000 + 0j) + 1j * np.full(m_sc, -20000)
+    return random_symbol(draw, m_sc, SAMPLE_ONE / 8)
+
+
+def dense_jobs(bench, count):
+    """Jobs of one to four symbols of 12 to 36 REs, short packets among them,
+    gains up to 255, and plain jobs of one to three beats between."""
+    draw = bench.draw
+    jobs = []
+    for _ in range(count):
+        if draw.random() < 0.25:
+            jobs.append(bench.plain(draw.randint(1, 3)))
+            continue
+        m_rb = draw.choice((1, 2, 3))
+        m_sc = 12 * m_rb
+        symbols = [dense_symbol(bench, m_sc) for _ in range(draw.randint(1, 4))]
+        gains = [draw.choice((1, 64, 100, 255)) for _ in symbols]
+        cut = None
+        if draw.random() < 0.2:
+            cut = draw.randrange(1, len(symbols) * m_sc)
+        jobs.append(bench.tp(m_rb, symbols, gains=gains, cut=cut))
+    return jobs
+
+
+@cocotb.test()
+async def dense_rotation(dut):
+    """Symbols short enough that a claim, a close, an engine finish, a
+    readout claim and a release meet in one cycle in many combinations, with
+    the output stalled as the engine finishes and TP_SAT raised in some jobs
+    and not in their neighbours."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    draw = bench.draw
+    for _ in range(120):
+        gap = draw.choice((0.0, 0.0, 0.1, 0.5))
+        stall = draw.choice((0.0, 0.3, 0.6, 0.9))
+        await bench.run(dense_jobs(bench, 8), gap=gap, stall=stall)
+        bench.number = 0
+
+
+@cocotb.test()
+async def reset_at_random_cycles(dut):
+    """Reset at a random cycle of dense traffic, many times over, and a clean
+    batch after each reset comes through whole."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    draw = bench.draw
+    for _ in range(40):
+        old = dense_jobs(bench, 6)
+        await bench.load(old)
+        bench.sink.stall = draw.choice((0.0, 0.5, 0.9))
+        bench.source.gap = 0.0
+        task = cocotb.start_soon(bench.source.send([beat for job in old for beat in job.beats]))
+        await ClockCycles(dut.clk, draw.randint(1, 300))
+        task.cancel()
+        bench.source.idle()
+        await bench.reset(cycles=draw.randint(1, 4))
+        bench.sink.beats.clear()
+        bench.sink.taken.clear()
+        bench.flags.pulses.clear()
+        await bench.run(dense_jobs(bench, 6), stall=draw.choice((0.0, 0.5)))
+        bench.number = 0

@@ -152,9 +152,25 @@ module alm_tp_deprecode_sva
   assert property (engine_done |-> role_count(state, TP_BUF_TRANSFORM) == 1)
   else $error("engine done with no buffer in TRANSFORM");
 
-  a_idle_free :
-  assert property (tp_idle |-> role_count(state, TP_BUF_FREE) == TP_BUFS)
-  else $error("bypass open while a buffer holds a symbol");
+  // Samples owed for the transform-precoded REs taken so far, counted at the
+  // ports alone, so that the bypass rule is checked apart from tp_idle
+  logic [15:0] samples_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      samples_owed <= '0;
+    end else begin
+      samples_owed <= samples_owed + 16'(in_take && in_tp) - 16'(out_take && out_tp);
+    end
+  end
+
+  a_bypass_alone :
+  assert property (in_take && !in_tp |-> samples_owed == '0)
+  else $error("bypass beat taken with %0d transform-precoded samples in the unit", samples_owed);
+
+  a_idle_owes_none :
+  assert property (tp_idle |-> samples_owed == '0)
+  else $error("bypass open with %0d transform-precoded samples in the unit", samples_owed);
 
   // ===========================================================================
   // Symbols in order, whole and once

@@ -140,7 +140,9 @@ module alm_job_setup_sva
   a_tp_one_layer : assert property (accepted && slot_param.tp_en |-> slot_param.layers_minus_1 == '0);
   a_tp_whole     : assert property (accepted && slot_param.tp_en |-> tp_whole);
   a_tp_size      : assert property (accepted && slot_param.tp_en
-                                    |-> slot_param.tp_size < TP_SIZE_W'(TP_SIZES));
+                                    |-> slot_param.tp_size < TP_SIZE_W'(TP_SIZES)
+                                        && SizeW'(alm_tp_table_pkg::TP_SIZE_MSC[slot_param.tp_size])
+                                           == 12 * SizeW'(slot_param.tp_mrb));
   a_tp_size_off  : assert property (slot_write && !(accepted && slot_param.tp_en)
                                     |-> slot_param.tp_size == '0);
 

@@ -43,7 +43,10 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TESTS = ROOT / "dv" / "tests"
 KEYS = {"TOP", "FILELISTS", "DEFINES", "PARAMS", "MODULE", "TIMEOUT_S", "SEEDS", "KNOWN_ISSUE",
-        "SUITE"}
+        "SUITE", "START"}
+# START = unknown asks the simulator command to start every variable unknown
+# instead of at random two-state values, so that unknown values propagate
+STARTS = {"random", "unknown"}
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 1800
 BUILD_CORES = 2
@@ -97,6 +100,8 @@ def read_config(path, rtl_root=None):
     for key in ("TOP", "FILELISTS"):
         if not config.get(key):
             raise ConfigError(f"{path}: {key} is missing")
+    if config.get("START", "random") not in STARTS:
+        raise ConfigError(f"{path}: START must be one of {', '.join(sorted(STARTS))}")
     for filelist in config["FILELISTS"].split():
         if not (ROOT / locate(filelist, rtl_root)).is_file():
             raise ConfigError(f"{path}: file list {locate(filelist, rtl_root)} does not exist")
@@ -282,6 +287,7 @@ def test_env(test, rtl_root):
         ALM_DEFINES=config.get("DEFINES", ""),
         ALM_PARAMS=config.get("PARAMS", ""),
         ALM_SEED=str(test.seed),
+        ALM_START=config.get("START", "random"),
     )
     env.setdefault("ALM_VECTOR_CACHE", str(VECTOR_CACHE))
     return env

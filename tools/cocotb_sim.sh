@@ -34,8 +34,16 @@ done
 
 # Random start: the test's top and everything below it run in two states from
 # values drawn with the test's seed, as after power-up. Tests that look for
-# unknown values learn this from ALM_RANDOM_START.
-export ALM_RANDOM_START=1
+# unknown values learn this from ALM_RANDOM_START. A folder with START =
+# unknown runs in four states from unknown values instead, so that a value
+# left unknown after reset reaches the checkers.
+start=()
+if [ "${ALM_START:-random}" = unknown ]; then
+  export ALM_RANDOM_START=0
+else
+  export ALM_RANDOM_START=1
+  start=(--two-state=random:"${ALM_SEED:-1}" --two-state-module "$ALM_TOP")
+fi
 
 # Assertions stay on. The first failing concurrent assertion ends the run, so
 # a broken design fails in seconds instead of running to the wall-clock limit.
@@ -43,7 +51,6 @@ exec poppy sim "${args[@]}" \
   --top "$ALM_TOP" \
   --timescale 1ns/1ps \
   --seed "${ALM_SEED:-1}" \
-  --two-state=random:"${ALM_SEED:-1}" \
-  --two-state-module "$ALM_TOP" \
+  "${start[@]}" \
   --stop-after-errors 1 \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)"

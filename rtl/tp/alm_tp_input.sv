@@ -138,14 +138,26 @@ module alm_tp_input
     end
   end
 
-  // Symbol fields
+  // Symbol fields. The size that the locate pipeline reads at a symbol's
+  // first RE is reset, so that the first write after reset has a known
+  // address, because a product with an unknown factor is unknown even where
+  // the other factor is zero.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_p  <= '0;
+      symbol_n2 <= '0;
+      symbol_n3 <= '0;
+    end else if (claim) begin
+      symbol_p  <= size_p;
+      symbol_n2 <= tp_n2_of(size_q);
+      symbol_n3 <= tp_n3_of(size_s);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (claim) begin
       symbol_size    <= slot_rd.fields.tp_size;
       symbol_last_re <= size_fields.msc - 1'b1;
-      symbol_p       <= size_p;
-      symbol_n2      <= tp_n2_of(size_q);
-      symbol_n3      <= tp_n3_of(size_s);
       symbol_buffer  <= claim_buffer;
     end
     if (take) begin

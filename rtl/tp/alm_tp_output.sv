@@ -150,8 +150,12 @@ module alm_tp_output
     end
   end
 
+  // The held size feeds the locate pipeline at a symbol's first sample, so it
+  // is reset for the same reason as the input side's
   always_ff @(posedge clk) begin
-    if (out_claim) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else if (out_claim) begin
       held <= claimed;
     end
   end

@@ -3,7 +3,7 @@
 # =============================================================================
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 from tp_deprecode.tp_bench import Bench
 from tp_deprecode.test_tp_deprecode import dense_jobs, mixed_jobs
@@ -57,7 +57,6 @@ async def reset_in_traffic(dut):
         await ClockCycles(dut.clk, draw.randint(1, 300))
         task.cancel()
         bench.source.idle()
-        await FallingEdge(dut.clk)
         await bench.reset(cycles=draw.randint(1, 4))
         bench.sink.beats.clear()
         bench.sink.taken.clear()

@@ -450,7 +450,15 @@ tp_deprecode                transform deprecoder bench: all 53 sizes bit-exact t
                             backpressure, the one-register bypass in both orders,
                             packets ending inside a symbol, scale and gain from
                             the last RE only, reset in mid-transform with a beat
-                            offered in the first cycle after it
+                            offered in the first cycle after it, symbols of 12 to
+                            36 REs whose buffer hand-overs meet in one cycle with
+                            pads, saturation and output stalls, and reset at
+                            random cycles of that traffic
+tp_deprecode_unknown_start  transform deprecoder bench started from unknown values
+                            in four states (START = unknown): the first symbol
+                            after reset at 1, 27 and 270 PRBs, mixed and dense
+                            streams and reset at random cycles, with the bank
+                            checkers' known-address checks live
 tp_deprecode_latency        transform deprecoder bench: one symbol of each of the
                             53 sizes into an idle unit, last RE in to first sample
                             out against 3.5 M_sc

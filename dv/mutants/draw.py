@@ -20,8 +20,9 @@ hold a site for one of these faults:
     negate_if   if (c) -> if (!(c))
 
 Each line is classed as control (conditions, state, counters, handshakes,
-pointers) or datapath. Every unit gets five rows, three of one class and two
-of the other, so that the table holds 15 of each. The lines are drawn with
+pointers) or datapath. In the first full draw every unit of the time got five
+rows, three of one class and two of the other, so that the table held 15 of
+each. Later units and later rows come from draws with --append. The lines are drawn with
 shuf from a byte stream made from the seed, and each drawn line gets one of
 its sites by a generator seeded with the seed and the line.
 """
@@ -37,8 +38,12 @@ from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-UNITS = ("common", "fe", "job", "ldpc", "out", "rr")
+UNITS = ("common", "fe", "job", "ldpc", "out", "rr", "tp")
+# Shares of the first full draw, which predates the tp unit
 SHARE = {"control": (3, 2, 3, 2, 3, 2), "datapath": (2, 3, 2, 3, 2, 3)}
+FULL_DRAW_UNITS = UNITS[:len(SHARE["control"])]
+# Units whose rows run only against these test folders, fastest first
+UNIT_TESTS = {"tp": ("tp_butterfly", "tp_engine", "tp_deprecode")}
 COLUMNS = ("id", "file", "line", "old", "new", "unit", "class", "test")
 HEADER = (
     "# Deliberate test bugs. Each row is planted in a copy of rtl/ under build/mutants/,\n"
@@ -465,11 +470,16 @@ def test_of_module(root):
     for test in sorted(reach, key=lambda t: (len(reach[t]), t)):
         for module in reach[test]:
             best.setdefault(module, test)
-    return definitions, best
+    return definitions, best, reach
 
 
-def test_for(path, unit, definitions, best):
+def test_for(path, unit, definitions, best, reach):
     modules = [name for name, file in definitions.items() if file.resolve() == path.resolve()]
+    if unit in UNIT_TESTS:
+        for test in UNIT_TESTS[unit]:
+            if any(module in reach.get(test, ()) for module in modules):
+                return test
+        return UNIT_TESTS[unit][-1]
     for module in modules:
         if module in best:
             return best[module]
@@ -510,6 +520,8 @@ def main():
                         help="add rows to an existing table instead of a full draw")
     parser.add_argument("--files", nargs="+", metavar="FILE",
                         help="draw only from these RTL files (paths under the root)")
+    parser.add_argument("--match", metavar="REGEX",
+                        help="draw only lines whose text matches this expression")
     parser.add_argument("--list", action="store_true", help="print the candidate counts and exit")
     args = parser.parse_args()
     root = args.root.resolve()
@@ -519,6 +531,11 @@ def main():
         pool = {key: entry for key, entry in pool.items() if key[0] in args.files}
         if not pool:
             print(f"error: no candidate line in {' '.join(args.files)}")
+            return 1
+    if args.match:
+        pool = {key: entry for key, entry in pool.items() if re.search(args.match, entry["text"])}
+        if not pool:
+            print(f"error: no candidate line matches {args.match}")
             return 1
     strata = defaultdict(list)
     for (file, line), entry in sorted(pool.items()):
@@ -543,11 +560,11 @@ def main():
             print(f"error: {args.out} exists; later draws only add rows (--append)")
             return 1
         existing = []
-        wanted = {(unit, klass): SHARE[klass][i] for i, unit in enumerate(UNITS)
+        wanted = {(unit, klass): SHARE[klass][i] for i, unit in enumerate(FULL_DRAW_UNITS)
                   for klass in ("control", "datapath")}
 
     taken = {(row["file"], int(row["line"])) for row in existing}
-    definitions, best = test_of_module(root)
+    definitions, best, reach = test_of_module(root)
     rows = []
     with tempfile.TemporaryDirectory() as folder:
         for (unit, klass), count in sorted(wanted.items()):
@@ -574,7 +591,7 @@ def main():
                 rows.append({
                     "file": file, "line": line, "old": entry["text"].strip(), "new": new.strip(),
                     "unit": unit, "class": klass,
-                    "test": test_for(root / file, unit, definitions, best)})
+                    "test": test_for(root / file, unit, definitions, best, reach)})
 
     rows.sort(key=lambda r: (UNITS.index(r["unit"]), r["file"], int(r["line"])))
     # Ids of removed rows are never given again

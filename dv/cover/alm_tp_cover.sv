@@ -83,7 +83,7 @@ module alm_tp_deprecode_cover
     input logic                            result_sat,
     input logic                            flag_valid,
     input logic                            bypass_waits,
-    input tp_buffer_state_t                buffer_state   [3]
+    input tp_buffer_state_t                buffer_state  [3]
 );
 
   default clocking cb @(posedge clk);

@@ -1322,13 +1322,17 @@ dispatch, one from the core queues and three from the per-core CRC and
 desegmentation unit. Three of the six are control logic. Eight more (m49 to
 m56) were drawn for the compressed soft-buffer storage, three each from the
 soft-buffer packer and unpacker and two from the HARQ write-back. Four of the
-eight are control logic. The 51 faults are kept in
-``dv/mutants/mutants.tsv`` as old text, new text and the test that should
+eight are control logic. Ten more (m57 to m66) were drawn for transform
+precoding, eight from the transform deprecoder and two from the pi/2-BPSK
+lines of the soft demapper, and five of the ten are control logic. The 61
+faults are kept in ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
 m31 did with the UCI change of the descrambler and m14 and m15 did when the
 UCI section of job setup moved to a module of its own, and as m13, m14 and
-m15 did again with the soft-buffer fields of job setup and the HARQ table.
+m15 did again with the soft-buffer fields of job setup and the HARQ table,
+and m14 and m15 once more with the transform-precoding fields and parameter
+errors of job setup.
 A row whose line
 moved to another file takes that file too, as m37 and m38 did when the UCI
 writer was split (m37 in ``alm_uci_segments``, m38 in ``alm_uci_issue``).
@@ -1467,6 +1471,58 @@ That whole run of ``make mutants`` used three jobs and ran its own unmutated
 tests, without ``MUTANT_BASE``. It took 977 s of wall time and 1,772 s of CPU
 on the eight-core machine while other jobs kept it loaded, so it is not
 comparable with the CI figures of section 8.
+
+The faults drawn for transform precoding and their results are listed in
+the next table. They are deliberate test bugs, planted only in copies of the
+RTL. The deprecoder was drawn as a unit of its own, four control and four
+datapath lines, and each of its rows runs against the fastest of its unit
+benches that reaches the line (``tp_butterfly``, ``tp_engine`` or
+``tp_deprecode``). The two pi/2-BPSK rows were drawn, one control and one
+datapath, from the candidate lines of the soft demapper whose text names
+``bpsk``, a parity (``_odd``) or one of the two distance sums, and run
+against the front-end bench (``fe``). In a run of ``make mutants`` with these
+ten rows and the moved rows m14 and m15 alone, with two jobs, eleven were
+killed and m63 survived.
+
+=====  ===================================  ===================================  ============  ==========================
+Fault  Old text                             New text                             Test          Caught by
+=====  ===================================  ===================================  ============  ==========================
+m57    ``all_free = 1'b0;``                 ``all_free = 1'b1;``                 tp_deprecode  a_idle_free
+m58    ``s2_base[0] <= widen(s1_ab_sum);``  ``s2_base[1] <= widen(s1_ab_sum);``  tp_butterfly  radix-2 outputs
+                                                                                               (every_radix_and_shift)
+m59    ``s2_base[0] <= '{`` (radix 5)       ``s2_base[1] <= '{``                 tp_butterfly  radix-5 outputs
+                                                                                               (every_radix_and_shift)
+m60    ``mix(s1_p_diff, TwoFifths.im,       ``mix(s1_p_diff, TwoFifths.im,       tp_butterfly  radix-5 outputs
+       s1_q_diff, -Fifth.im)``              s1_q_diff, +Fifth.im)``                            (every_radix_and_shift)
+m61    ``if (!rst_n) begin`` (engine read   ``if (rst_n) begin``                 tp_engine     a_budget
+       enables)
+m62    ``end else if (issue &&              ``end else if (!(issue &&            tp_deprecode  output beat count
+       issue_end) begin`` (readout          issue_end)) begin``                                (sizes_bit_exact_and_timed)
+       sample count)
+m63    ``param.outer[u] = StageW'(u) <      ``param.outer[u] = StageW'(u) <=     tp_engine     proved equivalent
+       t;``                                 t;``
+m64    ``skip[u]   = StageW'(u) ==          ``skip[u]   = StageW'(u) !=          tp_engine     a_write_order
+       stage;``                             stage;``
+m65    ``assign sum = ... + ...``           ``assign sum = ... - ...``           fe            a_out_bpsk
+m66    ``if (stage_bpsk[Stages-1]) begin``  ``if (stage_bpsk[Stages+1]) begin``  fe            a_out_lanes
+       (output lanes)
+=====  ===================================  ===================================  ============  ==========================
+
+m63 adds the digit of the current stage to the sequencer's outer mask, which
+is read only in ``SEQ_RUN`` and only where a digit's bump is high. The digit
+of the current stage is the butterfly's lane, whose skip holds its bump low,
+so the mask bit that the mutant adds is never read. eqy compares the mask
+registers themselves, which differ, so the proof is a k-induction run of
+SymbiYosys in the row's own harness (``sby/alm_tp_sequencer_m63_formal.sv``).
+The harness keeps the original masks beside the mutated ones and asserts
+that every masked read matches. Its inputs are free, so it assumes no
+protocol of the neighbours, and the same harness fails on the unmutated RTL
+at its check that the upcoming mask holds the added bit, which shows that it
+reads the mutated registers. The moved rows were killed by ``job_ctrl`` again,
+m14 by ``cb_stride_every_group_count_and_format`` and m15 by
+``segmentation_boundary``. The rows drawn earlier were not run again on the
+RTL with transform precoding, so their results are those of the last whole
+run.
 
 The timing checks of ``uci_map`` and ``top_uci_waits`` were each run once
 against copies of the RTL with a delay planted by hand, in the same way as

@@ -8,11 +8,13 @@ from collections import deque
 from dataclasses import dataclass, field, fields
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from alm_model.crc import tb_crc_length
 from alm_model.params import Descriptor
 from alm_model.ratematch import cb_address
 from alm_model.scenario import tb_job
+from alm_model.tp import plan as tp_plan
 from alm_model.vectors import segmentable_tbs, transmit
 
 from .driver import CONFIG, Block
@@ -652,3 +654,73 @@ def judge_storage_beats(figures, bits, expected=None):
                 errors.append(f"{key[0]} {key[1]} beats per CB {seen}, formula {formula}, "
                               f"specification {expected}")
     assert not errors, "\n".join(errors[:20])
+
+
+# =============================================================================
+# Transform precoding
+# =============================================================================
+
+# 270 PRBs, the largest size: 3,240 REs per DFT-s-OFDM symbol
+TP_LARGEST_MRB = 270
+
+# Engine budget of Block architecture, section 18: at most 12 cycles of
+# drain per stage and 4 cycles per symbol for the rotation, on top of one
+# butterfly per cycle
+STAGE_DRAIN_CYCLES = 12
+ROTATION_CYCLES = 4
+
+# Latency margin over a one-layer job without transform precoding, on top of
+# T(M_sc) + M_sc (Block architecture, section 18)
+TP_LATENCY_MARGIN = 100
+
+# The packets wait for their jobs' set-up, so that the counts see only the
+# data path. Set-up takes about 400 cycles.
+SETTLE_CYCLES = 1000
+
+
+def transform_cycles(m_sc):
+    """T(M_sc): one butterfly per cycle over every stage, each stage's drain and the rotation."""
+    radices = tp_plan(m_sc).radices
+    return sum(m_sc // radix for radix in radices) + STAGE_DRAIN_CYCLES * len(radices) \
+        + ROTATION_CYCLES
+
+
+def tp_rate_tbs(m_rb, symbols, mod, rate):
+    """The TBS that brings the given symbols of M_RB PRBs nearest the code rate."""
+    qm = 1 if mod == 0 else 2 * mod
+    return segmentable_tbs(int(rate * symbols * 12 * m_rb * qm) - 24)
+
+
+def tp_perf_job(m_rb, symbols, mod, rate, snr_db, seed, ctx, zc=None):
+    """A transform-precoded first transmission on whole symbols, eight fixed iterations."""
+    tbs = tp_rate_tbs(m_rb, symbols, mod, rate)
+    return tb_job(tbs, bg2=0, zc=zc, mod=mod, layers=1, n_re=symbols * 12 * m_rb, iter_max=8,
+                  et_en=0, snr_db=snr_db, ctx=ctx, seed=seed, rnti=0x3700 + ctx, n_id=41 + ctx,
+                  tp_mrb=m_rb)
+
+
+def code_rate(job):
+    """(TBS + TB CRC) over the codeword bits G."""
+    desc = job.desc
+    qm = 1 if desc.mod == 0 else 2 * desc.mod
+    return (desc.tbs + tb_crc_length(desc.tbs)) / (desc.n_re * qm * desc.layers)
+
+
+async def paced_jobs(dut, block, jobs, pace):
+    """Set every job up first, then send their packets back to back at the given pace.
+
+    Returns the input timing. The jobs are not compared with the model here.
+    """
+    block.stream.pace(pace)
+    timing = InputTiming(dut, block.monitor)
+    block.monitor.restart()
+    await block.submit(jobs, send=False)
+    await block.wait_fetched()
+    await ClockCycles(dut.clk, SETTLE_CYCLES)
+    for job in jobs:
+        await block.send(job)
+    await block.wait_completed(block.retired + len(jobs))
+    for job in jobs:
+        job.extra["retired"] = True
+    await block.check_idle()
+    return timing

@@ -1,0 +1,59 @@
+# =============================================================================
+# test_top_tp_boundary.py : wait from a transform-precoded job to a two-layer job
+# =============================================================================
+
+import cocotb
+
+from tb.perf import (CARRIER_RE_PACE, TP_LARGEST_MRB, log_figure, paced_jobs, perf_block,
+                     record_cycles, throughput_jobs, tp_perf_job, transform_cycles)
+
+# Three 270-PRB symbols of 256-QAM near rate 0.9, then one two-layer TB of
+# the rate-0.90 run (eight CBs, 4,696 REs)
+SYMBOLS = 3
+QAM256 = 4
+
+# Block architecture, section 18, and design review finding 33. The waits
+# are accepted and reported, not held to a target.
+EXPECTED_WAIT = {"carrier": 10700, "full": 18200}
+PACES = {"carrier": CARRIER_RE_PACE, "full": 1.0}
+
+
+async def measure(dut, case):
+    block, cores = await perf_block(dut, 2_000_000)
+    first = tp_perf_job(TP_LARGEST_MRB, SYMBOLS, QAM256, 0.9, 24.6, 9900, 5)
+    second = throughput_jobs("high", count=1)[0]
+    timing = await paced_jobs(dut, block, [first, second], PACES[case])
+
+    boundary = first.desc.n_re
+    wait = timing.stalls.count(boundary)
+    inside = sum(1 for beat in timing.stalls if beat < boundary)
+    after = sum(1 for beat in timing.stalls if beat > boundary)
+    m_sc = 12 * TP_LARGEST_MRB
+    records = record_cycles(block, [first, second])
+    dut._log.info("boundary (%s input, DEC_CORES = %d): the two-layer job's first beat waited "
+                  "%d cycles behind the last of %d transform-precoded REs; %d input stall "
+                  "cycles inside the transform-precoded job and %d after the boundary; "
+                  "records at %s cycles after the last input beat; T(M_sc) + M_sc = %d, about "
+                  "%d expected", case, cores, wait, boundary, inside, after,
+                  [cycle - timing.last for cycle in records], transform_cycles(m_sc) + m_sc,
+                  EXPECTED_WAIT[case])
+    log_figure(dut._log, f"tp_boundary_wait_{case}", wait, "cycles", "reported",
+               expected=EXPECTED_WAIT[case], cores=cores, tp_stalls=inside)
+
+    assert timing.beats == first.desc.n_re + second.desc.n_re, \
+        f"{timing.beats} input beats, expected {first.desc.n_re + second.desc.n_re}"
+    assert wait > 0, "the two-layer job did not wait at the boundary: its first beat " \
+        "left before the transform-precoded job's last sample, against section 6.10"
+    block.check_all([first, second])
+
+
+@cocotb.test()
+async def carrier_pace_wait(dut):
+    """Input at one RE per 3.5 cycles across the boundary."""
+    await measure(dut, "carrier")
+
+
+@cocotb.test()
+async def full_rate_wait(dut):
+    """Input at one beat per cycle across the boundary."""
+    await measure(dut, "full")

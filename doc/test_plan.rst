@@ -477,6 +477,19 @@ top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
                             selective channel and MMSE equalization with the gain
                             away from 1.0, and the same transmissions with the gain
                             held at 1.0, which the model fails (review finding 29)
+top_tp_carrier              top level at P = 384 (perf suite): input stall cycles of
+                            270-PRB TP jobs at the carrier pace, 256-QAM near rate
+                            0.9 and pi/2-BPSK near rate 1/3, which must be zero
+top_tp_latency              top level at P = 384 (perf suite): last input beat to
+                            last record of the latency TB on one layer, with TP at
+                            50 PRBs against the target, and at 270 PRBs against the
+                            same TB without TP plus T(M_sc) + M_sc + 100 cycles
+top_tp_throughput           top level at P = 384 (perf suite): payload rate of four
+                            270-PRB TP TBs at 256-QAM near rate 0.9 at full input
+                            rate, reported
+top_tp_boundary             top level at P = 384 (perf suite): the input wait from a
+                            270-PRB TP job to a two-layer job, at the carrier pace
+                            and at full rate, reported (review finding 33)
 ==========================  =========================================================
 
 The UCI tests build their packets with the testbench's own UCI mapping

@@ -24,26 +24,33 @@ async def measure(dut, case):
     second = throughput_jobs("high", count=1)[0]
     timing = await paced_jobs(dut, block, [first, second], PACES[case])
 
+    # A few beats of the two-layer job can enter the front end's registers
+    # before the input stops, so the wait is the longest run of stall cycles
+    # in the two-layer packet, and the beat it held is logged.
     boundary = first.desc.n_re
-    wait = timing.stalls.count(boundary)
-    inside = sum(1 for beat in timing.stalls if beat < boundary)
-    after = sum(1 for beat in timing.stalls if beat > boundary)
+    runs = {}
+    for beat in timing.stalls:
+        runs[beat] = runs.get(beat, 0) + 1
+    inside = sum(count for beat, count in runs.items() if beat < boundary)
+    after = {beat - boundary: count for beat, count in runs.items() if beat >= boundary}
+    held, wait = max(after.items(), key=lambda item: item[1], default=(None, 0))
     m_sc = 12 * TP_LARGEST_MRB
     records = record_cycles(block, [first, second])
-    dut._log.info("boundary (%s input, DEC_CORES = %d): the two-layer job's first beat waited "
-                  "%d cycles behind the last of %d transform-precoded REs; %d input stall "
-                  "cycles inside the transform-precoded job and %d after the boundary; "
+    dut._log.info("boundary (%s input, DEC_CORES = %d): the input waited %d cycles on beat %s "
+                  "of the two-layer job, behind %d transform-precoded REs; %d input stall "
+                  "cycles inside the transform-precoded job and %d in the two-layer job (%s); "
                   "records at %s cycles after the last input beat; T(M_sc) + M_sc = %d, about "
-                  "%d expected", case, cores, wait, boundary, inside, after,
+                  "%d expected", case, cores, wait, held, boundary, inside, sum(after.values()),
+                  ", ".join(f"beat {beat}: {count}" for beat, count in sorted(after.items())),
                   [cycle - timing.last for cycle in records], transform_cycles(m_sc) + m_sc,
                   EXPECTED_WAIT[case])
     log_figure(dut._log, f"tp_boundary_wait_{case}", wait, "cycles", "reported",
-               expected=EXPECTED_WAIT[case], cores=cores, tp_stalls=inside)
+               expected=EXPECTED_WAIT[case], beat=held, cores=cores, tp_stalls=inside)
 
     assert timing.beats == first.desc.n_re + second.desc.n_re, \
         f"{timing.beats} input beats, expected {first.desc.n_re + second.desc.n_re}"
-    assert wait > 0, "the two-layer job did not wait at the boundary: its first beat " \
-        "left before the transform-precoded job's last sample, against section 6.10"
+    assert wait >= m_sc, f"the two-layer job waited {wait} cycles, less than the last " \
+        f"symbol's readout of {m_sc} samples that its first beat must follow"
     block.check_all([first, second])
 
 

@@ -5,7 +5,8 @@
 import cocotb
 
 from tb.perf import (CLOCK_MHZ, RATE_TB_COUNT, TP_LARGEST_MRB, InputTiming, code_rate, gbps,
-                     log_figure, perf_block, run_rate_jobs, tp_perf_job, transform_cycles)
+                     log_figure, perf_block, record_cycles, run_rate_jobs, tp_perf_job,
+                     transform_cycles)
 
 # Three symbols of 256-QAM near rate 0.9 per TB, nine CBs at Zc = 384
 SYMBOLS = 3
@@ -40,4 +41,15 @@ async def rate_090_full_rate(dut):
     log_figure(dut._log, "tp_rate_090_270prb", f"{figure:.3f}", "Gb/s", "reported",
                cycles=cycles, tbs=len(jobs), symbols=symbols, cores=cores,
                rate=f"{code_rate(jobs[0]):.3f}")
+
+    # Steady state: the TBs after the first over the span between records,
+    # without the first symbol's input or the last TB's decoding
+    records = record_cycles(block, jobs)
+    span = records[-1] - records[0]
+    steady = gbps(bits - jobs[0].desc.tbs, span)
+    dut._log.info("steady state: records %s cycles apart, %.0f cycles per symbol, %.3f Gb/s",
+                  [later - earlier for earlier, later in zip(records, records[1:])],
+                  span / (SYMBOLS * (len(jobs) - 1)), steady)
+    log_figure(dut._log, "tp_rate_090_270prb_steady", f"{steady:.3f}", "Gb/s", "reported",
+               cycles=span, tbs=len(jobs) - 1, cores=cores)
     block.check_all(jobs)

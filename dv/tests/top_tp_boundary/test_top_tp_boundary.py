@@ -7,22 +7,28 @@ import cocotb
 from tb.perf import (CARRIER_RE_PACE, TP_LARGEST_MRB, log_figure, paced_jobs, perf_block,
                      record_cycles, throughput_jobs, tp_perf_job, transform_cycles)
 
-# Three 270-PRB symbols of 256-QAM near rate 0.9, then one two-layer TB of
-# the rate-0.90 run (eight CBs, 4,696 REs)
-SYMBOLS = 3
+# 270-PRB symbols of 256-QAM near rate 0.9, then one two-layer TB of the
+# rate-0.90 run (eight CBs, 4,696 REs). Three symbols fill the three symbol
+# buffers without an input stall. Six make the input wait for a buffer
+# before the boundary, as a long job does.
 QAM256 = 4
 
 # Block architecture, section 18, and design review finding 33. The waits
 # are accepted and reported, not held to a target.
-EXPECTED_WAIT = {"carrier": 10700, "full": 18200}
-PACES = {"carrier": CARRIER_RE_PACE, "full": 1.0}
+#   case: (pace, symbols, expected wait)
+CASES = {
+    "carrier": (CARRIER_RE_PACE, 3, 10700),
+    "full": (1.0, 3, 18200),
+    "full_six_symbols": (1.0, 6, 18200),
+}
 
 
 async def measure(dut, case):
+    pace, symbols, expected = CASES[case]
     block, cores = await perf_block(dut, 2_000_000)
-    first = tp_perf_job(TP_LARGEST_MRB, SYMBOLS, QAM256, 0.9, 24.6, 9900, 5)
+    first = tp_perf_job(TP_LARGEST_MRB, symbols, QAM256, 0.9, 24.6, 9900, 5)
     second = throughput_jobs("high", count=1)[0]
-    timing = await paced_jobs(dut, block, [first, second], PACES[case])
+    timing = await paced_jobs(dut, block, [first, second], pace)
 
     # A few beats of the two-layer job can enter the front end's registers
     # before the input stops, so the wait is the longest run of stall cycles
@@ -36,16 +42,16 @@ async def measure(dut, case):
     held, wait = max(after.items(), key=lambda item: item[1], default=(None, 0))
     m_sc = 12 * TP_LARGEST_MRB
     records = record_cycles(block, [first, second])
-    dut._log.info("boundary (%s input, DEC_CORES = %d): the input waited %d cycles on beat %s "
+    dut._log.info("boundary (%s, DEC_CORES = %d): the input waited %d cycles on beat %s "
                   "of the two-layer job, behind %d transform-precoded REs; %d input stall "
                   "cycles inside the transform-precoded job and %d in the two-layer job (%s); "
                   "records at %s cycles after the last input beat; T(M_sc) + M_sc = %d, about "
                   "%d expected", case, cores, wait, held, boundary, inside, sum(after.values()),
                   ", ".join(f"beat {beat}: {count}" for beat, count in sorted(after.items())),
                   [cycle - timing.last for cycle in records], transform_cycles(m_sc) + m_sc,
-                  EXPECTED_WAIT[case])
+                  expected)
     log_figure(dut._log, f"tp_boundary_wait_{case}", wait, "cycles", "reported",
-               expected=EXPECTED_WAIT[case], beat=held, cores=cores, tp_stalls=inside)
+               expected=expected, beat=held, cores=cores, tp_stalls=inside)
 
     assert timing.beats == first.desc.n_re + second.desc.n_re, \
         f"{timing.beats} input beats, expected {first.desc.n_re + second.desc.n_re}"
@@ -62,5 +68,11 @@ async def carrier_pace_wait(dut):
 
 @cocotb.test()
 async def full_rate_wait(dut):
-    """Input at one beat per cycle across the boundary."""
+    """Input at one beat per cycle across the boundary, three symbols."""
     await measure(dut, "full")
+
+
+@cocotb.test()
+async def full_rate_six_symbols_wait(dut):
+    """Input at one beat per cycle across the boundary, six symbols."""
+    await measure(dut, "full_six_symbols")

@@ -85,6 +85,16 @@ sb_codec                    soft-buffer packer and unpacker alone and back to ba
                             shifts, line counts 1 to 9, 17, 33, 792 and random,
                             formats mixed back to back, random R gaps, full-rate
                             8-bit timing and the R rate at 6 and 4 bits
+tp_engine                   deprecoder engine on banks modelled in the testbench,
+                            against the stage arithmetic of the specification
+                            written in the test: every size on random 16-bit
+                            symbols (eight up to 120 points, three above), an
+                            impulse at every position up to 36 points, full-scale
+                            and limit-constant symbols with done_sat and a quiet
+                            symbol after them, a start in the cycle after done,
+                            reset in mid-transform with a start in the first cycle
+                            after it, and every size's cycles from start to done
+                            against 3.5 M_sc - 4 and 12 per stage
 ldpc                        decoder against the bit-exact model, cycles per iteration
 dec_dispatch                decoder dispatch against a model of its rules: hand-off
                             to the lowest-numbered idle core, one copy at a time,
@@ -443,7 +453,7 @@ tp_deprecode                transform deprecoder bench: all 53 sizes bit-exact t
                             offered in the first cycle after it
 tp_deprecode_latency        transform deprecoder bench: one symbol of each of the
                             53 sizes into an idle unit, last RE in to first sample
-                            out against 3.5 M_sc (known issue at one PRB)
+                            out against 3.5 M_sc
 tp_deprecode_sweep          transform deprecoder bench (perf suite): all 53 sizes
                             with a py3gpp symbol of every modulation, and with
                             input gaps and output backpressure
@@ -455,7 +465,9 @@ top_tp_pi2_parity           top level at P = 64: noiseless pi/2-BPSK from even a
                             odd SCR_OFFSET up to 2^24 - 1 (review finding 30)
 top_tp_noisy                top level at P = 64, two seeds: noisy TP jobs near
                             each modulation's threshold, random sizes, graphs and
-                            offsets, under memory backpressure
+                            offsets, under memory backpressure, and gains that
+                            saturate the output, with TP_SAT in the record, beside
+                            a full-scale symbol that the packet cuts short
 top_tp_params               top level at P = 64: every TP rejection of sections
                             4.2 and 4.3 (TP_MRB 0, 7, 11, 14, 271, 288, 300, 511,
                             NL above 1, MOD = 0 without TP_EN, N_RE not whole
@@ -472,7 +484,8 @@ top_tp_harq                 top level at P = 64: retransmissions from 16-QAM to
                             soft buffers, combined without HARQ_LOST
 top_tp_uci                  top level at P = 64: UCI on TP jobs at pi/2-BPSK with
                             one- and two-bit HARQ-ACK on reserved REs, and at
-                            16-QAM with FH
+                            16-QAM with FH, noiseless, noisy and with packets
+                            ending inside a symbol
 top_tp_mmse                 top level at P = 64: 16-QAM and 256-QAM through a
                             selective channel and MMSE equalization with the gain
                             away from 1.0, and the same transmissions with the gain
@@ -491,6 +504,15 @@ top_tp_boundary             top level at P = 384 (perf suite): the input wait fr
                             270-PRB TP job to a two-layer job, at the carrier pace
                             and at full rate, reported (review finding 33)
 ==========================  =========================================================
+
+The deprecoder bench takes every expected sample from the model's fixed-point
+inverse transform (interface specification, section 6.10), symbol by symbol,
+and checks the scale, pad and last fields and the TP_SAT pulse from the rules
+of that section. A wrapper in the test folder stands in for job control, and
+every case runs with the unit's bound checkers. The transform-precoded top
+tests build their packets with py3gpp's modulator and transform precoding
+through the model's channel, and every record, payload and soft buffer is
+compared with the model.
 
 The UCI tests build their packets with the testbench's own UCI mapping
 (``dv/tb/uci.py``), written from the four steps of the interface
@@ -1268,6 +1290,30 @@ crossing. The quick mode of the script runs under ``make model``, where the
 combined buffers of every variant are also checked against two jobs of the
 job model. The results and the recommended shift are given in the README,
 section 4, and the full run took 68 minutes with two worker processes.
+
+The transform deprecoder's cycles are measured in its own bench for each
+of the 53 sizes, with the unit idle at the start of a job, input at one RE
+per cycle and the output always ready. The latency runs from a symbol's last
+RE in to its first sample out (``make test T=tp_deprecode_latency``), and
+the spacing is that of the first samples of two symbols sent back to back
+(``make test T=tp_deprecode``), which is the transform's period. Both are
+held to the 3.5 M_sc cycles of the interface specification, section 6.10.
+Every size passes on the spacing, and input at one RE per 3.5 cycles is
+never held at M_RB 1, 2, 3, 5, 27 and 270. The latency passes at every
+size, at M_RB 1 with no cycle to spare. The figures are in cycles. The sizes
+with the most cycles per point and the largest size are given in the next
+table, and both tests log all 53.
+
+======  ======  ========  ========  ========  ==============
+M_RB    M_sc    Latency   Spacing   Bound     Latency / M_sc
+======  ======  ========  ========  ========  ==============
+1       12      42        32        42        3.50
+2       24      72        62        84        3.00
+6       72      159       149       252       2.21
+162     1,944   4,788     4,778     6,804     2.46
+216     2,592   6,138     6,128     9,072     2.37
+270     3,240   7,488     7,478     11,340    2.31
+======  ======  ========  ========  ========  ==============
 
 6. Planted faults
 =================

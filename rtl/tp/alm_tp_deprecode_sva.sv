@@ -34,7 +34,7 @@ module alm_tp_deprecode_sva
     input logic                    [ TP_BANKS-1:0] engine_wr_en,
     input logic                                    out_claim,
     input logic                    [ TP_BUF_W-1:0] ready_buffer,
-    input logic                    [TP_SIZE_W-1:0] ready_size,
+    input tp_size_fields_t                         ready_fields,
     input logic                                    out_release,
     input logic                    [ TP_BUF_W-1:0] release_buffer,
     input logic                                    read_valid,
@@ -42,7 +42,8 @@ module alm_tp_deprecode_sva
     input logic                                    fifo_push,
     input logic                                    fifo_in_ready,
     input logic                                    bypass_full,
-    input logic                                    tp_idle
+    input logic                                    tp_idle,
+    input logic                                    symbol_end
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +84,12 @@ module alm_tp_deprecode_sva
   a_tp_one_symbol :
   assert property (in_valid && in_tp |-> in_data.count == 2'd1)
   else $error("transform-precoded beat with more than one symbol");
+
+  // A transform-precoded job's packet ends with a whole symbol, because the
+  // layer demapper pads a short one
+  a_last_whole_symbol :
+  assert property (in_take && in_tp && in_data.last |-> symbol_end)
+  else $error("job %0h ends inside a symbol", in_job);
 
   a_reset_quiet :
   assert property (
@@ -134,8 +141,15 @@ module alm_tp_deprecode_sva
   else $error("input claimed a buffer that is not free");
 
   a_out_claim_ready :
-  assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY)
+  assert property (out_claim |-> state[ready_buffer] == TP_BUF_READY
+                   || (state[ready_buffer] == TP_BUF_TRANSFORM && engine_done))
   else $error("output claimed a buffer that is not transformed");
+
+  // The engine is started in the cycle of the symbol's last write, which
+  // needs its first read at least a cycle later
+  a_start_no_read :
+  assert property (engine_start |-> !(|engine_rd_en))
+  else $error("engine read in its start cycle");
 
   a_release_output :
   assert property (out_release |-> state[release_buffer] == TP_BUF_OUTPUT)
@@ -178,7 +192,7 @@ module alm_tp_deprecode_sva
       if (out_claim) begin
         output_number              <= output_number + 1'b1;
         buffer_reads[ready_buffer] <= '0;
-        read_size[ready_buffer]    <= TP_SIZE_MSC[ready_size];
+        read_size[ready_buffer]    <= ready_fields.msc;
       end
       if (read_valid) begin
         buffer_reads[read_buffer] <= buffer_reads[read_buffer] + 1'b1;

@@ -6,6 +6,7 @@ package alm_tp_digits_pkg;
 
   import alm_pkg::*;
   import alm_tp_pkg::*;
+  import alm_tp_table_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Widths
@@ -22,6 +23,10 @@ package alm_tp_digits_pkg;
   localparam int TP_GAIN_W   = SCALE_W;
   localparam int TP_FACTOR_W = 17;  // rnd(C * G, 6) stays below 2^17
   localparam int TP_BUF_W    = 2;
+  localparam int TP_P_W      = 4;   // N1 = 2^p
+  localparam int TP_Q_W      = 3;   // N2 = 3^q
+  localparam int TP_S_W      = 2;   // N3 = 5^s
+  localparam int TP_C_W      = 16;
   // verilog_format: on
 
   // Role of a symbol buffer
@@ -42,7 +47,7 @@ package alm_tp_digits_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
 
-  function automatic logic [TP_N2_W-1:0] tp_n2_of(logic [2:0] q);
+  function automatic logic [TP_N2_W-1:0] tp_n2_of(logic [TP_Q_W-1:0] q);
     unique case (q)
       3'd0:    return TP_N2_W'(1);
       3'd1:    return TP_N2_W'(3);
@@ -54,7 +59,7 @@ package alm_tp_digits_pkg;
     endcase
   endfunction
 
-  function automatic logic [TP_N3_W-1:0] tp_n3_of(logic [1:0] s);
+  function automatic logic [TP_N3_W-1:0] tp_n3_of(logic [TP_S_W-1:0] s);
     unique case (s)
       2'd0:    return TP_N3_W'(1);
       2'd1:    return TP_N3_W'(5);
@@ -63,7 +68,17 @@ package alm_tp_digits_pkg;
     endcase
   endfunction
 
-  // Digits of a constant, by comparison rather than division
+  typedef struct packed {
+    logic [TP_P_W-1:0]   p;
+    logic [TP_Q_W-1:0]   q;
+    logic [TP_S_W-1:0]   s;
+    logic [TP_MSC_W-1:0] msc;
+    logic [TP_C_W-1:0]   c;
+    tp_dim1_t            u1;
+    tp_base3_t           u2;
+    tp_base5_t           u3;
+  } tp_size_fields_t;
+
   function automatic tp_base3_t tp_base3_of(int value);
     tp_base3_t digits;
     int rest;
@@ -101,18 +116,39 @@ package alm_tp_digits_pkg;
     return digits;
   endfunction
 
+  // Fields of a size index. The table is read with constant indices only, so an
+  // index past the last size reads zeros rather than past the table's end.
+  function automatic tp_size_fields_t tp_size_fields(logic [TP_SIZE_W-1:0] size);
+    tp_size_fields_t fields;
+    fields = '0;
+    for (int index = 0; index < TP_SIZES; index++) begin
+      if (size == TP_SIZE_W'(index)) begin
+        fields.p   = TP_SIZE_P[index];
+        fields.q   = TP_SIZE_Q[index];
+        fields.s   = TP_SIZE_S[index];
+        fields.msc = TP_SIZE_MSC[index];
+        fields.c   = TP_SIZE_C[index];
+        fields.u1  = TP_SIZE_U1[index];
+        fields.u2  = tp_base3_of(int'(TP_SIZE_U2[index]));
+        fields.u3  = tp_base5_of(int'(TP_SIZE_U3[index]));
+      end
+    end
+    return fields;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Steps modulo N_d
   // ---------------------------------------------------------------------------
 
-  function automatic tp_dim1_t tp_dim1_step(tp_dim1_t value, tp_dim1_t step, logic [3:0] p);
+  function automatic tp_dim1_t tp_dim1_step(tp_dim1_t value, tp_dim1_t step, logic [TP_P_W-1:0] p);
     tp_dim1_t mask;
-    mask = TP_DIM1_W'((11'd1 << p) - 11'd1);
+    mask = TP_DIM1_W'(((TP_DIM1_W + 1)'(1) << p) - 1'b1);
     return (value + step) & mask;
   endfunction
 
   // Digits at or above q stay zero, which drops the carry out of 3^q
-  function automatic tp_base3_t tp_base3_step(tp_base3_t value, tp_base3_t step, logic [2:0] q);
+  function automatic tp_base3_t tp_base3_step(tp_base3_t value, tp_base3_t step,
+                                              logic [TP_Q_W-1:0] q);
     tp_base3_t result;
     logic [2:0] sum;
     logic carry;
@@ -121,14 +157,15 @@ package alm_tp_digits_pkg;
       sum = 3'(value[digit]) + 3'(step[digit]) + 3'(carry);
       carry = (sum >= 3'd3);
       result[digit] = carry ? 2'(sum - 3'd3) : 2'(sum);
-      if (3'(digit) >= q) begin
+      if (TP_Q_W'(digit) >= q) begin
         result[digit] = 2'd0;
       end
     end
     return result;
   endfunction
 
-  function automatic tp_base5_t tp_base5_step(tp_base5_t value, tp_base5_t step, logic [1:0] s);
+  function automatic tp_base5_t tp_base5_step(tp_base5_t value, tp_base5_t step,
+                                              logic [TP_S_W-1:0] s);
     tp_base5_t result;
     logic [3:0] sum;
     logic carry;
@@ -137,7 +174,7 @@ package alm_tp_digits_pkg;
       sum = 4'(value[digit]) + 4'(step[digit]) + 4'(carry);
       carry = (sum >= 4'd5);
       result[digit] = carry ? 3'(sum - 4'd5) : 3'(sum);
-      if (2'(digit) >= s) begin
+      if (TP_S_W'(digit) >= s) begin
         result[digit] = 3'd0;
       end
     end
@@ -151,11 +188,11 @@ package alm_tp_digits_pkg;
   // Output k of a dimension sits at the position whose digits, read from the
   // top, are the digits of k from the bottom. In dimension 1 the digits of k
   // are bit pairs from bit 0 with the radix-2 digit on top when p is odd.
-  function automatic tp_dim1_t tp_dim1_reverse(tp_dim1_t k, logic [3:0] p);
+  function automatic tp_dim1_t tp_dim1_reverse(tp_dim1_t k, logic [TP_P_W-1:0] p);
     tp_dim1_t position;
     position = '0;
     for (int size = 2; size <= TP_DIM1_W; size++) begin
-      if (p == 4'(size)) begin
+      if (p == TP_P_W'(size)) begin
         for (int pair = 0; pair < size / 2; pair++) begin
           position[size-2-2*pair+:2] = k[2*pair+:2];
         end
@@ -167,11 +204,11 @@ package alm_tp_digits_pkg;
     return position;
   endfunction
 
-  function automatic tp_base3_t tp_base3_reverse(tp_base3_t k, logic [2:0] q);
+  function automatic tp_base3_t tp_base3_reverse(tp_base3_t k, logic [TP_Q_W-1:0] q);
     tp_base3_t position;
     position = '0;
     for (int size = 1; size <= TP_DIGITS3; size++) begin
-      if (q == 3'(size)) begin
+      if (q == TP_Q_W'(size)) begin
         for (int digit = 0; digit < size; digit++) begin
           position[digit] = k[size-1-digit];
         end
@@ -180,11 +217,11 @@ package alm_tp_digits_pkg;
     return position;
   endfunction
 
-  function automatic tp_base5_t tp_base5_reverse(tp_base5_t k, logic [1:0] s);
+  function automatic tp_base5_t tp_base5_reverse(tp_base5_t k, logic [TP_S_W-1:0] s);
     tp_base5_t position;
     position = '0;
     for (int size = 1; size <= TP_DIGITS5; size++) begin
-      if (s == 2'(size)) begin
+      if (s == TP_S_W'(size)) begin
         for (int digit = 0; digit < size; digit++) begin
           position[digit] = k[size-1-digit];
         end

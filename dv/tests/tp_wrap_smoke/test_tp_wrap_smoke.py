@@ -12,10 +12,8 @@ from tb.seeds import rng
 from tb.slots import FlatSource, job_tag
 from tb.watchdog import Watchdog
 
-# The engine of this build is the stand-in that leaves every point where the
-# input side wrote it, so a sample is the input RE that the two index maps
-# and the digit reversal of section 6.10 place at output i
-ENGINE_STUB = False
+# Expected samples come from the stages, index maps and output rounding of
+# the interface specification, section 6.10, implemented below
 
 SAMPLE_MAX = (1 << 15) - 1
 POINT_MAX = (1 << 17) - 1
@@ -80,14 +78,6 @@ class Size:
             place += (k % radix) * span
             k //= radix
         return place
-
-    def source_re(self, i):
-        """RE whose point the stand-in engine leaves at the place of x(i)."""
-        places = [self.position((i * self.steps[d]) % self.factors[d], d) for d in range(3)]
-        for n in range(self.m):
-            if all(n % self.factors[d] == places[d] for d in range(3)):
-                return n
-        raise AssertionError("no RE maps to that place")
 
 
 def rnd(value, shift):
@@ -194,26 +184,17 @@ def transform(size, res):
 
 def expected_symbol(size, res, gain):
     """Samples of one symbol and whether any value saturated."""
-    if ENGINE_STUB:
-        order = output_order(size)
-        points = None
-        saturated = False
-    else:
-        points, saturated = transform(size, res)
+    points, saturated = transform(size, res)
     factor = rnd(size.c * gain, 6)
     samples = []
     for i in range(size.m):
-        if points is None:
-            z = res[order[i]]
-        else:
-            place = tuple(size.position((i * size.steps[d]) % size.factors[d], d)
-                          for d in range(3))
-            z = points[place]
+        place = tuple(size.position((i * size.steps[d]) % size.factors[d], d) for d in range(3))
+        z = points[place]
         x_i, sat_i = sat16(rnd(z[0] * factor, 14))
         x_q, sat_q = sat16(rnd(z[1] * factor, 14))
         saturated |= sat_i or sat_q
         samples.append((x_i, x_q))
-    if not ENGINE_STUB and not saturated and gain == 64 and size.m <= FLOAT_CHECK_MAX:
+    if not saturated and gain == 64 and size.m <= FLOAT_CHECK_MAX:
         check_float(size, res, samples)
     return samples, saturated
 
@@ -229,15 +210,6 @@ def check_float(size, res, samples):
         total /= math.sqrt(size.m)
         worst = max(worst, abs(total - complex(*samples[i])))
     assert worst < 64, f"reference off the inverse transform by {worst:.1f} at M_sc {size.m}"
-
-
-ORDERS = {}
-
-
-def output_order(size):
-    if size.mrb not in ORDERS:
-        ORDERS[size.mrb] = [size.source_re(i) for i in range(size.m)]
-    return ORDERS[size.mrb]
 
 
 # =============================================================================
@@ -328,21 +300,19 @@ class Monitor:
         self.stall = stall
         self.beats = []
         self.flags = []
-        self.in_stalls = 0
+        self.hold = False
         self.task = None
 
     async def _run(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            ready = self.draw.random() >= self.stall
+            ready = self.draw.random() >= self.stall and not self.hold
             dut.out_ready.value = int(ready)
             await ReadOnly()
             if int(dut.flag_valid.value):
                 self.flags.append((int(dut.flag_job.value), int(dut.flag_flags.value),
                                    len(self.beats)))
-            if int(dut.in_valid.value) and not int(dut.in_ready.value):
-                self.in_stalls += 1
             if ready and int(dut.out_valid.value):
                 self.beats.append({name: int(getattr(dut, name).value) for name in OUT_FIELDS})
 
@@ -356,8 +326,9 @@ class Monitor:
             self.task = None
 
 
-async def setup(dut):
-    start_clock(dut.clk, reset_n=dut.rst_n)
+async def setup(dut, clock=True):
+    if clock:
+        start_clock(dut.clk, reset_n=dut.rst_n)
     dut.slot_write.value = 0
     dut.slot_index.value = 0
     dut.slot_tp_en.value = 0
@@ -415,8 +386,8 @@ def check(dut, jobs, monitor):
     dut._log.info("%d beats and %d flags checked", len(expected), len(monitor.flags))
 
 
-async def run(dut, jobs, stall=0.0, gap=0.0, seed=2):
-    source = await setup(dut)
+async def run(dut, jobs, stall=0.0, gap=0.0, seed=2, clock=True):
+    source = await setup(dut, clock)
     source.gap = gap
     monitor = Monitor(dut, rng(seed), stall).start()
     watchdog = Watchdog(dut.clk, 400_000).start()
@@ -649,12 +620,71 @@ async def test_rotation_cycles(dut):
     monitor.stop()
     check(dut, jobs, monitor)
 
+    # Readout alone: with the output held, every buffer fills, and once it is
+    # let go the claims of transformed symbols follow at the readout pace
+    claims = []
+
+    async def watch_claims():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(inner.out_claim.value):
+                claims.append(cycle)
+
+    more = [Job(1, draw, mrb=1, symbols=4)]
+    monitor.beats.clear()
+    monitor.hold = True
+    monitor.start()
+    claim_watcher = cocotb.start_soon(watch_claims())
+    sender = cocotb.start_soon(send_jobs(dut, source, more))
+    await ClockCycles(dut.clk, 400)
+    monitor.hold = False
+    await sender
+    await wait_beats(dut, monitor, len(more[0].expected), 20_000)
+    await ClockCycles(dut.clk, 20)
+    claim_watcher.cancel()
+    monitor.stop()
+    check(dut, more, monitor)
+    readout = min(later - earlier for earlier, later in zip(claims, claims[1:]))
+    dut._log.info("readout of a 12-point symbol: %d cycles from claim to claim", readout)
+    assert readout == 12, f"readout took {readout} cycles"
+
     gaps = [start - done for done, start in zip(events["done"], events["start"][1:])]
     to_start = events["start"][0] - events["take_last"][0]
     to_out = [out - done for done, out in zip(events["done"], events["first_out"])]
     dut._log.info("engine idle between symbols: %s cycles", gaps)
     dut._log.info("last RE taken to engine start: %d cycles", to_start)
     dut._log.info("engine done to first sample out: %s cycles", to_out)
+    latency = events["first_out"][0] - events["take_last"][0]
+    dut._log.info("last RE taken to first sample out, engine idle: %d cycles", latency)
+    assert latency <= 3.5 * 12, f"latency {latency} cycles above 3.5 M_sc"
     assert len(events["start"]) == 6 and len(events["done"]) == 6
     # The rotation may cost the engine at most 4 cycles per symbol
     assert max(gaps) <= 4, f"rotation took {max(gaps)} cycles"
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random sizes, padding, saturation and bypass jobs, with reset between rounds."""
+    for round_number in range(3):
+        draw = rng(30 + round_number)
+        jobs = []
+        for number in range(14):
+            kind = draw.random()
+            if kind < 0.3:
+                jobs.append(Job(number, draw, layers=draw.choice((1, 2)),
+                                beats=draw.randint(1, 12)))
+                continue
+            mrb = draw.choice([m for m in SIZES if m <= 30])
+            symbols = draw.randint(1, 3)
+            total = symbols * 12 * mrb
+            pad_from = draw.randint(0, total - 1) if draw.random() < 0.2 else None
+            jobs.append(Job(number, draw, mrb=mrb, symbols=symbols, pad_from=pad_from,
+                            big=draw.random() < 0.15))
+        dut._log.info("round %d: %d jobs, %d saturated", round_number, len(jobs),
+                      sum(job.sat for job in jobs))
+        await run(dut, jobs, stall=draw.choice((0.0, 0.3, 0.7)),
+                  gap=draw.choice((0.0, 0.2, 0.5)), seed=40 + round_number,
+                  clock=round_number == 0)

@@ -1291,6 +1291,85 @@ combined buffers of every variant are also checked against two jobs of the
 job model. The results and the recommended shift are given in the README,
 section 4, and the full run took 68 minutes with two worker processes.
 
+Transform precoding is measured by ``make perf`` at P = 384 in the two-core
+build, with eight fixed iterations, early termination off and a 200-cycle
+memory latency on reads and writes. Payloads and records are compared
+bit-exact with the model. Every job's descriptor is fetched and its packet
+offered 1,000 cycles later, so that set-up ends before the first beat, and
+an input stall cycle has TVALID high and TREADY low. T(M_sc) is the engine's
+budget of Block architecture, section 18, which is one butterfly per cycle
+over every stage with 12 cycles of drain per stage and 4 cycles of rotation
+per symbol, 7,486 cycles at 270 PRBs. The jobs are:
+
+* ``top_tp_carrier``: 270 PRBs at one RE per 3.5 cycles, four symbols of
+  256-QAM at rate 0.90 (TBS 93,288, 12 CBs at Zc = 384) and eight symbols of
+  pi/2-BPSK at rate 1/3 (TBS 8,616, two CBs at Zc = 208);
+* ``top_tp_latency``: the latency TB of the two-layer run above (TBS 33,672,
+  four CBs) in 16-QAM on one layer, on 43 symbols of 50 PRBs (N_RE = 25,800)
+  and on eight symbols of 270 PRBs (N_RE = 25,920), and the same TB without
+  transform precoding on 25,920 REs of one layer, all at the carrier pace;
+* ``top_tp_throughput``: four TBs of three 270-PRB symbols of 256-QAM at
+  rate 0.90 (TBS 69,960, nine CBs) back to back at one beat per cycle;
+* ``top_tp_boundary``: a 270-PRB job of 256-QAM at rate 0.90 followed by one
+  TB of the two-layer rate-0.90 run, at the carrier pace with three symbols
+  and at one beat per cycle with three and with six symbols.
+
+The latency's parts are read at the ports. The last CB's first write-back
+address marks its buffer entering DRAIN, so the span from the last input
+beat to that address holds the last symbol's transform and readout, and the
+rest is decoding and output. The readout is taken as M_sc cycles at one
+sample per cycle. The boundary wait is the longest run of stall cycles in
+the two-layer packet, which falls on its third beat, because two beats enter
+the front end before the input stops. The results are given in the next
+table.
+
+==================================  =================  ================  =================
+Measurement                         Folder             Result            Target
+==================================  =================  ================  =================
+Input stall cycles, 256-QAM         top_tp_carrier     0 cycles          0
+Input stall cycles, pi/2-BPSK       top_tp_carrier     0 cycles          0
+Latency, 50 PRBs                    top_tp_latency     5,847 cycles      8,000 cycles
+Latency, 270 PRBs                   top_tp_latency     15,017 cycles     at most 15,117
+Latency without transform           top_tp_latency     4,291 cycles      reported
+precoding, 25,920 REs
+Payload rate, 270 PRBs, 256-QAM,    top_tp_throughput  0.915 Gb/s        reported
+rate 0.90, full input rate
+The same between the first and     top_tp_throughput  0.998 Gb/s        reported
+last records
+Boundary wait, carrier pace         top_tp_boundary    10,719 cycles     reported
+Boundary wait, full rate, three     top_tp_boundary    19,202 cycles     reported
+symbols
+Boundary wait, full rate, six       top_tp_boundary    19,198 cycles     reported
+symbols
+==================================  =================  ================  =================
+
+The bound at 270 PRBs is the figure without transform precoding plus
+T(M_sc) + M_sc + 100 cycles, 4,291 + 7,486 + 3,240 + 100. Both latency jobs
+spend the same 4,178 cycles between the last CB entering DRAIN and the
+record, so the whole difference lies in the front end: 10,726 cycles at 270
+PRBs, which is 3,240 of readout and 7,486 of transform, and 1,556 cycles at
+50 PRBs against T(M_sc) + M_sc = 954 + 600. The 8,000-cycle target is not
+met at 270 PRBs, as Block architecture, section 18 expects of any design
+that buffers a symbol, and that figure is reported beside it.
+
+At full input rate the transform sets the pace. The four records came 22,434
+cycles apart, 7,478 cycles per symbol, so the rate between the first and
+last records is the 1.0 Gb/s that Block architecture, section 18 expects.
+The whole run, with the first symbol's input and the last TB's decoding,
+gives 0.915 Gb/s in 97,853 cycles.
+
+At the carrier pace the boundary wait is T(M_sc) + M_sc within 7 cycles. At
+full input rate it is about 1,000 cycles longer than the 18,200 of Block
+architecture, section 18 and review finding 33, with three symbols and with
+six. The input of the last symbol starts as soon as the readout of the
+symbol three before it frees a buffer, so when its last RE is taken the
+engine is still inside the transform of the symbol two before the last,
+with about T(M_sc) - 2 M_sc cycles left. The wait is therefore 3 T(M_sc) -
+M_sc, 19,194 cycles at the measured 7,478 cycles per symbol, rather than two
+transforms and a readout. Six symbols stall the input for 12,718 cycles
+inside the transform-precoded job while it waits for buffers, and three
+symbols do not.
+
 The transform deprecoder's cycles are measured in its own bench for each
 of the 53 sizes, with the unit idle at the start of a job, input at one RE
 per cycle and the output always ready. The latency runs from a symbol's last

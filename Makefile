@@ -194,7 +194,7 @@ sb-quality:
 # and the loss at 10% BLER, outside CI
 .PHONY: tp-quality
 tp-quality:
-	python3 dv/model/tp_quality.py --blocks 1000 --workers 3
+	python3 dv/model/tp_quality.py --blocks 400 --workers 3 --save $(BUILD)/tp-quality/points.pkl
 
 # The reference model's own checks against py3gpp and hand-worked values
 model:

@@ -137,9 +137,11 @@ def report(points, started, labels):
             print(f"{name:9s} {snr:7.3f} dB  {len(runs[snr]):5d} blocks  {rates}", flush=True)
 
 
-def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=None):
+def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=None,
+            on_round=None):
     """Points of every case in centres {name: SNR}, run until every bracket
-    holds still. refine(name, points) names the columns to refine."""
+    holds still. refine(name, points) names the columns to refine, and
+    on_round(points) is called after every round."""
     started = time.time()
     points = {name: {} for name in centres}
     pieces = {name: {} for name in centres}
@@ -160,4 +162,6 @@ def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=
                     raise RuntimeError(f"{name}: no 10% crossing within {MAX_POINTS} grid points")
                 work += [(name, s, first, last) + tuple(extra) for s, first, last in wanted]
             report(points, started, labels)
+            if on_round is not None:
+                on_round(points)
     return points

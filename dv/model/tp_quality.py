@@ -38,6 +38,7 @@ the held gain is reported with its interval and has no limit.
 """
 
 import argparse
+import pickle
 import sys
 import time
 from pathlib import Path
@@ -48,7 +49,8 @@ import py3gpp
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from alm_model import deseg, ldpc, top, tp, vectors  # noqa: E402
-from alm_model.frontend import Beat, SAMPLE_ONE, front_end_llrs, soft_demap_float  # noqa: E402
+from alm_model.frontend import (Beat, SAMPLE_ONE, front_end, front_end_llrs,  # noqa: E402
+                                soft_demap_float)
 from alm_model.params import derive, qm_of  # noqa: E402
 from alm_model.ratematch import combine  # noqa: E402
 from bler_search import estimate, interval, judge, measure  # noqa: E402
@@ -62,11 +64,11 @@ GAP_LIMIT = 0.1
 
 CASES = {
     "bpsk-270":      (0, 270, 1, 0.2, False, -5.875),
-    "bpsk-9":        (0, 9, 6, 0.2, False, -5.25),
+    "bpsk-9":        (0, 9, 6, 0.2, False, -5.625),
     "qam256-270":    (4, 270, 1, 0.85, False, 23.25),
     "qam256-9":      (4, 9, 4, 0.85, False, 23.125),
-    "sel-16qam-50":  (2, 50, 2, 0.5, True, 9.25),
-    "sel-256qam-50": (4, 50, 1, 0.75, True, 24.25),
+    "sel-16qam-50":  (2, 50, 2, 0.5, True, 9.0),
+    "sel-256qam-50": (4, 50, 1, 0.75, True, 24.5),
 }
 DECODERS = ("fixed", "float", "held")
 
@@ -105,13 +107,19 @@ def sqnr_table(symbols, seed):
 # =============================================================================
 
 
-def float_decode(tx, params):
-    """TB CRC after float deprecoding and the model's later steps."""
+def float_decode(tx, params, fixed_ok):
+    """TB CRC after float deprecoding and the model's later steps.
+
+    The decoder is deterministic, so where the float path's LLRs equal those
+    of the fixed path its outcome is taken from fixed_ok.
+    """
     desc = tx.desc
     samples, scales = tp.deprecode_packet_float(tx.beats, desc.n_re, desc.m_sc)
     scale = np.repeat(scales, desc.m_sc)
     llrs = soft_demap_float(samples.reshape(-1), scale, desc.qm, params.llr_clip, desc.scr_offset)
     front = front_end_llrs(llrs, params)
+    if np.array_equal(front.llrs, front_end(tx.beats, params).llrs):
+        return fixed_ok
     hard = [ldpc.decode_buffer(combine(block.llr, params, block.cb), params).hard
             for block in front.blocks]
     return deseg.desegment(hard, desc.tbs, params.k_prime).tb_crc_ok
@@ -150,7 +158,7 @@ def run_blocks(work):
                               else None)
         result = top.DecoderModel().run_job(tx.desc, tx.beats)
         failed[n, 0] = not result.tb_crc_ok
-        failed[n, 1] = not float_decode(tx, result.params)
+        failed[n, 1] = not float_decode(tx, result.params, result.tb_crc_ok)
         # with AWGN alone the gain is already 64, so held is fixed
         failed[n, 2] = failed[n, 0]
         if selective:
@@ -187,6 +195,8 @@ def main():
     parser.add_argument("--resamples", type=int, default=2000)
     parser.add_argument("--sqnr-symbols", type=int, default=20)
     parser.add_argument("--no-bler", action="store_true", help="SQNR only")
+    parser.add_argument("--save", help="file that keeps the points after every round")
+    parser.add_argument("--load", help="estimate from points saved by an earlier run")
     args = parser.parse_args()
     started = time.time()
     failed = 0
@@ -208,10 +218,24 @@ def main():
     for name in args.cases:
         print(describe(name))
     centres = {name: CASES[name][5] for name in args.cases}
-    points = measure(run_blocks, centres, args.search_blocks, args.blocks,
-                     (args.iterations, args.seed), args.workers, DECODERS)
+    if args.load:
+        with open(args.load, "rb") as stream:
+            points = pickle.load(stream)
+        print(f"points loaded from {args.load}, which may be a partial run")
+    else:
+        def save(found):
+            if args.save:
+                Path(args.save).parent.mkdir(parents=True, exist_ok=True)
+                with open(args.save, "wb") as stream:
+                    pickle.dump(found, stream)
+        points = measure(run_blocks, centres, args.search_blocks, args.blocks,
+                         (args.iterations, args.seed), args.workers, DECODERS, on_round=save)
     rng = np.random.default_rng(args.seed)
     for name in args.cases:
+        if not points.get(name):
+            print(f"FAIL {name}: no points")
+            failed += 1
+            continue
         found = estimate(points[name], args.resamples, rng)
         (fixed, fixed_draws), (ref, ref_draws) = found[:2]
         gap_draws = fixed_draws - ref_draws

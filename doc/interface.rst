@@ -958,8 +958,11 @@ for example 1 / mu for an MMSE equalizer whose symbols carry a gain mu after
 the inverse transform.
 
 Saturation. Every sat_W and sat_16 above that changes its value sets
-``TP_SAT`` in the job's record. A padded symbol is not transformed, and its
-M_sc outputs are zero samples with scale 0, so they give zero LLRs.
+``TP_SAT`` in the job's record. A symbol is padded when any of its REs is
+padding of a short packet (section 5), which makes the symbol inside which
+the packet ends and every symbol after it padded. A padded symbol is not
+transformed, and its M_sc outputs are zero samples with scale 0, so they
+give zero LLRs.
 
 The sizes and their stages are given in the next table for a few values of
 M_RB. The model computes the rest from the rules above.

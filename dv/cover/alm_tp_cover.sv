@@ -169,6 +169,6 @@ bind alm_soft_demap alm_soft_demap_cover u_alm_soft_demap_cover (
     .clk       (clk),
     .rst_n     (rst_n),
     .bpsk_take (in_take && in_bpsk),
-    .offset_odd(slot_rd.fields.scr_parity),
+    .offset_odd(slot_rd.fields.scr_offset[0]),
     .packet_odd(packet_odd)
 );

@@ -256,9 +256,9 @@ package alm_pkg;
 
   // soft demapper
   typedef struct packed {
-    logic [3:0]        qm;
-    logic              scr_parity;
-    logic [CLIP_W-1:0] llr_clip;
+    logic [3:0]              qm;
+    logic [SCR_OFFSET_W-1:0] scr_offset;
+    logic [CLIP_W-1:0]       llr_clip;
   } soft_demap_slot_t;
 
   // transform deprecoder
@@ -397,7 +397,7 @@ package alm_pkg;
   function automatic soft_demap_slot_t soft_demap_slot(job_param_t param);
     soft_demap_slot_t fields;
     fields.qm         = param.qm;
-    fields.scr_parity = param.scr_offset[0];
+    fields.scr_offset = param.scr_offset;
     fields.llr_clip   = param.llr_clip;
     return fields;
   endfunction

@@ -157,14 +157,17 @@ module alm_soft_demap
 
     assign sum = z_t'($signed(in_beat.sample_i[s])) + z_t'($signed(in_beat.sample_q[s]));
     assign difference = z_t'($signed(in_beat.sample_q[s])) - z_t'($signed(in_beat.sample_i[s]));
-    assign symbol_odd[s] = slot_rd.fields.scr_parity ^ packet_odd ^ 1'(s);
+    assign symbol_odd[s] = slot_rd.fields.scr_offset[0] ^ packet_odd ^ 1'(s);
     assign bpsk_distance[s] = symbol_odd[s] ? difference : sum;
   end
 
-  // Padding needs no mark here, because a padded symbol has scale zero
+  // Padding needs no mark here, because a padded symbol has scale zero, and
+  // only the parity of SCR_OFFSET matters
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pad;
-  assign unused_pad = in_beat.pad;
+  logic unused_offset;
+  assign unused_pad    = in_beat.pad;
+  assign unused_offset = ^slot_rd.fields.scr_offset[SCR_OFFSET_W-1:1];
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------

@@ -10,7 +10,7 @@ from dataclasses import InitVar, dataclass, field, fields
 from pathlib import Path
 
 from . import uci
-from .tp import valid_mrb
+from .tp import SIZES as TP_SIZES, valid_mrb
 
 PKG_PATH = Path(__file__).resolve().parents[3] / "rtl" / "common" / "alm_pkg.sv"
 
@@ -586,6 +586,7 @@ def job_param_fields(params):
         "user_tag": d.user_tag, "sb_fmt": d.sb_fmt, "sb_shift": d.sb_shift,
         "tp_en": d.tp_en, "tp_mrb": d.tp_mrb,
         "llr_clip": params.llr_clip, "ms_offset": params.ms_offset,
+        "tp_size": TP_SIZES.index(d.tp_mrb & 0x1FF) if d.tp_en and valid_mrb(d.tp_mrb & 0x1FF) else 0,
     }
     for f in fields(JobParams):
         if f.name in ("desc", "errors", "desc_index", "llr_clip", "ms_offset", "n", "k",

@@ -81,7 +81,6 @@
 //                    rejected job
 //   tp_size          with TP_EN, the index of TP_MRB among the 53 sizes in
 //                    ascending order (0 for 1 PRB, 52 for 270); 0 without
-//   scr_parity       bit 0 of SCR_OFFSET (soft demapper port)
 //   record_addr      RECORD_ADDR with bits 7:0 cleared
 //   llr_clip,        register values when the descriptor's last read beat was
 //   ms_offset        taken

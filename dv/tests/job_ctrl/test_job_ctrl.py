@@ -1234,7 +1234,6 @@ def port_mismatches(port, layout, word, params):
     are not compared, as in the slot checks.
     """
     values = expected_fields(params)
-    values["scr_parity"] = params.desc.scr_offset & 1
     if params.param_err:
         values["c"] = 0
     wrong = []

@@ -469,8 +469,8 @@ symbol must carry no PT-RS, because the block does not support PT-RS inside
 transform-precoded symbols.
 
 A packet that ends early is padded to N_RE REs with zero LLRs, and the job is
-flagged ``INPUT_SHORT``. In a transform-precoded job, the symbol inside which
-the packet ends and every symbol after it give zero LLRs. With three or four layers a TLAST on the first beat
+flagged ``INPUT_SHORT``. In a transform-precoded job, every symbol that holds
+a padded RE gives zero LLRs (section 6.10). With three or four layers a TLAST on the first beat
 of an RE below N_RE ends the packet inside that RE, so layers 2 and 3 of that
 RE are padded as well, and a packet of 2 * N_RE - 1 beats is short. Beats past
 the last beat of RE N_RE - 1 are dropped up to TLAST, and the job is flagged
@@ -959,10 +959,17 @@ the inverse transform.
 
 Saturation. Every sat_W and sat_16 above that changes its value sets
 ``TP_SAT`` in the job's record. A symbol is padded when any of its REs is
-padding of a short packet (section 5), which makes the symbol inside which
-the packet ends and every symbol after it padded. A padded symbol is not
+padding of a short packet (section 5). A packet that ends inside a symbol
+therefore pads that symbol and every later one, and a packet that ends on a
+symbol boundary pads only the later ones. A padded symbol is not
 transformed, and its M_sc outputs are zero samples with scale 0, so they
-give zero LLRs.
+give zero LLRs. A gain of 0 is not padding: it gives zero samples with the
+symbol's scale, from which 16-QAM and higher orders still draw LLRs on
+their amplitude bits.
+
+Because rnd rounds halves up, the rounding errors of the stages add up in
+x(0) alone, whose mean error is about 18 LSB per component at 270 PRBs and
+below 1 LSB at 12 points, against about 2 LSB RMS at the other outputs.
 
 The sizes and their stages are given in the next table for a few values of
 M_RB. The model computes the rest from the rules above.

@@ -908,11 +908,19 @@ End of the UCI map's walk at a symbol with no      a UCI job that passes setup h
 REs after it                                       at least C REs in its symbols,
                                                    so the walk always ends on a
                                                    planned last symbol
+Default arms of the T_729 and T_125 twiddle        the ROM folds every exponent of
+tables                                             a stage into the stored entries
 =================================================  ================================
 
 Only the two lines below the walk's ``else if`` are excluded. The branch
 point on that line stays counted as missed, because the line also holds a
 hit ``else`` point that a line exclusion would remove too.
+
+The twiddle tables' default arms show one hit in most runs, top-level runs
+that never start a transform among them. The ROM reads in every cycle, so
+these hits are taken to come from the random start values of its unreset
+exponent pipeline before reset, which was reasoned from the code and not
+traced in a waveform.
 
 Verilator records no hits in the bodies of ``symbol_bit`` (descrambler),
 ``k0_numerator`` (job setup) and ``times_layers`` (job package), although
@@ -1036,6 +1044,54 @@ Point (module)                     Hit when                                    R
                                    PARAM_ERR
 =================================  ==========================================  ==================
 
+The transform-precoding points are given in the next table with a test of
+the regular suite that reaches each. The engine points are bound into the
+engine and the others into the deprecoder, so the deprecoder and engine
+benches count as well as the top-level runs. The size and dimension points
+are taken when the output side takes a transformed symbol for readout. The
+pi/2-BPSK points are bound into the soft demapper and taken when it accepts
+a pi/2-BPSK beat.
+
+=============================  ==========================================  ==================
+Point (module)                 Hit when                                    Reached by
+=============================  ==========================================  ==================
+``c_tp_radix_<r>`` (engine)    a butterfly of a radix-2, 3, 4 and 5 stage  tp_engine
+                               is issued (4 points)
+``c_tp_dim_<d>`` (engine)      a butterfly of a stage of dimension 1, 2    tp_engine
+                               and 3 is issued (3 points)
+``c_tp_engine_sat`` (engine)   a transform ends with a saturated           tp_engine
+                               butterfly output
+``c_tp_reset_while_busy``      reset arrives while the engine is busy,     tp_engine
+(engine)                       after the first reset of the run
+``c_tp_two_dimensions``,       a symbol of a size without and with a       tp_deprecode
+``c_tp_three_dimensions``      factor of 5 is taken for readout
+(deprecoder)
+``c_tp_smallest_size``,        a symbol of 12 and of 3,240 samples is      tp_deprecode
+``c_tp_largest_size``          taken for readout
+(deprecoder)
+``c_tp_back_to_back_sizes``    a symbol is taken in the cycle after the    tp_deprecode
+(deprecoder)                   last sample of one of another size was
+                               issued
+``c_tp_padded_symbol``         a padded symbol is taken for readout        tp_deprecode
+(deprecoder)
+``c_tp_output_sat``            a sample saturates in the final             tp_deprecode
+(deprecoder)                   multiplication
+``c_tp_sat_flag``              TP_SAT is raised for a job                  tp_deprecode
+(deprecoder)
+``c_tp_out_backpressure``      the output is valid and not ready during    tp_deprecode
+(deprecoder)                   a symbol's readout
+``c_tp_bypass_waits``          a beat of a job without transform           tp_deprecode
+(deprecoder)                   precoding waits while a transform-precoded
+                               sample is still inside
+``c_tp_all_buffers_busy``      none of the three symbol buffers is free    tp_deprecode
+(deprecoder)
+``c_pi2_offset_even``,         a pi/2-BPSK beat is accepted from a job of  fe
+``c_pi2_offset_odd``           even and of odd SCR_OFFSET
+(soft demapper)
+``c_pi2_beat_odd_start``       a pi/2-BPSK beat is accepted whose first    fe
+(soft demapper)                symbol is odd within its packet
+=============================  ==========================================  ==================
+
 The checkers carry cover points of their own (stalls, short and long
 packets, skipped CBs, punctured REs in the UCI demultiplexer and others),
 which are reported and judged the same way.
@@ -1046,23 +1102,64 @@ A point that no test reaches is listed with its reason in
 -----------
 
 The figures of the last ``make coverage`` run on the current RTL are given
-in the next table. The run merged 80 passing runs, made with eight jobs,
-and no run failed. ``top_sb_errors_multi_cb`` is left out like the other
-folders at P = 320 (``dv/coverage_skips.txt``), and merging the runs with
-and without it gave the same figures. The soft-buffer packer and unpacker
-reach every line and branch. Verilator records no hits inside the small
-width functions of the HARQ write-back (``line_bytes`` and
-``group_bytes``) and of the package (``sb_line_words`` and
-``sb_beat_count``), which are in use, and those lines are counted as
-missed, not excluded.
+in the next table. The run was made with four jobs and merged 94 passing
+runs. One run failed, ``top_uci_corners``, whose case
+``corner_sections_on_every_slot`` also fails in the simulator of ``make
+test``: a job that the model rejects with PARAM_ERR is decoded by the RTL.
+That run's data is not merged, so its eight passing cases add nothing to the
+figures. The run also failed on two perf folders of transform precoding
+that were missing from ``dv/coverage_skips.txt``. They were added there
+afterwards, and the report step alone (``dv/coverage.py --report-only``)
+then gave the same figures with only the failed run against it.
 
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          98.0 % (4421/4511)  90 %        make coverage
-Branch coverage        96.9 % (2524/2604)  90 %        make coverage
-Cover points           160 of 160 hit      all         make coverage
+Line coverage          97.8 % (6159/6298)  90 %        make coverage
+Branch coverage        96.9 % (3570/3683)  90 %        make coverage
+Cover points           192 of 192 hit      all         make coverage
 =====================  ==================  ==========  ==============
+
+The transform deprecoder's own files reach 97.5 % of their lines
+(1700/1743) and 97.4 % of their branches (1019/1046) in the same run, as the
+next table gives. The files not listed have no procedural code.
+
+==========================  ==================  ==================
+File                        Lines               Branches
+==========================  ==================  ==================
+``alm_tp_address.sv``       100 % (15/15)       100 % (8/8)
+``alm_tp_buffers.sv``       100 % (92/92)       100 % (44/44)
+``alm_tp_butterfly.sv``     100 % (180/180)     100 % (32/32)
+``alm_tp_digits_pkg.sv``    90.1 % (100/111)    63.3 % (19/30)
+``alm_tp_engine.sv``        100 % (58/58)       100 % (21/21)
+``alm_tp_input.sv``         100 % (47/47)       100 % (18/18)
+``alm_tp_locate.sv``        100 % (76/76)       100 % (16/16)
+``alm_tp_output.sv``        97.1 % (102/105)    95.1 % (39/41)
+``alm_tp_sequencer.sv``     100 % (245/245)     100 % (75/75)
+``alm_tp_table_pkg.sv``     96.2 % (742/771)    98.1 % (726/740)
+``alm_tp_twiddle.sv``       100 % (43/43)       100 % (21/21)
+==========================  ==================  ==================
+
+The deprecoder's missed lines fall in three groups.
+
+* Verilator records no hit in a ``case`` or ``if`` arm that holds a
+  ``return``, although the function runs. This was reproduced on a small
+  module, where the same case with an assignment in each arm counted every
+  arm. It leaves the arms of ``tp_n2_of`` and ``tp_n3_of`` (digits package,
+  all 11 missed lines) and the saturating arms of ``round_saturate`` (output
+  side, three lines) counted as missed, although ``c_tp_output_sat`` shows the
+  saturation taken. The lines are not excluded.
+* ``tp_size_info`` of the table package is called nowhere in the RTL, so
+  its 17 lines are missed.
+* Twelve PRB counts (24, 40, 60, 120, 125, 135, 144, 150, 162, 180, 192 and
+  225) are never set up as a transform-precoded job, so their arms of
+  ``tp_size_of`` are missed. The deprecoder bench runs those sizes from the
+  size index, which does not pass through that function.
+
+Verilator also records no hits inside the small width functions of the HARQ
+write-back (``line_bytes`` and ``group_bytes``) and of the package
+(``sb_line_words`` and ``sb_beat_count``), which are in use, and those lines
+are counted as missed, not excluded.
 
 5. Measurements
 ===============

@@ -1617,9 +1617,12 @@ protocol of the neighbours, and the same harness fails on the unmutated RTL
 at its check that the upcoming mask holds the added bit, which shows that it
 reads the mutated registers. The moved rows were killed by ``job_ctrl`` again,
 m14 by ``cb_stride_every_group_count_and_format`` and m15 by
-``segmentation_boundary``. The rows drawn earlier were not run again on the
-RTL with transform precoding, so their results are those of the last whole
-run.
+``segmentation_boundary``. A whole run of ``make mutants`` with two jobs on
+the RTL with transform precoding followed, without ``MUTANT_BASE``. Every
+row was killed or proved equivalent there except the two waived ones, each
+with the same outcome as in the earlier runs, and the run took about nine
+minutes of wall time on the loaded eight-core machine. Its table is
+``dv/mutants/results.tsv``.
 
 The timing checks of ``uci_map`` and ``top_uci_waits`` were each run once
 against copies of the RTL with a delay planted by hand, in the same way as

@@ -20,7 +20,7 @@ module alm_tp_deprecode_sva
     input logic                                    flag_valid,
     input job_tag_t                                flag_job,
     input status_t                                 flag_flags,
-    input tp_buffer_state_t                        state         [TP_BUFS],
+    input tp_buffer_state_t                        state           [TP_BUFS],
     input logic                                    claim,
     input logic                    [ TP_BUF_W-1:0] claim_buffer,
     input logic                                    write_valid,
@@ -42,7 +42,12 @@ module alm_tp_deprecode_sva
     input logic                                    fifo_push,
     input logic                                    fifo_in_ready,
     input logic                                    bypass_full,
-    input logic                                    tp_idle
+    input logic                                    tp_idle,
+    input logic                                    input_open,
+    input logic                    [ TP_BUF_W-1:0] input_buffer,
+    input logic                    [ TP_BUF_W-1:0] transform_buffer,
+    input logic                                    output_active,
+    input logic                    [ TP_BUF_W-1:0] output_buffer
 );
 
   default clocking cb @(posedge clk);
@@ -152,6 +157,20 @@ module alm_tp_deprecode_sva
   assert property (engine_done |-> role_count(state, TP_BUF_TRANSFORM) == 1)
   else $error("engine done with no buffer in TRANSFORM");
 
+  // Each side works only on a buffer in its own role, which keeps the three
+  // sides on different buffers
+  a_input_buffer :
+  assert property (input_open |-> state[input_buffer] == TP_BUF_INPUT)
+  else $error("input writing a symbol into buffer %0d outside INPUT", input_buffer);
+
+  a_engine_buffer :
+  assert property (engine_busy |-> state[transform_buffer] == TP_BUF_TRANSFORM)
+  else $error("engine busy on buffer %0d outside TRANSFORM", transform_buffer);
+
+  a_output_buffer :
+  assert property (output_active |-> state[output_buffer] == TP_BUF_OUTPUT)
+  else $error("output reading a symbol from buffer %0d outside OUTPUT", output_buffer);
+
   a_idle_free :
   assert property (tp_idle |-> role_count(state, TP_BUF_FREE) == TP_BUFS)
   else $error("bypass open while a buffer holds a symbol");
@@ -208,6 +227,128 @@ module alm_tp_deprecode_sva
     out_release |-> buffer_reads[release_buffer] + 1'b1
                     == (TP_MSC_W + 1)'(read_size[release_buffer]))
   else $error("symbol released after %0d reads", buffer_reads[release_buffer] + 1'b1);
+
+  // ===========================================================================
+  // Symbols at the ports
+  // ===========================================================================
+
+  // Every symbol is queued as its last RE enters, and its M_sc samples must
+  // leave in turn with its job, pad mark, scale and last flag
+  localparam int Symbols = 8;
+  localparam int SymbolW = $clog2(Symbols);
+
+  typedef struct packed {
+    job_tag_t            job;
+    logic [TP_MSC_W-1:0] last_i;
+    logic [SCALE_W-1:0]  scale;
+    logic                pad;
+    logic                last;
+  } symbol_t;
+
+  symbol_t                symbols      [Symbols];
+  logic    [ SymbolW-1:0] symbol_head;
+  logic    [   SymbolW:0] symbol_fill;
+  logic    [TP_MSC_W-1:0] in_position;
+  logic    [TP_MSC_W-1:0] in_last_i;
+  logic                   in_pad;
+  logic    [TP_MSC_W-1:0] out_position;
+  logic                   out_tp_job;
+  logic                   symbol_in;
+  logic                   symbol_out;
+  symbol_t                head;
+
+  assign in_last_i  = TP_SIZE_MSC[slot_view.param[tag_slot(in_job)].tp_size] - 1'b1;
+  assign out_tp_job = slot_view.param[tag_slot(out_job)].tp_en;
+  assign symbol_in  = in_take && in_tp && in_position == in_last_i;
+  assign head       = symbols[symbol_head];
+  assign symbol_out = out_take && out_tp_job && out_position == head.last_i;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_head  <= '0;
+      symbol_fill  <= '0;
+      in_position  <= '0;
+      in_pad       <= 1'b0;
+      out_position <= '0;
+    end else begin
+      if (in_take && in_tp) begin
+        in_position <= symbol_in ? '0 : in_position + 1'b1;
+        in_pad      <= !symbol_in && (in_pad || in_data.pad);
+      end
+      if (symbol_in) begin
+        symbols[SymbolW'(symbol_head+symbol_fill)] <= '{
+            job: in_job,
+            last_i: in_last_i,
+            scale: in_data.scale[0],
+            pad: in_pad || in_data.pad,
+            last: in_data.last
+        };
+      end
+      if (out_take && out_tp_job) begin
+        out_position <= symbol_out ? '0 : out_position + 1'b1;
+      end
+      if (symbol_out) begin
+        symbol_head <= symbol_head + 1'b1;
+      end
+      symbol_fill <= symbol_fill + (SymbolW + 1)'(symbol_in) - (SymbolW + 1)'(symbol_out);
+    end
+  end
+
+  a_symbol_room :
+  assert property (symbol_in |-> symbol_fill < (SymbolW + 1)'(Symbols))
+  else $error("more than %0d transform-precoded symbols in the deprecoder", Symbols);
+
+  a_sample_queued :
+  assert property (out_take && out_tp_job |-> symbol_fill != '0)
+  else $error("sample of job %0h before its symbol was complete", out_job);
+
+  a_sample_symbol :
+  assert property (out_take && out_tp_job && symbol_fill != '0 |-> out_job == head.job
+                   && out_data.count == 2'd1 && out_data.pad == head.pad
+                   && out_data.scale[0] == (head.pad ? '0 : head.scale))
+  else $error("sample %0d of job %0h: symbol of job %0h expected", out_position, out_job, head.job);
+
+  a_sample_last :
+  assert property (out_take && out_tp_job && symbol_fill != '0 |-> out_data.last
+                   == (out_position == head.last_i && head.last))
+  else $error("last flag %0b on sample %0d of job %0h", out_data.last, out_position, out_job);
+
+  // ===========================================================================
+  // Jobs at the ports
+  // ===========================================================================
+
+  // Jobs of both kinds leave in the order they came, each whole before the
+  // next one starts
+  localparam int JobW = $clog2(Tags);
+
+  job_tag_t            job_order   [Tags];
+  logic     [  JobW:0] jobs_queued;
+  logic     [JobW-1:0] job_head;
+  logic                in_job_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_queued <= '0;
+      job_head    <= '0;
+      in_job_open <= 1'b0;
+    end else begin
+      if (in_take && !in_job_open) begin
+        job_order[JobW'(job_head+jobs_queued)] <= in_job;
+      end
+      if (in_take) begin
+        in_job_open <= !in_data.last;
+      end
+      if (out_take && out_data.last) begin
+        job_head <= job_head + 1'b1;
+      end
+      jobs_queued <= jobs_queued + (JobW + 1)'(in_take && !in_job_open)
+                   - (JobW + 1)'(out_take && out_data.last);
+    end
+  end
+
+  a_job_order :
+  assert property (out_take |-> jobs_queued != '0 && out_job == job_order[job_head])
+  else $error("beat of job %0h out of job order, %0h expected", out_job, job_order[job_head]);
 
   // ===========================================================================
   // Samples per job, TP_SAT once and in time

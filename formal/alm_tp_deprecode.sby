@@ -2,7 +2,7 @@
 # limit: 600
 [options]
 mode bmc
-depth 36
+depth 32
 
 [engines]
 abc bmc3

@@ -1578,6 +1578,21 @@ alm_sb_codec_cover         The environment reaches two CBs of different     boun
                            line counts, a value picked in the second CB,
                            each format, and a start of the next CB while
                            the unpacker still gives lines
+alm_tp_deprecode           Every beat leaves the transform deprecoder       bounded, depth 32
+                           once and in order. A bypass beat leaves
+                           unchanged, and each RE of a transform-precoded
+                           job as one sample with its symbol's job, pad
+                           mark and scale, with last on the job's last
+                           sample only. The input side, the engine and
+                           the output side each work only on a buffer in
+                           its own role, never two on one buffer, and
+                           every bank write and read comes from the side
+                           that holds the buffer
+alm_tp_deprecode_eager     The same with a beat offered and taken in        bounded, depth 40
+                           every cycle
+alm_tp_deprecode_cover     With a beat offered and taken in every cycle,    bounded, depth 66
+                           three symbols of 12 samples leave, followed by
+                           a bypass beat
 =========================  ===============================================  ==========================
 
 The sizes and environment of the new jobs are as follows.
@@ -1747,6 +1762,70 @@ handed tokens in order and compares each take with the oldest. With the
 dispatch and core-queue checkers unbound in a copy of the RTL and a wrong
 core pushed into the order FIFO, its order assertion failed in
 ``top_et_bad_crc``.
+
+``alm_tp_deprecode`` builds the deprecoder with its input side, symbol
+buffers, output side, locate pipelines and output FIFO as shipped. Three
+parts are replaced, because no property depends on the sample values. The
+bank RAMs read as zero, the butterfly is left out, and the engine is a free
+stand-in that is busy from the cycle after a start until the cycle after its
+done, and raises done and its bank enables in any cycle while busy. Every
+transform time of the product engine is therefore among the stand-in's
+behaviours, but the engine's own sequencing is checked only by its unit
+tests and checker. Each of the eight slots holds TP_EN and a size index of 0
+or 1 (M_sc = 12 or 24), free and fixed for the run. Jobs arrive in tag
+order, one at a time, and a beat is held until it is taken. A
+transform-precoded job has one sample a beat and ends with a whole symbol.
+Every other input field, the pad marks, scales and last flags included, is
+free, and the output may stall in any cycle. The harness numbers the beats
+at both ports, follows one beat picked freely and compares it where it
+leaves. It also follows the buffer each side works on (the input's open
+symbol and its writes in the locate pipeline, the engine's buffer from start
+to done, the output's symbol and its reads in flight) and each bank's write
+and read enables.
+
+The proofs are bounded and use abc bmc3. A symbol of 12 REs offered in
+every cycle leaves its first sample at cycle 24 and its last at cycle 35.
+Three such symbols and a bypass beat behind them need 61 cycles, which
+``alm_tp_deprecode_cover`` reaches with bitwuzla and a beat offered and
+taken in every cycle. It checks reachability from cycle 55 only (``skip``),
+because each earlier cycle would cost a solver call. The proofs stop short
+of that point because of their run time. ``alm_tp_deprecode`` reaches
+depth 32 with free stalls and ``alm_tp_deprecode_eager`` depth 40 without
+stalls, in 155 s and 84 s of CPU time, against 126 s for the cover, and
+each further cycle adds 20 to 40 s. They cover the first symbol's samples
+(all of them only in the job without stalls), bypass beats ahead of a
+transform-precoded job, and the buffer roles while the first symbols are
+written, transformed and read. A bypass beat behind a transform-precoded
+job and a buffer's second turn through the roles are checked only by the
+deprecoder's checker in simulation. The proofs say nothing about the sample
+values, the TP_SAT flag, a reset after the first cycle, sizes above 24
+points or the engine's bank addresses. With the product engine a transform
+of 12 points takes about 35 cycles, so three symbols need about 150, and a
+cover run with that engine had reached cycle 49 after 10 minutes.
+
+The proof was run against copies of the RTL outside the repository, each
+with one fault planted by hand, with ``alm_tp_deprecode_eager`` at depth
+40. These are deliberate test bugs and none is in the product.
+
+=============================================  ==================================  =====
+Planted fault                                  First properties broken             Cycle
+=============================================  ==================================  =====
+a bypass beat is taken while samples of a      a_watch_job, a_tp_count, a_tp_pad   14
+transform-precoded job are still inside
+a symbol is read out with M_sc - 1 samples     a_tp_last                           34
+the output hands its buffer back at the        a_output_role                       20
+first read instead of the last
+=============================================  ==================================  =====
+
+Each property also exists as concurrent SVA in the deprecoder's bound
+checker and runs in every simulation that binds it. The checker queues each
+symbol at its last RE and compares every sample with the oldest symbol's
+job, pad mark, scale and last flag, counting M_sc samples for it
+(``a_sample_symbol``, ``a_sample_last``). It keeps the jobs in input order
+and requires every beat out to belong to the oldest unfinished job
+(``a_job_order``), and it checks that the input, the engine and the output
+each work on a buffer in their own role (``a_input_buffer``,
+``a_engine_buffer``, ``a_output_buffer``).
 
 CB tokens are proven to pass the buffer pool once and in order (fill to
 combine to DRAIN), from the decoder dispatch through the cores to the

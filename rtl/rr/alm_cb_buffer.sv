@@ -279,7 +279,9 @@ module alm_cb_buffer
       );
 
       always_ff @(posedge clk) begin
-        if (ram_ce[b][g] && !ram_we[b][g]) begin
+        if (!rst_n) begin
+          read_valid_q[b][g] <= 1'b0;
+        end else if (ram_ce[b][g] && !ram_we[b][g]) begin
           read_valid_q[b][g] <= (ram_addr[b][g] < WORD_W'(CB_WORDS))
                                 && word_valid[b][ram_addr[b][g]][g];
         end

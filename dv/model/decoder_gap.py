@@ -28,6 +28,16 @@ their difference give the 95% intervals, which cover block sampling only,
 not the interpolation. A case passes when the gap's upper bound is within
 the limit and fails when its lower bound is beyond it. Otherwise, or when
 a resample finds no crossing, it is undecided and counts as a failure.
+
+Two demapper scales can be run. By default the scale gives about two LLR
+steps per nat at the block's SNR, an integer of 1 to 5 at these SNRs, with
+LLR_CLIP = 127 and MS_OFFSET = 1. With --outer-llr N the scale follows the
+SNR as an equalizer's would (proportional to the SINR), set so that the
+sign bit of an outer 16-QAM level (D = 4A) gives an LLR of N at the case's
+operating point, the grid centre. At N = 127 the LLRs use the whole 8-bit
+range there and the outer levels reach the clip, and the scale is about 50,
+so one grid step changes it by about 3 %. MS_OFFSET is then set per case to
+the same offset in nats as the default run (half a nat), at most 15.
 """
 
 import argparse
@@ -45,6 +55,7 @@ from alm_model import crc, ldpc, top, vectors  # noqa: E402
 from alm_model.basegraph import GRAPH_COLUMNS  # noqa: E402
 from alm_model.frontend import SAMPLE_ONE, component_levels, gold_sequence  # noqa: E402
 from alm_model.ratematch import deinterleave, filler_free_positions  # noqa: E402
+from alm_model.vectors import AMPLITUDE  # noqa: E402
 from bler_search import estimate, interval, judge, measure  # noqa: E402
 
 MOD_16QAM = 2
@@ -65,6 +76,37 @@ CASES = {
     "bg2-high": (1, 600, 64, 2 / 3, 9.5),
 }
 DECODERS = ("model", "float")
+
+# Sign-bit distance term of an outer 16-QAM level, and the offset in nats that
+# MS_OFFSET = 1 gives at two LLR steps per nat
+OUTER_DISTANCE = 4 * AMPLITUDE[MOD_16QAM]
+OFFSET_NATS = 0.5
+
+
+# =============================================================================
+# Demapper scale
+# =============================================================================
+
+
+def equalizer_scale(snr, reference, outer_llr):
+    """Scale proportional to the SINR that gives the outer level's sign bit an
+    LLR of outer_llr at the reference SNR."""
+    at_reference = outer_llr * 4096 / OUTER_DISTANCE
+    return int(np.clip(round(at_reference * 10 ** ((snr - reference) / 10)), 1, 255))
+
+
+def equalizer_offset(reference, outer_llr):
+    """MS_OFFSET of OFFSET_NATS at the reference SNR's LLR steps per nat."""
+    noise = 10 ** (-reference / 10)
+    steps_per_nat = outer_llr * 4096 / OUTER_DISTANCE * 4096 * noise / AMPLITUDE[MOD_16QAM]
+    return int(np.clip(round(OFFSET_NATS * steps_per_nat), 0, 15))
+
+
+def demapper_setting(snr, reference, outer_llr):
+    """(scale, MS_OFFSET): the default two steps per nat when outer_llr is 0."""
+    if not outer_llr:
+        return vectors.default_scale(MOD_16QAM, snr), 1
+    return equalizer_scale(snr, reference, outer_llr), equalizer_offset(reference, outer_llr)
 
 
 # =============================================================================
@@ -122,8 +164,9 @@ def float_decode(tx, job, noise, iterations):
 
 def run_blocks(work):
     """Failures of both decoders for blocks first .. last - 1 at one SNR."""
-    name, snr, first, last, iterations, seed = work
-    bg2, tbs, zc, rate, _ = CASES[name]
+    name, snr, first, last, iterations, seed, clip, outer_llr = work
+    bg2, tbs, zc, rate, reference = CASES[name]
+    scale, offset = demapper_setting(snr, reference, outer_llr)
     tbs = vectors.segmentable_tbs(tbs, bg2)
     noise = 10 ** (-snr / 10)
     case_index = list(CASES).index(name)
@@ -132,9 +175,11 @@ def run_blocks(work):
         rng = np.random.default_rng([seed, case_index, int(round(snr * 1000)) + 100000, block])
         tb = vectors.encode_tb(tbs, bg2, zc, seed=int(rng.integers(1 << 30)))
         n_re = vectors.n_re_for_rate(tb, rate, MOD_16QAM, 1)
-        tx = vectors.transmit(tb, n_re, MOD_16QAM, 1, 0, snr_db=snr,
+        tx = vectors.transmit(tb, n_re, MOD_16QAM, 1, 0, snr_db=snr, scale=scale,
                               seed=int(rng.integers(1 << 30)), iter_max=iterations, new_ctx=1)
-        result = top.DecoderModel().run_job(tx.desc, tx.beats)
+        model = top.DecoderModel()
+        model.llr_clip, model.ms_offset = clip, offset
+        result = model.run_job(tx.desc, tx.beats)
         failed[n, 0] = not result.tb_crc_ok
         failed[n, 1] = not float_decode(tx, result.params, noise, iterations)
     return name, snr, first, failed
@@ -150,12 +195,25 @@ def main():
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--resamples", type=int, default=2000)
     parser.add_argument("--limit", type=float, default=0.3, help="largest gap in dB")
+    parser.add_argument("--clip", type=int, default=127, help="LLR_CLIP register value")
+    parser.add_argument("--outer-llr", type=int, default=0,
+                        help="LLR of an outer level's sign bit at the operating point, "
+                             "0 for two LLR steps per nat")
     args = parser.parse_args()
 
     started = time.time()
     centres = {name: CASES[name][4] for name in args.cases}
     points = measure(run_blocks, centres, args.search_blocks, args.blocks,
-                     (args.iterations, args.seed), args.workers, DECODERS)
+                     (args.iterations, args.seed, args.clip, args.outer_llr), args.workers,
+                     DECODERS)
+    if args.outer_llr:
+        for name in args.cases:
+            reference = CASES[name][4]
+            print(f"{name}: scale {equalizer_scale(reference, reference, args.outer_llr)} at "
+                  f"{reference} dB, MS_OFFSET {equalizer_offset(reference, args.outer_llr)}")
+    print(f"LLR_CLIP {args.clip}, outer LLR {args.outer_llr or 'default scale'}, "
+          f"{args.iterations} iterations, seed {args.seed}, {args.blocks} blocks per "
+          f"bracketing point, {args.search_blocks} per search point")
     rng = np.random.default_rng(args.seed)
     failed = 0
     for name in args.cases:

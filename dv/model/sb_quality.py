@@ -38,6 +38,10 @@ BLER of several variants drops by a decade within one grid step, so
 crossings next to that step rest on the interpolation. With so small a
 scale the DRAIN values seldom exceed 31, the largest 6-bit code at shift 0,
 and the best shifts found hold for this scale only.
+
+With --outer-llr N the scale and MS_OFFSET follow the equalizer rule of the
+decoder gap measurement instead, with the grid centres below as operating
+points, so the LLRs use the 8-bit range and the combined values reach 127.
 """
 
 import argparse
@@ -55,7 +59,8 @@ from alm_model.harq import HarqTable  # noqa: E402
 from alm_model.params import SB_FMT_4, SB_FMT_6, SB_FMT_8, derive, sb_bits  # noqa: E402
 from alm_model.ratematch import combine, quantize, read_back  # noqa: E402
 from bler_search import bracket, estimate, first_crossing, interval, judge, measure  # noqa: E402
-from decoder_gap import CASES, MOD_16QAM  # noqa: E402
+from decoder_gap import CASES, MOD_16QAM, demapper_setting, equalizer_offset  # noqa: E402
+from decoder_gap import equalizer_scale  # noqa: E402
 
 # =============================================================================
 # Cases and variants
@@ -97,7 +102,7 @@ def tb_passes(buffers, params):
 class Retransmission:
     """RV 0 of one block and, when it fails, RV 2 combined in every variant."""
 
-    def __init__(self, name, snr, block, iterations, seed, clip, resolution=2.0):
+    def __init__(self, name, snr, block, iterations, seed, clip, resolution=2.0, outer_llr=0):
         bg2, tbs, zc, rate, _ = CASES[name]
         tbs = vectors.segmentable_tbs(tbs, bg2)
         case_index = list(CASES).index(name)
@@ -106,7 +111,10 @@ class Retransmission:
         self.n_re = vectors.n_re_for_rate(self.tb, rate, MOD_16QAM, 1)
         noise_seeds = [int(rng.integers(1 << 30)) for _ in range(2)]
         self.snr, self.iterations, self.clip = snr, iterations, clip
-        self.scale = vectors.default_scale(MOD_16QAM, snr, resolution)
+        if outer_llr:
+            self.scale, self.offset = demapper_setting(snr, CENTRES[name], outer_llr)
+        else:
+            self.scale, self.offset = vectors.default_scale(MOD_16QAM, snr, resolution), 1
         self.harq = HarqTable()
 
         self.first = self.job(0, noise_seeds[0], 0)
@@ -119,7 +127,7 @@ class Retransmission:
         tx = vectors.transmit(self.tb, self.n_re, MOD_16QAM, 1, rv, snr_db=self.snr,
                               scale=self.scale, seed=noise_seed, iter_max=self.iterations,
                               new_ctx=int(rv == 0))
-        params = derive(tx.desc, index, self.clip)
+        params = derive(tx.desc, index, self.clip, self.offset)
         self.harq.setup(params, index)
         tx.params, tx.front = params, front_end(tx.beats, params)
         return tx
@@ -151,9 +159,9 @@ class Retransmission:
 
 def run_blocks(work):
     """Failures of every variant for blocks first .. last - 1 at one SNR."""
-    name, snr, first, last, iterations, seed, clip, resolution = work
+    name, snr, first, last, iterations, seed, clip, resolution, outer_llr = work
     failed = np.stack([Retransmission(name, snr, block, iterations, seed, clip,
-                                      resolution).failed()
+                                      resolution, outer_llr).failed()
                        for block in range(first, last)])
     return name, snr, first, failed
 
@@ -251,12 +259,12 @@ def recommend(all_crossings):
 # =============================================================================
 
 
-def self_check(cases, blocks, iterations, seed, clip, resolution):
+def self_check(cases, blocks, iterations, seed, clip, resolution, outer_llr):
     """A few blocks of every case at its centre, no search."""
     for name in cases:
         started = time.time()
         _, _, _, failed = run_blocks((name, CENTRES[name], 0, blocks, iterations, seed, clip,
-                                      resolution))
+                                      resolution, outer_llr))
         rates = "  ".join(f"{label} {rate:.2f}" for label, rate in zip(LABELS, failed.mean(axis=0)))
         print(f"{name:9s} {CENTRES[name]:6.2f} dB  {blocks} blocks  {rates}  "
               f"({time.time() - started:.1f} s)")
@@ -274,6 +282,9 @@ def main():
     parser.add_argument("--clip", type=int, default=127, help="LLR_CLIP register value")
     parser.add_argument("--resolution", type=float, default=2.0,
                         help="demapper scale in LLR steps per nat at the block's SNR")
+    parser.add_argument("--outer-llr", type=int, default=0,
+                        help="LLR of an outer level's sign bit at the operating point, "
+                             "0 for the scale set by --resolution")
     parser.add_argument("--workers", type=int, default=2)
     parser.add_argument("--resamples", type=int, default=2000)
     parser.add_argument("--quick", type=int, metavar="BLOCKS",
@@ -281,16 +292,25 @@ def main():
     args = parser.parse_args()
 
     if args.quick:
-        self_check(args.cases, args.quick, args.iterations, args.seed, args.clip, args.resolution)
+        self_check(args.cases, args.quick, args.iterations, args.seed, args.clip, args.resolution,
+                   args.outer_llr)
         return 0
 
     started = time.time()
     centres = {name: CENTRES[name] for name in args.cases}
     points = measure(run_blocks, centres, args.search_blocks, args.blocks,
-                     (args.iterations, args.seed, args.clip, args.resolution), args.workers, LABELS,
-                     refiner(args.margin))
-    print(f"LLR_CLIP {args.clip}, {args.resolution} LLR steps per nat, "
-          f"{args.iterations} iterations, seed {args.seed}")
+                     (args.iterations, args.seed, args.clip, args.resolution, args.outer_llr),
+                     args.workers, LABELS, refiner(args.margin))
+    if args.outer_llr:
+        for name in args.cases:
+            reference = CENTRES[name]
+            print(f"{name}: scale {equalizer_scale(reference, reference, args.outer_llr)} at "
+                  f"{reference} dB, MS_OFFSET {equalizer_offset(reference, args.outer_llr)}")
+        scaling = f"outer LLR {args.outer_llr}"
+    else:
+        scaling = f"{args.resolution} LLR steps per nat"
+    print(f"LLR_CLIP {args.clip}, {scaling}, {args.iterations} iterations, seed {args.seed}, "
+          f"{args.blocks} blocks per bracketing point, {args.search_blocks} per search point")
     rng = np.random.default_rng(args.seed)
     verdicts, crossings = [], []
     for name in args.cases:

@@ -105,7 +105,7 @@ def test_passing_rv0_counts_as_success():
 
 
 def test_blocks_do_not_depend_on_chunking():
-    work = ("bg2-high", sb_quality.CENTRES["bg2-high"], 0, 3, ITERATIONS, SEED, 127, 2.0)
+    work = ("bg2-high", sb_quality.CENTRES["bg2-high"], 0, 3, ITERATIONS, SEED, 127, 2.0, 0)
     _, _, _, whole = sb_quality.run_blocks(work)
     _, _, _, tail = sb_quality.run_blocks(work[:2] + (2, 3) + work[4:])
     assert whole.shape == (3, len(VARIANTS))
@@ -149,6 +149,14 @@ def test_refine_keeps_shifts_near_the_best():
 
 
 def test_quick_mode_runs(capsys):
-    sb_quality.self_check(["bg2-high"], 1, ITERATIONS, SEED, 127, 2.0)
+    sb_quality.self_check(["bg2-high"], 1, ITERATIONS, SEED, 127, 2.0, 0)
     out = capsys.readouterr().out
     assert out.startswith("bg2-high") and all(label in out for label in sb_quality.LABELS)
+
+
+def test_full_range_scale_reaches_the_clip():
+    run = Retransmission("bg2-high", sb_quality.CENTRES["bg2-high"], 0, ITERATIONS, SEED, 127,
+                         outer_llr=127)
+    assert run.scale > 40 and run.offset > 1
+    llrs = np.concatenate([block.llr for block in run.first.front.blocks])
+    assert np.abs(llrs).max() == 127

@@ -1,0 +1,40 @@
+# =============================================================================
+# test_decoder_gap.py : demapper settings of the decoder-gap measurement
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+import decoder_gap  # noqa: E402
+from alm_model import vectors  # noqa: E402
+
+
+def test_default_setting_is_two_steps_per_nat():
+    assert decoder_gap.demapper_setting(4.0, 4.375, 0) == (vectors.default_scale(2, 4.0), 1)
+
+
+def test_outer_level_gets_its_llr_at_the_operating_point():
+    scale = decoder_gap.equalizer_scale(4.375, 4.375, 127)
+    assert scale * decoder_gap.OUTER_DISTANCE / 4096 == pytest.approx(127, abs=3)
+
+
+def test_scale_follows_the_sinr():
+    low = decoder_gap.equalizer_scale(4.0, 4.375, 127)
+    high = decoder_gap.equalizer_scale(4.125, 4.375, 127)
+    assert high > low
+    assert high / low == pytest.approx(10 ** 0.0125, abs=0.03)
+
+
+def test_offset_is_half_a_nat_and_fits_the_register():
+    assert decoder_gap.equalizer_offset(12.0, 127) == 3
+    assert decoder_gap.equalizer_offset(-2.0, 127) == 15
+
+
+def test_blocks_run_at_both_settings():
+    for outer in (0, 127):
+        name, _, _, failed = decoder_gap.run_blocks(("bg2-high", 9.5, 0, 2, 8, 1, 63, outer))
+        assert name == "bg2-high" and failed.shape == (2, 2)

@@ -411,8 +411,9 @@ def crc_step_matrix(poly):
 
 def gf2_matmul(x, y):
     size = len(x)
-    return [[sum(x[r][k] & y[k][c] for k in range(size)) & 1 for c in range(size)]
-            for r in range(size)]
+    rows = [sum(x[r][k] << k for k in range(size)) for r in range(size)]
+    columns = [sum(y[k][c] << k for k in range(size)) for c in range(size)]
+    return [[(rows[r] & columns[c]).bit_count() & 1 for c in range(size)] for r in range(size)]
 
 
 # Memoized because derive() asks for it on every descriptor and each call takes

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import os
+import sys
 import tempfile
 from dataclasses import dataclass, field
 from importlib import metadata
@@ -20,6 +21,25 @@ from .params import Descriptor, derive
 
 MODULATION = {1: "QPSK", 2: "16QAM", 3: "64QAM", 4: "256QAM"}
 AMPLITUDE = {1: 5793, 2: 2591, 3: 1264, 4: 628}
+
+
+def _memoized_by_graph(function):
+    cache = {}
+
+    def lookup(bm, *args):
+        key = (bm.shape, bm.tobytes(), args)
+        if key not in cache:
+            cache[key] = function(bm, *args)
+        return cache[key]
+    return lookup
+
+
+# py3gpp's encoder lifts the base graph and builds its sub-matrices again for
+# every CB, which took most of the vector time of a top-level test, so both are
+# kept per graph and Zc. They are only read after they are built.
+_ENCODER = sys.modules["py3gpp.nrLDPCEncode"]
+_ENCODER._lift_basegraph = _memoized_by_graph(_ENCODER._lift_basegraph)
+_ENCODER._gen_submat = _memoized_by_graph(_ENCODER._gen_submat)
 
 
 # =============================================================================

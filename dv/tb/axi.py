@@ -483,34 +483,43 @@ class PortLog:
 
     async def _run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        settled = ReadOnly()
+        rst_n = dut.rst_n
+        ar = (dut.m_axi_arvalid, dut.m_axi_arready, dut.m_axi_arid, dut.m_axi_araddr,
+              dut.m_axi_arlen)
+        r = dut.m_axi_rvalid, dut.m_axi_rready, dut.m_axi_rlast, dut.m_axi_rid, dut.m_axi_rresp
+        aw = (dut.m_axi_awvalid, dut.m_axi_awready, dut.m_axi_awid, dut.m_axi_awaddr,
+              dut.m_axi_awlen)
+        b = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid, dut.m_axi_bresp
+        stream = dut.s_axis_tvalid, dut.s_axis_tready, dut.s_axis_tlast
+        lite_aw = dut.s_axil_awvalid, dut.s_axil_awready, dut.s_axil_awaddr
+        lite_b = dut.s_axil_bvalid, dut.s_axil_bready
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
-            await ReadOnly()
-            if not int(dut.rst_n.value):
+            await settled
+            if not int(rst_n.value):
                 self._lite_aw.clear()
                 continue
             cycle = self.cycle
-            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
-                self.ar.append((cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
-                                int(dut.m_axi_arlen.value) + 1))
-            if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value) \
-                    and int(dut.m_axi_rlast.value):
-                self.r_last.append((cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rresp.value)))
-            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
-                self.aw.append((cycle, int(dut.m_axi_awid.value), int(dut.m_axi_awaddr.value),
-                                int(dut.m_axi_awlen.value) + 1))
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
-                self.b.append((cycle, int(dut.m_axi_bid.value), int(dut.m_axi_bresp.value)))
-            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+            if int(ar[0].value) and int(ar[1].value):
+                self.ar.append((cycle, int(ar[2].value), int(ar[3].value), int(ar[4].value) + 1))
+            if int(r[0].value) and int(r[1].value) and int(r[2].value):
+                self.r_last.append((cycle, int(r[3].value), int(r[4].value)))
+            if int(aw[0].value) and int(aw[1].value):
+                self.aw.append((cycle, int(aw[2].value), int(aw[3].value), int(aw[4].value) + 1))
+            if int(b[0].value) and int(b[1].value):
+                self.b.append((cycle, int(b[2].value), int(b[3].value)))
+            if int(stream[0].value) and int(stream[1].value):
                 if len(self.starts) == len(self.tlast):
                     self.starts.append(cycle)
                 self.beats += 1
-                if int(dut.s_axis_tlast.value):
+                if int(stream[2].value):
                     self.tlast.append(cycle)
-            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-                self._lite_aw.append(int(dut.s_axil_awaddr.value))
-            if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value) and self._lite_aw:
+            if int(lite_aw[0].value) and int(lite_aw[1].value):
+                self._lite_aw.append(int(lite_aw[2].value))
+            if int(lite_b[0].value) and int(lite_b[1].value) and self._lite_aw:
                 self.register_writes.append((cycle, self._lite_aw.popleft()))
 
     # Queries

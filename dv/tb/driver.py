@@ -134,22 +134,28 @@ class PortMonitor:
 
     async def _run(self):
         dut = self.dut
+        edge = RisingEdge(dut.clk)
+        settled = ReadOnly()
+        rst_n = dut.rst_n
+        tvalid, tready = dut.s_axis_tvalid, dut.s_axis_tready
+        awvalid, awready, awid, awaddr = (dut.m_axi_awvalid, dut.m_axi_awready, dut.m_axi_awid,
+                                          dut.m_axi_awaddr)
+        bvalid, bready, bid = dut.m_axi_bvalid, dut.m_axi_bready, dut.m_axi_bid
         while True:
-            await RisingEdge(dut.clk)
+            await edge
             self.cycle += 1
-            await ReadOnly()
-            if not int(dut.rst_n.value):
+            await settled
+            if not int(rst_n.value):
                 self.aw_pending.clear()
                 continue
-            if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
+            if int(tvalid.value) and int(tready.value):
                 if self.first_beat is None:
                     self.first_beat = self.cycle
                 self.beats += 1
-            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value) \
-                    and int(dut.m_axi_awid.value) == self.OUTPUT_ID:
-                self.aw_pending.append(int(dut.m_axi_awaddr.value))
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) \
-                    and int(dut.m_axi_bid.value) == self.OUTPUT_ID and self.aw_pending:
+            if int(awvalid.value) and int(awready.value) and int(awid.value) == self.OUTPUT_ID:
+                self.aw_pending.append(int(awaddr.value))
+            if int(bvalid.value) and int(bready.value) and int(bid.value) == self.OUTPUT_ID \
+                    and self.aw_pending:
                 self.responses[self.aw_pending.popleft()] = self.cycle
 
     def start(self):

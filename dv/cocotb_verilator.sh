@@ -106,4 +106,7 @@ export COCOTB_RANDOM_SEED="${ALM_SEED:-1}"
 export PYGPI_PYTHON_BIN="$python_bin"
 export GPI_USERS="$(cocotb-config --libpython);$("$python_bin" -m cocotb_tools.config --pygpi-entry-point)"
 export PYTHONPATH="$ALM_TEST_DIR:$ALM_ROOT/dv:$ALM_ROOT/dv/tests:$ALM_ROOT/dv/model${PYTHONPATH:+:$PYTHONPATH}"
+# Assertion rewriting only in the test modules: in every other module it took
+# about a second of each run, most of it in the numerical libraries.
+export COCOTB_REWRITE_ASSERTION_FILES="test_*.py"
 exec "$model_dir/Vtop" +verilator+seed+"${ALM_SEED:-1}" +verilator+rand+reset+2

@@ -17,6 +17,7 @@ import numpy as np
 
 TARGET = 0.1
 STEP = 0.125
+COARSE = 4
 CHUNK = 50
 MAX_POINTS = 80
 
@@ -50,12 +51,22 @@ def first_crossing(snrs, errors, blocks):
 
 def bracket(points, column):
     """First pair of neighbouring grid points where BLER falls through 10%,
-    or the SNR of the next point to search when there is none."""
+    or the SNR of the next point to search when there is none.
+
+    While every block of the highest point fails, the search climbs COARSE
+    grid steps at a time. A fall between points further apart than one step
+    is then split at its middle until the two points are neighbours.
+    """
     snrs = sorted(points)
     bler = [points[s][:, column].mean() for s in snrs]
     for n in range(1, len(snrs)):
         if bler[n - 1] >= TARGET > bler[n]:
+            steps = int(round((snrs[n] - snrs[n - 1]) / STEP))
+            if steps > 1:
+                return round(snrs[n - 1] + (steps // 2) * STEP, 3)
             return snrs[n - 1], snrs[n]
+    if bler[-1] >= 1.0:
+        return round(snrs[-1] + COARSE * STEP, 3)
     if bler[-1] >= TARGET:
         return round(snrs[-1] + STEP, 3)
     return round(snrs[0] - STEP, 3)

@@ -38,3 +38,18 @@ def test_blocks_run_at_both_settings():
     for outer in (0, 127):
         name, _, _, failed = decoder_gap.run_blocks(("bg2-high", 9.5, 0, 2, 8, 1, 63, outer))
         assert name == "bg2-high" and failed.shape == (2, 2)
+
+
+def test_search_climbs_past_saturated_points_and_splits_wide_falls():
+    import numpy as np
+    import bler_search
+
+    failing, passing = np.ones((100, 1), dtype=bool), np.zeros((100, 1), dtype=bool)
+    points = {-2.0: failing}
+    assert bler_search.bracket(points, 0) == -1.5
+    points.update({-1.5: failing, -1.0: passing})
+    assert bler_search.bracket(points, 0) == -1.25
+    half = passing.copy()
+    half[:50] = True
+    points.update({-1.25: half, -1.125: passing})
+    assert bler_search.bracket(points, 0) == (-1.25, -1.125)

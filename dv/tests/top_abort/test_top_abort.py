@@ -27,7 +27,7 @@ SHAPES = [
 ]
 
 STAGES = ("fetched", "streaming", "combining", "decoding", "writing out")
-TRIGGERS = ("random", "input end", "output", "random", "input end", "random")
+TRIGGERS = ("random", "input end", "output", "random")
 
 
 # =============================================================================

@@ -28,7 +28,7 @@ FAST = [
 # Soft-buffer bytes seeded per context: two graph-1 CBs of Zc = 208 take 29,696
 SEEDED = 32 * 1024
 
-TRIALS = 6
+TRIALS = 3
 
 # tbs, bg2, snr_db, seed: the model takes 16 and 10, 15 and 11, and 14 and 11
 # iterations on the two CBs

@@ -40,7 +40,7 @@ it. A test named "not yet written" does not exist in the repository.
      - rr: back_to_back_on_one_context; job_ctrl: fill_waits_for_earlier_write_back; out_dma: record_waits_for_writeback;
        top_harq_random (several jobs on one context in flight, each job's
        write-back compared with the model); top_harq_multi_cb (the same
-       with TBs of four and five CBs); formal: alm_harq_table
+       with TBs of four and five CBs, ``make perf``); formal: alm_harq_table
    * - 2
      - A new TB on a context with a stale, longer buffer; its RV2
        retransmission raises the high-water column and reads columns the new

@@ -123,8 +123,9 @@ top_e2e_small               top level at P = 64: noiseless TBs of both graphs at
                             in flight with AXI and stream backpressure, short and
                             long packets, parameter errors, zero scale, register
                             writes in flight, reset in mid-traffic
-top_e2e_large               top level at P = 384: TBs of two and three CBs with two
-                            E sizes, noisy multi-CB TBs, segmentation rejections
+top_e2e_large               top level at P = 384 under ``make perf``: TBs of two and
+                            three CBs with two E sizes, noisy multi-CB TBs,
+                            segmentation rejections
 top_e2e_random              top level at P = 64, and at 96 under ``make perf``
                             (``top_e2e_random_p96``):
                             random TB shapes, one to four layers, noise, decoder
@@ -288,7 +289,8 @@ top_harq_random             top level at P = 64: random HARQ traffic on 18 conte
                             with a quarter of the jobs running every iteration and
                             a quarter stopping early, so that CBs end on the two
                             cores out of token order
-top_harq_multi_cb           top level at P = 320: TBs of four and five CBs on both
+top_harq_multi_cb           top level at P = 320 under ``make perf``: TBs of four and
+                            five CBs on both
                             graphs that fail their TB CRC at RV0 and pass after
                             combining, over all four RVs with a modulation change
                             and a limited buffer that the retransmissions wrap,
@@ -572,13 +574,14 @@ Case                                               Test
 =================================================  ==============================================
 Smallest lifting sizes with fillers on graph 2     rr, ldpc, top_e2e_small
 Limited buffer with k0 wrapping                    rr, top_e2e, top_harq_combine, top_harq_random,
-                                                   top_harq_multi_cb
+                                                   top_harq_multi_cb (perf)
 Retransmission changing the modulation order       rr, top_e2e, top_harq_combine, top_harq_random
 NDI toggle on a context holding stale data         rr, top_e2e, top_harq_random
 One layer at zero SINR (scale 0)                   fe, top_e2e_small
-N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large
+N_RE < C rejected, followed by a good job          job_ctrl, top_e2e_large (perf)
 Context reuse with equal NDI and NEW_CTX           job_ctrl, top_harq_random
-RV0 failure passing after combining                top_harq_combine, top_harq_multi_cb
+RV0 failure passing after combining                top_harq_combine, top_four_layer_multicb,
+                                                   top_harq_multi_cb (perf)
 Every lifting size on both graphs, noiseless       top_lifting_sweep (perf)
 SCR_OFFSET from 0 to 2^24 - 1                      descrambler, top_scr_offset
 Descriptor read error, RESUME and SKIP             job_ctrl, top_axi_errors,
@@ -798,7 +801,7 @@ demultiplexer.
 with line, branch and user coverage and merges the runs that pass. The
 perf folders, the three UCI perf folders included, are left out because of
 their length. The regular folders at
-P = 288 and P = 320 (the four-CB recovery folders, ``top_harq_multi_cb``,
+P = 288 and P = 320 (the four-CB recovery folders,
 ``top_four_layer_multicb`` and ``top_uci_stall_small``) are left out for CI time, because each needs a
 build of its own and nearly twice its simulator time under Verilator, so the
 coverage figures do not include them. The list with reasons is
@@ -1709,7 +1712,9 @@ P = 96, the full-size decoder unit run, the UCI measurements
 (``top_uci_throughput``, ``top_uci_input_stall`` and
 ``top_uci_stall_sweep``), the UCI soak (``top_uci_soak``) and every rate,
 latency and carrier-pace folder of both builds, the soft-buffer ones
-included, are in the perf suite.
+included, are in the perf suite. Section 8.7 moved the multi-CB combining
+run at P = 320 (``top_harq_multi_cb``) and the multi-CB runs at P = 384
+(``top_e2e_large``) there as well.
 
 8.2 Hangs
 ---------
@@ -2173,3 +2178,122 @@ the top-level runs of the test step. The per-cycle monitors of the
 testbenches (the response-ID checker, the port log and the progress check)
 still sample every rising edge, and the AXI models of cocotbext-axi wake
 every cycle. Neither was changed.
+
+8.7 Release 1.5
+---------------
+
+The last whole CI run before release 1.5 took 2,102 s of wall time and
+15,820 s of CPU on eight cores. Its step times were not kept, so they are
+estimated from the shares of section 8.1: about 9,460 s for the test step,
+4,150 s for coverage, 870 s for formal, 1,190 s for mutants and 150 s for
+the short steps. The aim is at most 10,000 s of CPU on eight cores, about
+85 minutes on two, and about 8,500 s for the folders of release 1.4, so
+that the deprecoder bench and the transform-precoding folders fit beside
+them. The changes are listed in the next table.
+
+=================  ===========================================================
+Target             Change
+=================  ===========================================================
+``make formal``    The proof jobs run side by side, ``FORMAL_JOBS`` at once
+                   (``nproc`` by default), and their results are printed in
+                   the order of the list.
+every simulation   py3gpp's lifted base graphs and encoder sub-matrices are
+                   kept per graph and Zc, the CRC zero-step matrices are
+                   multiplied on bit masks, the port monitors look up their
+                   signals once per run, and assertions are rewritten only
+                   in the test modules. Stimulus and checks are unchanged.
+``make test``      ``top_dec2_two_cb`` runs three abort trials in place of
+                   six (two of one job, one of every slot), and ``top_abort``
+                   four triggers in place of six (random, input end, output,
+                   random).
+``make test``,     ``top_harq_multi_cb`` (P = 320) and ``top_e2e_large``
+``make coverage``  (P = 384) run in the perf suite. The README, section 3,
+                   names the regular folders that run the same paths.
+=================  ===========================================================
+
+The simulator compiles and elaborates the top at P = 64 in about 0.1 s
+(a lint-only run), and a whole ``top_regs`` run takes 2 to 3 s of CPU,
+so a shared simulator build would save at most a second or two per run.
+Its cache option saved nothing (Tools, section 3), and simulator builds are
+not shared. The Verilator builds of the coverage step were already shared
+by configuration.
+
+Halving the job counts of the random traffic folders was tried and
+dropped. With 28 jobs ``top_harq_random`` seed 1 drew only 8
+retransmissions against the 9 its check requires. ``top_e2e_random`` with
+15 jobs and ``top_uci_random`` with 8 passed every seed, in 36.9 s and
+20.3 s of CPU against 77.2 s and 44.7 s, but their seed-1 runs under
+``make coverage``, together with the shortened ``top_abort``, hit 24 lines,
+30 branches and 12 cover points fewer than the same three runs before (UCI
+puncturing and segments, base-graph sets and the decoder's table package
+among them), so both keep their counts.
+
+Every run was measured with ``make test`` or the runner it calls, as CPU
+seconds from ``times.tsv``, on the shared eight-core machine while other
+work ran on it. Before the changes, 39 folders (62 runs, the longest of the
+regular suite) took 1,927 s of CPU with two jobs. The changed folders and
+13 unchanged ones were then run twice side by side, one job each, once from
+the tree before the changes and once after, so that both saw the same load.
+The results are given in the next table, in CPU seconds summed over seeds.
+
+=========================  =====  ========  ========  ==============================
+Folder                     Runs   Before    After     Change
+=========================  =====  ========  ========  ==============================
+top_dec2_two_cb            1      104.9     68.6      three trials, harness
+top_abort                  1      69.2      46.6      four triggers, harness
+top_e2e_random             4      77.2      66.4      harness
+top_harq_random            3      70.0      61.9      harness
+top_harq_errors_four_cb    1      142.6     123.2     harness
+top_uci_corners            1      94.1      93.9      harness
+top_axi_errors             1      46.4      42.2      harness
+top_sb_harq                1      45.0      46.0      harness
+top_e2e_small              1      34.6      30.6      harness
+top_four_layer             1      29.7      27.6      harness
+top_e2e                    1      14.9      13.2      harness
+ldpc                       1      65.0      63.5      harness
+rr                         1      57.7      56.3      harness
+crc_deseg                  3      51.7      49.1      harness
+descrambler                1      43.7      43.8      harness
+total                      22     946.7     832.9
+=========================  =====  ========  ========  ==============================
+
+The 13 unchanged folders fell from 772.6 s to 717.7 s, by 8.9 % at the top
+level and 2.5 % in the unit benches. ``top_sb_harq`` and ``descrambler`` rose
+slightly, which shows the spread of single pairs on a loaded machine.
+``top_harq_multi_cb`` took 147.4 s
+and ``top_e2e_large`` 60.0 s in the regular suite, and 115.7 s and 54.5 s
+in ``make perf`` afterwards. Every run listed passed.
+
+With two jobs the 17 proofs of ``make formal`` took 162 s of wall time and
+280 s of CPU, all passing. Their own times add up to 316 s and the longest,
+``alm_harq_table``, took 55 s, so on eight cores the step takes about a
+minute where it took 788 s one after another. Its CPU does not change.
+
+The shortened ``top_abort`` was run under ``make coverage`` alone, and so
+was the earlier version, with the same RTL. Both hit 3,929 of 4,491 lines
+and 2,124 of 2,596 branches, with the same count in every file. The
+shortened run missed one cover point that the earlier one hit
+(``c_token_waits_copy`` of the dispatch checker), which ``dec_dispatch`` and
+``top_dec2_abort`` hit in a coverage run of their own. ``top_dec2_two_cb`` is
+not part of the coverage step, and its check that a skipped CB ends beside
+an older CB of its job still passed with three trials.
+
+The whole CI run was not measured after the changes, and the following
+figures are estimates. Applying each folder's measured ratio, or 0.911 for
+an unpaired top-level folder and 0.975 for an unpaired unit bench, the 39
+folders fall from 1,927 s to about 1,544 s (20 %), and the short folders
+not measured fall by about 7 %, so the test step falls by about 17 %.
+The coverage step keeps its builds, about a third of it, and its runs fall
+by about 12 %, so it falls by about 8 %. Formal, mutants and the short
+steps do not change. Scaled from the estimated step times above, a whole
+run would take about 13,900 s of CPU on eight cores. That is above the
+10,000 s target and the 8,500 s aim.
+
+The same 39 folders took about a third of the CPU that the tables of
+section 8.3 give for them, and the whole test step of section 8.1 took
+about twice the CPU of the two-job run of section 8.6. CPU seconds on eight
+busy cores are therefore far higher than on two, and a run on two cores
+may take much less than its eight-core CPU over two. That was not
+measured. The rest of the test step is mostly the P = 288 and P = 320
+folders, which carry the multi-CB paths that no smaller build reaches, and
+the top-level runs at P = 64.

@@ -116,15 +116,18 @@ def judge(gap_draws, limit):
 # =============================================================================
 
 
-def plan(points, search_blocks, blocks, refine=None):
+def plan(points, search_blocks, blocks, refine=None, ceiling=None):
     """Block ranges still wanted at each SNR.
 
     Columns in refine (all when None) get the full block count at their
-    bracket. The others stop at the search count.
+    bracket. The others stop at the search count. A column is not searched
+    above ceiling, so it may end without a crossing.
     """
     wanted = {}
     for column in range(columns_of(points)):
         found = bracket(points, column)
+        if ceiling is not None and not isinstance(found, tuple) and found > ceiling:
+            continue
         if isinstance(found, tuple):
             count = blocks if refine is None or column in refine else search_blocks
             low, high = found
@@ -148,9 +151,11 @@ def report(points, started, labels):
             print(f"{name:9s} {snr:7.3f} dB  {len(runs[snr]):5d} blocks  {rates}", flush=True)
 
 
-def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=None):
+def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=None,
+            ceiling=None):
     """Points of every case in centres {name: SNR}, run until every bracket
-    holds still. refine(name, points) names the columns to refine."""
+    holds still. refine(name, points) names the columns to refine, and
+    ceiling(name, points), where given, the highest SNR to search."""
     started = time.time()
     points = {name: {} for name in centres}
     pieces = {name: {} for name in centres}
@@ -166,7 +171,8 @@ def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=
             work = []
             for name in centres:
                 columns = None if refine is None else refine(name, points[name])
-                wanted = plan(points[name], search_blocks, blocks, columns)
+                top = None if ceiling is None else ceiling(name, points[name])
+                wanted = plan(points[name], search_blocks, blocks, columns, top)
                 if len(points[name]) > MAX_POINTS:
                     raise RuntimeError(f"{name}: no 10% crossing within {MAX_POINTS} grid points")
                 work += [(name, s, first, last) + tuple(extra) for s, first, last in wanted]

@@ -202,6 +202,14 @@ def refiner(margin):
     return refine
 
 
+def ceiling_above_base(reach):
+    """Highest SNR searched: reach dB above the 8-bit crossing once it is known."""
+    def ceiling(name, points):
+        base = point_crossings(points)[0]
+        return None if np.isnan(base) else base + reach
+    return ceiling
+
+
 def summarize(name, points, resamples, rng):
     """Printed table of one case and its verdicts as (fmt, verdict, shift)."""
     estimates = estimate(points, resamples, rng)
@@ -214,6 +222,9 @@ def summarize(name, points, resamples, rng):
         snr, draws = estimates[n]
         found = bracket(points, n)
         fewest = min(len(points[s]) for s in found) if isinstance(found, tuple) else 0
+        if np.isnan(snr):
+            print(f"  {label:8s} {fewest:7d}  no crossing within the searched range")
+            continue
         low, high = interval(draws)
         line = f"  {label:8s} {fewest:7d}  {snr:8.2f} dB  [{low:6.2f}, {high:6.2f}]"
         if n:
@@ -277,6 +288,8 @@ def main():
     parser.add_argument("--search-blocks", type=int, default=100, help="blocks per search point")
     parser.add_argument("--margin", type=float, default=0.3,
                         help="shifts within this many dB of their format's best are refined")
+    parser.add_argument("--reach", type=float, default=1.5,
+                        help="no variant is searched more than this many dB above 8-bit storage")
     parser.add_argument("--iterations", type=int, default=8)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--clip", type=int, default=127, help="LLR_CLIP register value")
@@ -300,7 +313,7 @@ def main():
     centres = {name: CENTRES[name] for name in args.cases}
     points = measure(run_blocks, centres, args.search_blocks, args.blocks,
                      (args.iterations, args.seed, args.clip, args.resolution, args.outer_llr),
-                     args.workers, LABELS, refiner(args.margin))
+                     args.workers, LABELS, refiner(args.margin), ceiling_above_base(args.reach))
     if args.outer_llr:
         for name in args.cases:
             reference = CENTRES[name]

@@ -53,3 +53,13 @@ def test_search_climbs_past_saturated_points_and_splits_wide_falls():
     half[:50] = True
     points.update({-1.25: half, -1.125: passing})
     assert bler_search.bracket(points, 0) == (-1.25, -1.125)
+
+
+def test_search_stops_at_the_ceiling():
+    import numpy as np
+    import bler_search
+
+    failing = np.ones((100, 2), dtype=bool)
+    points = {0.0: failing}
+    assert {s for s, _, _ in bler_search.plan(points, 100, 300)} == {0.5}
+    assert bler_search.plan(points, 100, 300, ceiling=0.25) == []

@@ -53,9 +53,10 @@ def bracket(points, column):
     """First pair of neighbouring grid points where BLER falls through 10%,
     or the SNR of the next point to search when there is none.
 
-    While every block of the highest point fails, the search climbs COARSE
-    grid steps at a time. A fall between points further apart than one step
-    is then split at its middle until the two points are neighbours.
+    While at least half the blocks of the highest point fail, the search
+    climbs COARSE grid steps at a time. A fall between points further apart
+    than one step is then split at its middle until the two points are
+    neighbours.
     """
     snrs = sorted(points)
     bler = [points[s][:, column].mean() for s in snrs]
@@ -65,7 +66,7 @@ def bracket(points, column):
             if steps > 1:
                 return round(snrs[n - 1] + (steps // 2) * STEP, 3)
             return snrs[n - 1], snrs[n]
-    if bler[-1] >= 1.0:
+    if bler[-1] >= 0.5:
         return round(snrs[-1] + COARSE * STEP, 3)
     if bler[-1] >= TARGET:
         return round(snrs[-1] + STEP, 3)

@@ -190,6 +190,23 @@ decoder-gap:
 sb-quality:
 	python3 dv/model/sb_quality.py --blocks 500 --workers 2
 
+# The same two measurements at an equalizer's scale that takes the LLRs of the
+# operating point to the clip, at LLR_CLIP = 127 and 63, outside CI
+FULL_RANGE_CLIPS ?= 127 63
+
+.PHONY: decoder-gap-full sb-quality-full
+decoder-gap-full:
+	@failed=0; for clip in $(FULL_RANGE_CLIPS); do \
+	  python3 dv/model/decoder_gap.py --outer-llr 127 --clip $$clip --blocks 500 --workers 2 \
+	    || failed=1; \
+	done; exit $$failed
+
+sb-quality-full:
+	@failed=0; for clip in $(FULL_RANGE_CLIPS); do \
+	  python3 dv/model/sb_quality.py --outer-llr 127 --clip $$clip --blocks 300 --workers 2 \
+	    || failed=1; \
+	done; exit $$failed
+
 # The reference model's own checks against py3gpp and hand-worked values
 model:
 	cd dv/model && python3 -m pytest -q -p no:cacheprovider tests

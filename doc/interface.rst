@@ -623,10 +623,23 @@ at 6 bits and 7 at 4 bits, so only 6 bits with s = 3 meet the clamp at 127.
 Measured in the reference model with LLRs scaled as in the decoder-gap
 measurement (16-QAM on AWGN, largest LLR about 45), 6-bit storage at
 SB_SHIFT = 0 loses nothing against 8 bits after an RV 2 retransmission and
-4-bit storage at most 0.03 dB, and every larger shift loses more. SB_SHIFT
-= 0 with LLR_CLIP = 127 is therefore recommended at both formats for LLRs
-of that range. LLRs that use more of the 8-bit range call for a larger
-shift.
+4-bit storage at most 0.03 dB, and every larger shift loses more. LLRs that
+use the 8-bit range, scaled so that an outer 16-QAM level gives an LLR of
+127 at the operating point, call for a larger shift. The recommended
+SB_SHIFT for each format and LLR range is given in the next table, as the
+shift whose largest loss over both base graphs at a low and a high rate
+was least.
+
+==========  ===================  ===========================  ==========================
+Format      LLRs up to about 45  8-bit range, LLR_CLIP = 127  8-bit range, LLR_CLIP = 63
+==========  ===================  ===========================  ==========================
+6 bits      0                    2                            3
+4 bits      0                    3                            3
+==========  ===================  ===========================  ==========================
+
+At 6 bits with LLR_CLIP = 63 the shifts 1 to 3 lost within 0.01 dB of each
+other. With LLRs over the 8-bit range, shift 0 of 6-bit storage lost 0.37
+to 1.35 dB and shifts 0 and 1 of 4-bit storage more than 1.5 dB.
 
 The buffer is organized in lines of 32 positions. Line k = (c - 2) * G + g
 holds lane group g (lanes 32 g to 32 g + 31) of buffer column c, with

@@ -1212,6 +1212,56 @@ combined buffers of every variant are also checked against two jobs of the
 job model. The results and the recommended shift are given in the README,
 section 4, and the full run took 68 minutes with two worker processes.
 
+In those runs the demapper scale was an integer of 1 to 5 and the combined
+values seldom passed 31. ``make decoder-gap-full`` and
+``make sb-quality-full`` run both measurements again with the scale an
+equalizer would set: proportional to the SINR, and such that the sign bit
+of an outer 16-QAM level (D = 4A) gets an LLR of 127 at each case's grid
+centre. The scale is then about 50 at the centre and changes by about 3 %
+per grid step, so the crossings are interpolated between close points, and
+the LLRs at the operating point use the upper part of the 8-bit range and
+reach the clip. MS_OFFSET is set per case to half a nat at that scale, the
+offset that MS_OFFSET = 1 gives at two LLR steps per nat, and is capped at
+15 (14, 3, 15 and 4 for the decoder-gap cases in the order of the table
+above). Both run at LLR_CLIP = 127 and 63 with the same scale. The float
+reference keeps its exact LLRs. While at least half the blocks of the
+highest point fail, the search climbs four grid steps at a time, and a
+fall between points further apart than one step is split until its points
+are neighbours. The decoder gap took 500 blocks at each point next to a
+crossing and 100 at a search point, and its results are given in the next
+table.
+
+=============  ====  ========  ========  ========================
+Graph, rate    Clip  Model     Float     Gap, 95% interval
+=============  ====  ========  ========  ========================
+1, 1/3         127   4.35 dB   4.40 dB   -0.06 (-0.10, -0.01) dB
+1, 1/3         63    4.56 dB   4.40 dB   +0.15 (+0.12, +0.20) dB
+1, 0.83        127   11.97 dB  11.85 dB  +0.12 (+0.07, +0.17) dB
+1, 0.83        63    11.97 dB  11.85 dB  +0.12 (+0.07, +0.17) dB
+2, 1/5         127   1.65 dB   1.59 dB   +0.06 (+0.00, +0.11) dB
+2, 1/5         63    1.88 dB   1.59 dB   +0.29 (+0.23, +0.34) dB
+2, 2/3         127   9.52 dB   9.54 dB   -0.03 (-0.07, +0.01) dB
+2, 2/3         63    9.51 dB   9.54 dB   -0.04 (-0.07, +0.00) dB
+=============  ====  ========  ========  ========================
+
+Every gap at LLR_CLIP = 127 is within the 0.3 dB target. At 63, graph 2 at
+the low rate is undecided, with the upper end of its interval above the
+target. The runs at 127 and 63 took 7.8 and 4.9 minutes with one worker
+process each, on the shared machine at low priority. The run at 127 was
+made before the search climbed several steps at a time. Its crossings come
+from the points next to them, whose blocks do not depend on the search
+path.
+
+The storage runs took 300 blocks at each point next to a crossing and 100
+at a search point, and searched no variant more than 1.5 dB above 8-bit
+storage. Their results and the recommended shifts are given in the README,
+section 4, and in the interface specification, section 6.5. At
+LLR_CLIP = 63 all eight checks pass. At 127 six pass, and graph 2 at the
+low rate is undecided at both formats (6-bit storage at shift 2 +0.00 dB
+with an interval of -0.15 to +0.20 dB, 4-bit storage at shift 3
++0.55 dB). The two runs took 46.1 and 44.2 minutes with one worker process
+each, side by side at low priority.
+
 6. Planted faults
 =================
 

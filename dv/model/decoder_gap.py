@@ -11,7 +11,9 @@ samples and layered sum-product decoding, at the same iteration count.
 
 The SNR grid has a 0.125 dB step. A search runs 100 blocks per point,
 starting at each case's centre and stepping outwards until both decoders
-fall through 10% BLER between two neighbouring points. The two points that
+fall through 10% BLER between two neighbouring points. It climbs four steps
+at a time while at least half the blocks fail, and then splits a wide fall
+until its points are neighbours. The two points that
 bracket the crossing of either decoder, and the next point outside each,
 are then run to at least 1,000 blocks each, and the search repeats until
 the brackets hold still. Every block's data and noise come from a seed

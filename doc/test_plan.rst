@@ -1248,9 +1248,9 @@ Every gap at LLR_CLIP = 127 is within the 0.3 dB target. At 63, graph 2 at
 the low rate is undecided, with the upper end of its interval above the
 target. The runs at 127 and 63 took 7.8 and 4.9 minutes with one worker
 process each, on the shared machine at low priority. The run at 127 was
-made before the search climbed several steps at a time. Its crossings come
-from the points next to them, whose blocks do not depend on the search
-path.
+first made before the search climbed several steps at a time, and a run
+with the current search gave the same figures in 2.1 minutes with two
+worker processes.
 
 The storage runs took 300 blocks at each point next to a crossing and 100
 at a search point, and searched no variant more than 1.5 dB above 8-bit

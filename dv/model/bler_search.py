@@ -17,8 +17,9 @@ import numpy as np
 
 TARGET = 0.1
 STEP = 0.125
+COARSE = 4
 CHUNK = 50
-MAX_POINTS = 40
+MAX_POINTS = 80
 
 
 # =============================================================================
@@ -50,12 +51,23 @@ def first_crossing(snrs, errors, blocks):
 
 def bracket(points, column):
     """First pair of neighbouring grid points where BLER falls through 10%,
-    or the SNR of the next point to search when there is none."""
+    or the SNR of the next point to search when there is none.
+
+    While at least half the blocks of the highest point fail, the search
+    climbs COARSE grid steps at a time. A fall between points further apart
+    than one step is then split at its middle until the two points are
+    neighbours.
+    """
     snrs = sorted(points)
     bler = [points[s][:, column].mean() for s in snrs]
     for n in range(1, len(snrs)):
         if bler[n - 1] >= TARGET > bler[n]:
+            steps = int(round((snrs[n] - snrs[n - 1]) / STEP))
+            if steps > 1:
+                return round(snrs[n - 1] + (steps // 2) * STEP, 3)
             return snrs[n - 1], snrs[n]
+    if bler[-1] >= 0.5:
+        return round(snrs[-1] + COARSE * STEP, 3)
     if bler[-1] >= TARGET:
         return round(snrs[-1] + STEP, 3)
     return round(snrs[0] - STEP, 3)
@@ -105,15 +117,18 @@ def judge(gap_draws, limit):
 # =============================================================================
 
 
-def plan(points, search_blocks, blocks, refine=None):
+def plan(points, search_blocks, blocks, refine=None, ceiling=None):
     """Block ranges still wanted at each SNR.
 
     Columns in refine (all when None) get the full block count at their
-    bracket. The others stop at the search count.
+    bracket. The others stop at the search count. A column is not searched
+    above ceiling, so it may end without a crossing.
     """
     wanted = {}
     for column in range(columns_of(points)):
         found = bracket(points, column)
+        if ceiling is not None and not isinstance(found, tuple) and found > ceiling:
+            continue
         if isinstance(found, tuple):
             count = blocks if refine is None or column in refine else search_blocks
             low, high = found
@@ -138,9 +153,10 @@ def report(points, started, labels):
 
 
 def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=None,
-            on_round=None):
+            on_round=None, ceiling=None):
     """Points of every case in centres {name: SNR}, run until every bracket
-    holds still. refine(name, points) names the columns to refine, and
+    holds still. refine(name, points) names the columns to refine,
+    ceiling(name, points), where given, the highest SNR to search, and
     on_round(points) is called after every round."""
     started = time.time()
     points = {name: {} for name in centres}
@@ -157,7 +173,8 @@ def measure(run, centres, search_blocks, blocks, extra, workers, labels, refine=
             work = []
             for name in centres:
                 columns = None if refine is None else refine(name, points[name])
-                wanted = plan(points[name], search_blocks, blocks, columns)
+                top = None if ceiling is None else ceiling(name, points[name])
+                wanted = plan(points[name], search_blocks, blocks, columns, top)
                 if len(points[name]) > MAX_POINTS:
                     raise RuntimeError(f"{name}: no 10% crossing within {MAX_POINTS} grid points")
                 work += [(name, s, first, last) + tuple(extra) for s, first, last in wanted]

@@ -1442,7 +1442,7 @@ Latency without transform           top_tp_latency     4,291 cycles      reporte
 precoding, 25,920 REs
 Payload rate, 270 PRBs, 256-QAM,    top_tp_throughput  0.915 Gb/s        reported
 rate 0.90, full input rate
-The same between the first and     top_tp_throughput  0.998 Gb/s        reported
+The same between the first and      top_tp_throughput  0.998 Gb/s        reported
 last records
 Boundary wait, carrier pace         top_tp_boundary    10,719 cycles     reported
 Boundary wait, full rate, three     top_tp_boundary    19,202 cycles     reported

@@ -1039,7 +1039,7 @@ UCI and payload writes of one job               no order between them; both
 CBs finishing on the decoder cores out of       payload bytes, per-CB status, TB CRC
 order (early termination, a short CB behind     and records in token order (CB order
 a long one), skipped CBs included               within job order), as with one core
-A job without transform precoding behind       its first beat leaves the deprecoder
+A job without transform precoding behind        its first beat leaves the deprecoder
 a transform-precoded one                        after the earlier job's last sample,
                                                 and the input waits meanwhile
 Transform precoding or MOD changed between      combined as usual, not HARQ_LOST,

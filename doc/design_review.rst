@@ -532,5 +532,9 @@ table, numbered on from the fifth table.
        when the last RE is in, so the wait is about two transforms and a
        readout.
      - minor
-     - Both cases are stated, and the wait is measured and reported.
+     - Both cases are stated, and the wait is measured and reported. The
+       measured wait at full rate is 3 T(M_sc) - M_sc (19,202 cycles),
+       about 1,000 more than the review's estimate, because the last
+       symbol's input starts as soon as a buffer frees, while the engine
+       still owes part of the transform two symbols before it.
      - top_tp_boundary (``make perf``)

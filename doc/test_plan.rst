@@ -1804,8 +1804,12 @@ watchdog.
 7. Formal proofs
 ================
 
-``make formal`` runs every SymbiYosys job in ``formal/`` on one core, each
-under a time limit (``FORMAL_TIMEOUT``, 240 s by default). A job passes only
+``make formal`` runs every SymbiYosys job in ``formal/``, ``FORMAL_JOBS`` at
+once (``nproc`` by default), each on one core under a time limit
+(``FORMAL_TIMEOUT``, 240 s by default, or a job's own ``# limit`` line).
+Continuous integration runs them beside the test step, a quarter of the
+cores at once with a limit of 480 s, because the test step keeps every core
+busy meanwhile. A job passes only
 when the solver reports PASS and the number of assertions in its model
 equals the ``# asserts`` line of its ``.sby`` file. A time-out or an
 undecided result fails. ``FORMAL_ONLY`` may name some of the jobs (such as

@@ -32,6 +32,11 @@ module alm_tp_input
     output logic                                   close_last
 );
 
+  // F = rnd(C * G, 6)
+  localparam int FactorShift = 6;
+  localparam int GainProductW = TP_C_W + TP_GAIN_W;
+  localparam logic [GainProductW-1:0] FactorHalf = GainProductW'(1) << (FactorShift - 1);
+
   typedef struct packed {
     logic [TP_BUF_W-1:0] buffer;
     logic                close;
@@ -44,10 +49,10 @@ module alm_tp_input
   logic                            take;
   logic                            symbol_end;
   logic            [TP_SIZE_W-1:0] size;
-  logic            [          3:0] size_p;
-  logic            [          2:0] size_q;
-  logic            [          1:0] size_s;
-  logic            [ TP_MSC_W-1:0] size_last_re;
+  logic            [   TP_P_W-1:0] size_p;
+  logic            [   TP_Q_W-1:0] size_q;
+  logic            [   TP_S_W-1:0] size_s;
+  logic            [ TP_MSC_W-1:0] symbol_last_re;
   logic            [TP_SIZE_W-1:0] symbol_size;
   logic            [ TP_BUF_W-1:0] symbol_buffer;
   logic                            symbol_pad;
@@ -57,7 +62,7 @@ module alm_tp_input
   tp_base5_t                       position_3;
   logic                            entry_valid;
   write_t                          entry;
-  logic            [          3:0] entry_p;
+  logic            [   TP_P_W-1:0] entry_p;
   logic            [  TP_N2_W-1:0] entry_n2;
   logic            [  TP_N3_W-1:0] entry_n3;
   tp_dim1_t                        entry_b1;
@@ -65,7 +70,7 @@ module alm_tp_input
   tp_base5_t                       entry_b3;
   write_t                          located;
   logic            [TP_GAIN_W-1:0] close_gain;
-  logic            [         15:0] close_c;
+  logic            [   TP_C_W-1:0] close_c;
   tp_size_fields_t                 size_fields;
 
   // ---------------------------------------------------------------------------
@@ -83,8 +88,9 @@ module alm_tp_input
   assign size_p       = size_fields.p;
   assign size_q       = size_fields.q;
   assign size_s       = size_fields.s;
-  assign size_last_re = size_fields.msc - 1'b1;
-  assign symbol_end   = (re_count == size_last_re);
+
+  // Every symbol has at least 12 REs, so its first RE is never its last
+  assign symbol_end   = !at_start && (re_count == symbol_last_re);
 
   // The input steps by one in every dimension
   logic unused_size_fields;
@@ -140,8 +146,9 @@ module alm_tp_input
   // Symbol fields
   always_ff @(posedge clk) begin
     if (claim) begin
-      symbol_size   <= slot_rd.fields.tp_size;
-      symbol_buffer <= claim_buffer;
+      symbol_size    <= slot_rd.fields.tp_size;
+      symbol_last_re <= size_fields.msc - 1'b1;
+      symbol_buffer  <= claim_buffer;
     end
     if (take) begin
       symbol_pad <= (!at_start && symbol_pad) || beat.pad;
@@ -212,7 +219,7 @@ module alm_tp_input
       close_pad   <= (!at_start && symbol_pad) || beat.pad;
       close_last  <= beat.last;
     end
-    close_factor <= TP_FACTOR_W'((close_c * close_gain + 24'd32) >> 6);
+    close_factor <= TP_FACTOR_W'((close_c * close_gain + FactorHalf) >> FactorShift);
   end
 
 endmodule

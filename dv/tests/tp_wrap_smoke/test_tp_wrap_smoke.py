@@ -329,13 +329,14 @@ class Monitor:
         self.beats = []
         self.flags = []
         self.in_stalls = 0
+        self.hold = False
         self.task = None
 
     async def _run(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            ready = self.draw.random() >= self.stall
+            ready = self.draw.random() >= self.stall and not self.hold
             dut.out_ready.value = int(ready)
             await ReadOnly()
             if int(dut.flag_valid.value):
@@ -356,8 +357,9 @@ class Monitor:
             self.task = None
 
 
-async def setup(dut):
-    start_clock(dut.clk, reset_n=dut.rst_n)
+async def setup(dut, clock=True):
+    if clock:
+        start_clock(dut.clk, reset_n=dut.rst_n)
     dut.slot_write.value = 0
     dut.slot_index.value = 0
     dut.slot_tp_en.value = 0
@@ -415,8 +417,8 @@ def check(dut, jobs, monitor):
     dut._log.info("%d beats and %d flags checked", len(expected), len(monitor.flags))
 
 
-async def run(dut, jobs, stall=0.0, gap=0.0, seed=2):
-    source = await setup(dut)
+async def run(dut, jobs, stall=0.0, gap=0.0, seed=2, clock=True):
+    source = await setup(dut, clock)
     source.gap = gap
     monitor = Monitor(dut, rng(seed), stall).start()
     watchdog = Watchdog(dut.clk, 400_000).start()
@@ -649,6 +651,37 @@ async def test_rotation_cycles(dut):
     monitor.stop()
     check(dut, jobs, monitor)
 
+    # Readout alone: with the output held, every buffer fills, and once it is
+    # let go the claims of transformed symbols follow at the readout pace
+    claims = []
+
+    async def watch_claims():
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(inner.out_claim.value):
+                claims.append(cycle)
+
+    more = [Job(1, draw, mrb=1, symbols=4)]
+    monitor.beats.clear()
+    monitor.hold = True
+    monitor.start()
+    claim_watcher = cocotb.start_soon(watch_claims())
+    sender = cocotb.start_soon(send_jobs(dut, source, more))
+    await ClockCycles(dut.clk, 400)
+    monitor.hold = False
+    await sender
+    await wait_beats(dut, monitor, len(more[0].expected), 20_000)
+    await ClockCycles(dut.clk, 20)
+    claim_watcher.cancel()
+    monitor.stop()
+    check(dut, more, monitor)
+    readout = min(later - earlier for earlier, later in zip(claims, claims[1:]))
+    dut._log.info("readout of a 12-point symbol: %d cycles from claim to claim", readout)
+    assert readout == 12 + 1, f"readout took {readout} cycles"
+
     gaps = [start - done for done, start in zip(events["done"], events["start"][1:])]
     to_start = events["start"][0] - events["take_last"][0]
     to_out = [out - done for done, out in zip(events["done"], events["first_out"])]
@@ -658,3 +691,28 @@ async def test_rotation_cycles(dut):
     assert len(events["start"]) == 6 and len(events["done"]) == 6
     # The rotation may cost the engine at most 4 cycles per symbol
     assert max(gaps) <= 4, f"rotation took {max(gaps)} cycles"
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random sizes, padding, saturation and bypass jobs, with reset between rounds."""
+    for round_number in range(3):
+        draw = rng(30 + round_number)
+        jobs = []
+        for number in range(14):
+            kind = draw.random()
+            if kind < 0.3:
+                jobs.append(Job(number, draw, layers=draw.choice((1, 2)),
+                                beats=draw.randint(1, 12)))
+                continue
+            mrb = draw.choice([m for m in SIZES if m <= 30])
+            symbols = draw.randint(1, 3)
+            total = symbols * 12 * mrb
+            pad_from = draw.randint(0, total - 1) if draw.random() < 0.2 else None
+            jobs.append(Job(number, draw, mrb=mrb, symbols=symbols, pad_from=pad_from,
+                            big=draw.random() < 0.15))
+        dut._log.info("round %d: %d jobs, %d saturated", round_number, len(jobs),
+                      sum(job.sat for job in jobs))
+        await run(dut, jobs, stall=draw.choice((0.0, 0.3, 0.7)),
+                  gap=draw.choice((0.0, 0.2, 0.5)), seed=40 + round_number,
+                  clock=round_number == 0)

@@ -4,6 +4,7 @@
 
 module alm_pnr_uci_setup
   import alm_pkg::*;
+  import alm_job_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -15,6 +16,8 @@ module alm_pnr_uci_setup
     input  logic       [        NRE_W-1:0] n_re,
     input  logic       [              1:0] layers_minus_1,
     input  logic       [              3:0] qm,
+    input  logic                           tp_en,
+    input  logic       [        MSC_W-1:0] tp_msc,
     // setup steps
     input  logic                           step_idle,
     input  logic                           step_decode,
@@ -40,6 +43,8 @@ module alm_pnr_uci_setup
       .n_re          (n_re),
       .layers_minus_1(layers_minus_1),
       .qm            (qm),
+      .tp_en         (tp_en),
+      .tp_msc        (tp_msc),
       .step_idle     (step_idle),
       .step_decode   (step_decode),
       .step_counts   (step_counts),

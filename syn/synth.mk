@@ -66,4 +66,6 @@ SYNTH_INNER_UNITS     =  u_rr/u_harq_mgr \
                          u_rr/u_harq_mgr/u_prefetch \
                          u_rr/u_harq_mgr/u_prefetch/u_unpack \
                          u_job_ctrl/u_job_setup \
-                         u_job_ctrl/u_harq_table
+                         u_job_ctrl/u_harq_table \
+                         u_tp_deprecode/u_engine \
+                         u_tp_deprecode/u_engine/u_butterfly

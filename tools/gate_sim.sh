@@ -5,8 +5,8 @@
 #
 # Usage: gate_sim.sh ROOT BUILD_DIR P CORES [STEPS]
 # Synthesizes alm_top at the given P, then runs the register test, the
-# reset check and a short job in compressed soft-buffer storage on the
-# netlist from an all-X start. STEPS is any of synth and
+# reset check, a short job in compressed soft-buffer storage and a
+# transform-precoded pi/2-BPSK job on the netlist from an all-X start. STEPS is any of synth and
 # test, both by default. Each step leaves a log and a
 # status file in BUILD_DIR, and each test its results.xml, which
 # pnr_report.py reads.
@@ -30,6 +30,7 @@ tests=(
   "top_regs test_top_regs access_in_first_cycle_after_reset|reset_during_access|read_and_write_in_one_cycle|reset_values_and_fields"
   "gate_reset test_gate_reset control_outputs_known_after_reset"
   "gate_sb test_gate_sb six_bit_job_and_retransmission"
+  "gate_tp test_gate_tp pi2_bpsk_transform_precoded_job"
 )
 
 mkdir -p "$build"

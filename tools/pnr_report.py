@@ -142,7 +142,7 @@ def main():
     parser.add_argument("build")
     parser.add_argument("--units", nargs="*", default=[], help="builds as unit:P")
     parser.add_argument("--gate", help="gate-level build folder")
-    parser.add_argument("--gate-tests", nargs="*", default=["top_regs", "gate_reset", "gate_sb"])
+    parser.add_argument("--gate-tests", nargs="*", default=["top_regs", "gate_reset", "gate_sb", "gate_tp"])
     args = parser.parse_args()
 
     build = Path(args.build)

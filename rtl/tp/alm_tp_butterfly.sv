@@ -93,12 +93,6 @@ module alm_tp_butterfly
     return '{re: scale(x.re, a), im: scale(x.im, a)};
   endfunction
 
-  // a x + b y for real constants a and b, per component
-  function automatic product_t mix(pre_t x, logic signed [TP_TW_W-1:0] a, pre_t y,
-                                   logic signed [TP_TW_W-1:0] b);
-    return '{re: scale(x.re, a) + scale(y.re, b), im: scale(x.im, a) + scale(y.im, b)};
-  endfunction
-
   function automatic logic signed [TP_W-1:0] saturate(logic signed [AccW-Frac-1:0] value,
                                                       output logic clipped);
     logic signed [TP_W-1:0] limited;
@@ -241,11 +235,15 @@ module alm_tp_butterfly
   // The radix is chosen in stage 3, which has the slack for it.
   tp_radix_t       s2_radix;
   logic      [1:0] s2_shift;
-  base_t           s2_base       [Lanes];
-  product_t        s2_real_1;
-  product_t        s2_imag_1;
-  product_t        s2_real_2;
-  product_t        s2_imag_2;
+  base_t           s2_base          [Lanes];
+  product_t        s2_p_fifth;
+  product_t        s2_p_two_fifths;
+  product_t        s2_q_fifth;
+  product_t        s2_q_two_fifths;
+  product_t        s2_pd_fifth;
+  product_t        s2_pd_two_fifths;
+  product_t        s2_qd_fifth;
+  product_t        s2_qd_two_fifths;
   product_t        s2_third_real;
   product_t        s2_third_imag;
 
@@ -313,12 +311,16 @@ module alm_tp_butterfly
       end
     endcase
 
-    s2_real_1     <= mix(s1_p_sum, Fifth.re, s1_q_sum, TwoFifths.re);
-    s2_imag_1     <= mix(s1_p_diff, Fifth.im, s1_q_diff, TwoFifths.im);
-    s2_real_2     <= mix(s1_p_sum, TwoFifths.re, s1_q_sum, Fifth.re);
-    s2_imag_2     <= mix(s1_p_diff, TwoFifths.im, s1_q_diff, -Fifth.im);
-    s2_third_real <= times(s1_p_sum, Third.re);
-    s2_third_imag <= times(s1_p_diff, Third.im);
+    s2_p_fifth       <= times(s1_p_sum, Fifth.re);
+    s2_p_two_fifths  <= times(s1_p_sum, TwoFifths.re);
+    s2_q_fifth       <= times(s1_q_sum, Fifth.re);
+    s2_q_two_fifths  <= times(s1_q_sum, TwoFifths.re);
+    s2_pd_fifth      <= times(s1_p_diff, Fifth.im);
+    s2_pd_two_fifths <= times(s1_p_diff, TwoFifths.im);
+    s2_qd_fifth      <= times(s1_q_diff, -Fifth.im);
+    s2_qd_two_fifths <= times(s1_q_diff, TwoFifths.im);
+    s2_third_real    <= times(s1_p_sum, Third.re);
+    s2_third_imag    <= times(s1_p_diff, Third.im);
   end
 
   // ---------------------------------------------------------------------------
@@ -337,27 +339,35 @@ module alm_tp_butterfly
     return AccW'(value) <<< Frac;
   endfunction
 
-  // r + j i and r - j i
-  function automatic acc_t rotate_plus(product_t r, product_t i);
-    return '{re: AccW'(r.re) - AccW'(i.im), im: AccW'(r.im) + AccW'(i.re)};
+  // r + j i and r - j i, with r = r1 + r2 and i = i1 + i2. The two products
+  // of each sum are added here and not in stage 2, where a product and the sum
+  // of two missed the clock by about 300 ps at the slow corner.
+  function automatic acc_t rotate_plus(product_t r1, product_t r2, product_t i1, product_t i2);
+    acc_t value;
+    value.re = AccW'(r1.re) + AccW'(r2.re) - AccW'(i1.im) - AccW'(i2.im);
+    value.im = AccW'(r1.im) + AccW'(r2.im) + AccW'(i1.re) + AccW'(i2.re);
+    return value;
   endfunction
 
-  function automatic acc_t rotate_minus(product_t r, product_t i);
-    return '{re: AccW'(r.re) + AccW'(i.im), im: AccW'(r.im) - AccW'(i.re)};
+  function automatic acc_t rotate_minus(product_t r1, product_t r2, product_t i1, product_t i2);
+    acc_t value;
+    value.re = AccW'(r1.re) + AccW'(r2.re) + AccW'(i1.im) + AccW'(i2.im);
+    value.im = AccW'(r1.im) + AccW'(r2.im) - AccW'(i1.re) - AccW'(i2.re);
+    return value;
   endfunction
 
   always_comb begin
     rotation = '{default: '0};
     unique case (s2_radix)
       TP_RADIX_3: begin
-        rotation[1] = rotate_plus(s2_third_real, s2_third_imag);
-        rotation[2] = rotate_minus(s2_third_real, s2_third_imag);
+        rotation[1] = rotate_plus(s2_third_real, '0, s2_third_imag, '0);
+        rotation[2] = rotate_minus(s2_third_real, '0, s2_third_imag, '0);
       end
       TP_RADIX_5: begin
-        rotation[1] = rotate_plus(s2_real_1, s2_imag_1);
-        rotation[2] = rotate_plus(s2_real_2, s2_imag_2);
-        rotation[3] = rotate_minus(s2_real_2, s2_imag_2);
-        rotation[4] = rotate_minus(s2_real_1, s2_imag_1);
+        rotation[1] = rotate_plus(s2_p_fifth, s2_q_two_fifths, s2_pd_fifth, s2_qd_two_fifths);
+        rotation[2] = rotate_plus(s2_p_two_fifths, s2_q_fifth, s2_pd_two_fifths, s2_qd_fifth);
+        rotation[3] = rotate_minus(s2_p_two_fifths, s2_q_fifth, s2_pd_two_fifths, s2_qd_fifth);
+        rotation[4] = rotate_minus(s2_p_fifth, s2_q_two_fifths, s2_pd_fifth, s2_qd_two_fifths);
       end
       default: begin
       end

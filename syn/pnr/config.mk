@@ -48,7 +48,12 @@ export GDS_ALLOW_EMPTY     = fake.*
 # area. Small units with wide ports need it: the AXI sharing blocks, the
 # descriptor fetch, job setup and a rate-recovery bank, which takes the flush
 # head of every row (3,171 port bits on a 45 um die by its cells).
-PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py --macro-halo $(PNR_MACRO_HALO) $(PNR_NETLIST) \
+# The deprecoder's symbol buffers stand in 15 columns of register files with
+# a routing channel left of each, which take a wider core than their area.
+PNR_MIN_CORE_tp_buffers    = 380
+
+PNR_FLOORPLAN             := $(shell python3 $(PNR_CONFIG_DIR)/die_area.py --macro-halo $(PNR_MACRO_HALO) \
+                               $(if $(PNR_MIN_CORE_$(PNR_UNIT)),--min-core $(PNR_MIN_CORE_$(PNR_UNIT))) $(PNR_NETLIST) \
                                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(ADDITIONAL_LEFS))
 export DIE_AREA            = $(wordlist 1,4,$(PNR_FLOORPLAN))
 export CORE_AREA           = $(wordlist 5,8,$(PNR_FLOORPLAN))
@@ -68,8 +73,10 @@ ifneq ($(PNR_MACRO_TCL),)
 export MACRO_PLACEMENT_TCL = $(PNR_MACRO_TCL)
 endif
 
-# The datapath's macros stand on the left, right and bottom edges
+# The datapath's macros stand on the left, right and bottom edges, and the
+# buffers' columns fill the core from the bottom up
 PNR_PIN_EXCLUDE_ldpc_dp    = left:* right:* bottom:*
+PNR_PIN_EXCLUDE_tp_buffers = left:* right:* bottom:*
 
 export PLACE_PINS_ARGS     = $(foreach edge,$(PNR_PIN_EXCLUDE_$(PNR_UNIT)),-exclude $(edge))
 

@@ -5,8 +5,9 @@
 
 """Print DIE_AREA and CORE_AREA corners (um) for a flat netlist.
 
-The die is the larger of two squares: one that holds the cells at the given
-utilization, and one whose edge holds every port bit at the given pin pitch.
+The die is the largest of three squares: one that holds the cells at the given
+utilization, one whose edge holds every port bit at the given pin pitch, and
+one with the given smallest core edge.
 """
 
 import argparse
@@ -38,6 +39,7 @@ def main():
     parser.add_argument("--macro-halo", type=float, default=2.0)
     parser.add_argument("--pin-pitch", type=float, default=0.096)
     parser.add_argument("--margin", type=float, default=2.0)
+    parser.add_argument("--min-core", type=float, default=10.0)
     args = parser.parse_args()
 
     sizes = lef_sizes(args.lef)
@@ -72,7 +74,7 @@ def main():
 
     by_cells = math.sqrt(cell_area / args.utilization + macro_area * 1.3)
     by_pins = port_bits * args.pin_pitch * 1.25 / 4
-    core = math.ceil(max(by_cells, by_pins, 10.0))
+    core = math.ceil(max(by_cells, by_pins, args.min_core))
     die = core + 2 * args.margin
     print(f"0 0 {die} {die} {args.margin} {args.margin} {core + args.margin} {core + args.margin}")
 

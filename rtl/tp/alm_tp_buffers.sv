@@ -7,55 +7,56 @@ module alm_tp_buffers
   import alm_tp_pkg::*;
   import alm_tp_digits_pkg::*;
 (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // input role
-    output logic                                       claim_ok,
-    output logic      [   TP_BUF_W-1:0]                claim_buffer,
-    input  logic                                       claim,
-    input  logic                                       write_valid,
-    input  logic      [   TP_BUF_W-1:0]                write_buffer,
-    input  logic      [  TP_BANK_W-1:0]                write_bank,
-    input  logic      [  TP_ADDR_W-1:0]                write_addr,
-    input  tp_point_t                                  write_data,
-    input  logic                                       close,
-    input  job_tag_t                                   close_job,
-    input  logic      [  TP_SIZE_W-1:0]                close_size,
-    input  logic      [    SCALE_W-1:0]                close_scale,
-    input  logic      [TP_FACTOR_W-1:0]                close_factor,
-    input  logic                                       close_pad,
-    input  logic                                       close_last,
+    output logic                                             claim_ok,
+    output logic            [   TP_BUF_W-1:0]                claim_buffer,
+    input  logic                                             claim,
+    input  logic                                             write_valid,
+    input  logic            [   TP_BUF_W-1:0]                write_buffer,
+    input  logic            [  TP_BANK_W-1:0]                write_bank,
+    input  logic            [  TP_ADDR_W-1:0]                write_addr,
+    input  tp_point_t                                        write_data,
+    input  logic                                             close,
+    input  job_tag_t                                         close_job,
+    input  logic            [  TP_SIZE_W-1:0]                close_size,
+    input  tp_size_fields_t                                  close_fields,
+    input  logic            [    SCALE_W-1:0]                close_scale,
+    input  logic            [TP_FACTOR_W-1:0]                close_factor,
+    input  logic                                             close_pad,
+    input  logic                                             close_last,
     // transform role
-    output logic                                       engine_start,
-    output logic      [  TP_SIZE_W-1:0]                engine_size,
-    input  logic                                       engine_busy,
-    input  logic                                       engine_done,
-    input  logic                                       engine_done_sat,
-    input  logic      [   TP_BANKS-1:0]                engine_rd_en,
-    input  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr,
-    output tp_point_t [   TP_BANKS-1:0]                engine_rd_data,
-    input  logic      [   TP_BANKS-1:0]                engine_wr_en,
-    input  logic      [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr,
-    input  tp_point_t [   TP_BANKS-1:0]                engine_wr_data,
+    output logic                                             engine_start,
+    output logic            [  TP_SIZE_W-1:0]                engine_size,
+    input  logic                                             engine_busy,
+    input  logic                                             engine_done,
+    input  logic                                             engine_done_sat,
+    input  logic            [   TP_BANKS-1:0]                engine_rd_en,
+    input  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_rd_addr,
+    output tp_point_t       [   TP_BANKS-1:0]                engine_rd_data,
+    input  logic            [   TP_BANKS-1:0]                engine_wr_en,
+    input  logic            [   TP_BANKS-1:0][TP_ADDR_W-1:0] engine_wr_addr,
+    input  tp_point_t       [   TP_BANKS-1:0]                engine_wr_data,
     // output role
-    output logic                                       ready_ok,
-    output logic      [   TP_BUF_W-1:0]                ready_buffer,
-    output job_tag_t                                   ready_job,
-    output logic      [  TP_SIZE_W-1:0]                ready_size,
-    output logic      [    SCALE_W-1:0]                ready_scale,
-    output logic      [TP_FACTOR_W-1:0]                ready_factor,
-    output logic                                       ready_pad,
-    output logic                                       ready_last,
-    output logic                                       ready_sat,
-    input  logic                                       out_claim,
-    input  logic                                       out_release,
-    input  logic      [   TP_BUF_W-1:0]                release_buffer,
-    input  logic                                       read_valid,
-    input  logic      [   TP_BUF_W-1:0]                read_buffer,
-    input  logic      [  TP_BANK_W-1:0]                read_bank,
-    input  logic      [  TP_ADDR_W-1:0]                read_addr,
-    output tp_point_t                                  read_data,
-    output logic                                       all_free
+    output logic                                             ready_ok,
+    output logic            [   TP_BUF_W-1:0]                ready_buffer,
+    output job_tag_t                                         ready_job,
+    output tp_size_fields_t                                  ready_fields,
+    output logic            [    SCALE_W-1:0]                ready_scale,
+    output logic            [TP_FACTOR_W-1:0]                ready_factor,
+    output logic                                             ready_pad,
+    output logic                                             ready_last,
+    output logic                                             ready_sat,
+    input  logic                                             out_claim,
+    input  logic                                             out_release,
+    input  logic            [   TP_BUF_W-1:0]                release_buffer,
+    input  logic                                             read_valid,
+    input  logic            [   TP_BUF_W-1:0]                read_buffer,
+    input  logic            [  TP_BANK_W-1:0]                read_bank,
+    input  logic            [  TP_ADDR_W-1:0]                read_addr,
+    output tp_point_t                                        read_data,
+    output logic                                             all_free
 );
 
   localparam int PointW = $bits(tp_point_t);
@@ -63,6 +64,7 @@ module alm_tp_buffers
   typedef struct packed {
     job_tag_t               job;
     logic [TP_SIZE_W-1:0]   size;
+    tp_size_fields_t        fields;
     logic [SCALE_W-1:0]     scale;
     logic [TP_FACTOR_W-1:0] factor;
     logic                   pad;
@@ -83,6 +85,10 @@ module alm_tp_buffers
   record_t                          transform_record;
   record_t                          output_record;
   logic                             skip_pad;
+  logic                             closing;
+  logic                             transform_full;
+  logic                             transform_pad;
+  logic                             pass_done;
   logic                             transform_done;
   logic             [ TP_BUF_W-1:0] engine_buffer_d1;
   logic             [ TP_BUF_W-1:0] engine_buffer_d2;
@@ -152,27 +158,41 @@ module alm_tp_buffers
   assign claim_ok = (input_state == TP_BUF_FREE);
   assign claim_buffer = input_ptr;
 
-  assign skip_pad = (transform_state == TP_BUF_FULL) && transform_record.pad;
-  assign engine_start = (transform_state == TP_BUF_FULL) && !transform_record.pad && !engine_busy;
-  assign engine_size = transform_record.size;
+  // The engine may start in the cycle the last write is issued, because its
+  // first read comes at least a cycle after start and so reaches the bank
+  // after that write
+  assign closing = close && (write_buffer == transform_ptr);
+  assign transform_full = closing || (transform_state == TP_BUF_FULL);
+  assign transform_pad = closing ? close_pad : transform_record.pad;
+  assign skip_pad = transform_full && transform_pad;
+  assign engine_start = transform_full && !transform_pad && !engine_busy;
+  assign engine_size = closing ? close_size : transform_record.size;
+  assign transform_done = (transform_state == TP_BUF_TRANSFORM) && engine_done;
 
   // Only the size and the pad mark of a symbol matter to the engine
   logic unused_transform_record;
-  assign unused_transform_record = ^{transform_record.job, transform_record.scale,
+  assign unused_transform_record = ^{transform_record.job, transform_record.fields, transform_record.scale,
                                      transform_record.factor, transform_record.last,
                                      transform_record.sat};
-  assign transform_done = (transform_state == TP_BUF_TRANSFORM) && engine_done;
 
-  assign ready_ok = (output_state == TP_BUF_READY);
+  // The output side may take a symbol in the cycle its transform is done
+  assign pass_done = transform_done && (transform_ptr == output_ptr);
+  assign ready_ok = (output_state == TP_BUF_READY) || pass_done;
   assign ready_buffer = output_ptr;
   assign ready_job = output_record.job;
-  assign ready_size = output_record.size;
+  assign ready_fields = output_record.fields;
   assign ready_scale = output_record.scale;
   assign ready_factor = output_record.factor;
   assign ready_pad = output_record.pad;
   assign ready_last = output_record.last;
-  assign ready_sat = output_record.sat;
+  assign ready_sat = pass_done ? engine_done_sat : output_record.sat;
 
+  // The output side reads the size as fields, and only the engine its index
+  logic unused_output_size;
+  assign unused_output_size = ^output_record.size;
+
+  // A buffer's later role is written last, so a buffer that closes and
+  // starts, or finishes and is taken, in one cycle ends in the later role
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_ptr     <= '0;
@@ -221,6 +241,7 @@ module alm_tp_buffers
       record[write_buffer] <= '{
           job: close_job,
           size: close_size,
+          fields: close_fields,
           scale: close_scale,
           factor: close_factor,
           pad: close_pad,

@@ -212,7 +212,8 @@ module alm_tp_butterfly
   // Twiddle ROMs: T_125 in every lane, T_1024 up to lane 3, T_729 up to lane 2
   // ---------------------------------------------------------------------------
 
-  tp_twiddle_t twiddle[1:Lanes-1];
+  // Copy 0 meets the real part of the point, copy 1 the imaginary part
+  tp_twiddle_t [1:0] twiddle[1:Lanes-1];
 
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_twiddle
     alm_tp_twiddle #(
@@ -443,10 +444,10 @@ module alm_tp_butterfly
 
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_rotate
     always_ff @(posedge clk) begin
-      s5_rotate[lane].re_re <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane].re);
-      s5_rotate[lane].im_im <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane].im);
-      s5_rotate[lane].re_im <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane].im);
-      s5_rotate[lane].im_re <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane].re);
+      s5_rotate[lane].re_re <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane][0].re);
+      s5_rotate[lane].im_im <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane][1].im);
+      s5_rotate[lane].re_im <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane][0].im);
+      s5_rotate[lane].im_re <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane][1].re);
     end
   end
 

@@ -264,8 +264,14 @@ module alm_tp_output
     end
   end
 
+  // The factor of the multiplication's stage has a copy for each component,
+  // because one register driving both products missed the clock on its load
+  // at the slow corner
+  logic [1:0][TP_FACTOR_W-1:0] wait_factor;
+
   always_ff @(posedge clk) begin
     wait_sample <= {wait_sample[TP_RD_LATENCY-2:0], located};
+    wait_factor <= {2{wait_sample[TP_RD_LATENCY-2].factor}};
   end
 
   always_ff @(posedge clk) begin
@@ -278,8 +284,8 @@ module alm_tp_output
 
   always_ff @(posedge clk) begin
     product_sample <= wait_sample[TP_RD_LATENCY-1];
-    product_i      <= read_data.re * signed'({1'b0, wait_sample[TP_RD_LATENCY-1].factor});
-    product_q      <= read_data.im * signed'({1'b0, wait_sample[TP_RD_LATENCY-1].factor});
+    product_i      <= read_data.re * signed'({1'b0, wait_factor[0]});
+    product_q      <= read_data.im * signed'({1'b0, wait_factor[1]});
   end
 
   always_ff @(posedge clk) begin

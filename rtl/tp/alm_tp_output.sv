@@ -265,13 +265,15 @@ module alm_tp_output
   end
 
   // The factor of the multiplication's stage has a copy for each component,
-  // because one register driving both products missed the clock on its load
-  // at the slow corner
+  // and a padded sample takes a zero factor. With one register driving both
+  // products and the pad gate after the rounding, synthesis moved the gate in
+  // front of the multipliers, and the pad register's load missed the clock at
+  // the slow corner.
   logic [1:0][TP_FACTOR_W-1:0] wait_factor;
 
   always_ff @(posedge clk) begin
     wait_sample <= {wait_sample[TP_RD_LATENCY-2:0], located};
-    wait_factor <= {2{wait_sample[TP_RD_LATENCY-2].factor}};
+    wait_factor <= wait_sample[TP_RD_LATENCY-2].pad ? '0 : {2{wait_sample[TP_RD_LATENCY-2].factor}};
   end
 
   always_ff @(posedge clk) begin
@@ -296,16 +298,17 @@ module alm_tp_output
     end
   end
 
-  // A padded symbol leaves as zero samples with scale 0 and raises no flag
+  // A padded symbol leaves as zero samples with scale 0 and raises no flag,
+  // because its zero factor gives zero products
   always_ff @(posedge clk) begin
     logic [SAMPLE_W:0] limited_i;
     logic [SAMPLE_W:0] limited_q;
     limited_i = round_saturate(product_i);
     limited_q = round_saturate(product_q);
     result_sample <= product_sample;
-    result_i      <= product_sample.pad ? '0 : limited_i[SAMPLE_W-1:0];
-    result_q      <= product_sample.pad ? '0 : limited_q[SAMPLE_W-1:0];
-    result_sat    <= !product_sample.pad && (limited_i[SAMPLE_W] || limited_q[SAMPLE_W]);
+    result_i      <= limited_i[SAMPLE_W-1:0];
+    result_q      <= limited_q[SAMPLE_W-1:0];
+    result_sat    <= limited_i[SAMPLE_W] || limited_q[SAMPLE_W];
   end
 
   assign push = result_valid;

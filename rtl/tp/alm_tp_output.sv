@@ -48,6 +48,9 @@ module alm_tp_output
   localparam int ProductW   = TP_W + TP_FACTOR_W + 1;
   localparam int RoundShift = 14;
   localparam int RoundedW   = ProductW - RoundShift;
+  localparam int LowW       = TP_FACTOR_W / 2;
+  localparam int HighW      = TP_FACTOR_W - LowW;
+  localparam int PartW      = TP_W + HighW + 1;
   // verilog_format: on
 
   typedef struct packed {
@@ -227,18 +230,16 @@ module alm_tp_output
   // Final multiplication
   // ===========================================================================
 
-  logic        [TP_RD_LATENCY-1:0] wait_valid;
-  sample_t     [TP_RD_LATENCY-1:0] wait_sample;
-  logic                            product_valid;
-  sample_t                         product_sample;
-  logic signed [     ProductW-1:0] product_i;
-  logic signed [     ProductW-1:0] product_q;
-  logic                            result_valid;
-  sample_t                         result_sample;
-  logic        [     SAMPLE_W-1:0] result_i;
-  logic        [     SAMPLE_W-1:0] result_q;
-  logic                            result_sat;
-  logic                            job_sat;
+  logic    [TP_RD_LATENCY-1:0] wait_valid;
+  sample_t [TP_RD_LATENCY-1:0] wait_sample;
+  logic                        product_valid;
+  sample_t                     product_sample;
+  logic                        result_valid;
+  sample_t                     result_sample;
+  logic    [     SAMPLE_W-1:0] result_i;
+  logic    [     SAMPLE_W-1:0] result_q;
+  logic                        result_sat;
+  logic                        job_sat;
 
   function automatic logic [SAMPLE_W:0] round_saturate(logic signed [ProductW-1:0] product);
     logic signed [RoundedW-1:0] rounded;
@@ -264,17 +265,33 @@ module alm_tp_output
     end
   end
 
-  // The factor of the multiplication's stage has a copy for each component,
-  // and a padded sample takes a zero factor. With one register driving both
-  // products and the pad gate after the rounding, synthesis moved the gate in
-  // front of the multipliers, and the pad register's load missed the clock at
-  // the slow corner.
-  logic [1:0][TP_FACTOR_W-1:0] wait_factor;
+  // A padded sample takes a zero factor. With the pad gate after the
+  // rounding, synthesis moved it in front of the multipliers, where the pad
+  // register's load missed the clock at the slow corner.
+  logic [TP_FACTOR_W-1:0] wait_factor;
 
   always_ff @(posedge clk) begin
     wait_sample <= {wait_sample[TP_RD_LATENCY-2:0], located};
-    wait_factor <= wait_sample[TP_RD_LATENCY-2].pad ? '0 : {2{wait_sample[TP_RD_LATENCY-2].factor}};
+    wait_factor <= wait_sample[TP_RD_LATENCY-2].pad ? '0 : wait_sample[TP_RD_LATENCY-2].factor;
   end
+
+  // Each component is multiplied by the factor's two halves, and the rounding
+  // stage adds the two parts. The whole product in one stage missed the clock
+  // by about 300 ps at the slow corner on its carry chain.
+  logic signed [PartW-1:0] part_i_low;
+  logic signed [PartW-1:0] part_i_high;
+  logic signed [PartW-1:0] part_q_low;
+  logic signed [PartW-1:0] part_q_high;
+
+  function automatic logic signed [PartW-1:0] part(logic signed [TP_W-1:0] value,
+                                                   logic [HighW-1:0] half);
+    return PartW'(value) * PartW'(signed'({1'b0, half}));
+  endfunction
+
+  function automatic logic signed [ProductW-1:0] whole(logic signed [PartW-1:0] low,
+                                                       logic signed [PartW-1:0] high);
+    return (ProductW'(high) <<< LowW) + ProductW'(low);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -286,8 +303,10 @@ module alm_tp_output
 
   always_ff @(posedge clk) begin
     product_sample <= wait_sample[TP_RD_LATENCY-1];
-    product_i      <= read_data.re * signed'({1'b0, wait_factor[0]});
-    product_q      <= read_data.im * signed'({1'b0, wait_factor[1]});
+    part_i_low     <= part(read_data.re, HighW'(wait_factor[LowW-1:0]));
+    part_i_high    <= part(read_data.re, wait_factor[TP_FACTOR_W-1:LowW]);
+    part_q_low     <= part(read_data.im, HighW'(wait_factor[LowW-1:0]));
+    part_q_high    <= part(read_data.im, wait_factor[TP_FACTOR_W-1:LowW]);
   end
 
   always_ff @(posedge clk) begin
@@ -303,8 +322,8 @@ module alm_tp_output
   always_ff @(posedge clk) begin
     logic [SAMPLE_W:0] limited_i;
     logic [SAMPLE_W:0] limited_q;
-    limited_i = round_saturate(product_i);
-    limited_q = round_saturate(product_q);
+    limited_i = round_saturate(whole(part_i_low, part_i_high));
+    limited_q = round_saturate(whole(part_q_low, part_q_high));
     result_sample <= product_sample;
     result_i      <= limited_i[SAMPLE_W-1:0];
     result_q      <= limited_q[SAMPLE_W-1:0];

@@ -37,6 +37,8 @@ module alm_tp_butterfly
   localparam int AccW = BaseW + Frac + 1;
   localparam int TwiddleW = TP_W + TP_TW_W;
   localparam int RotateW = TwiddleW + 2;
+  localparam int HalfW = TP_TW_W / 2;
+  localparam int PartW = TP_W + HalfW + 2;
 
   localparam tp_twiddle_t Third = tp_twiddle_729(9'd243);
   localparam tp_twiddle_t Fifth = tp_twiddle_125(6'd25);
@@ -65,11 +67,18 @@ module alm_tp_butterfly
     logic signed [AccW-1:0] im;
   } acc_t;
 
+  // A twiddle product in two parts, by the twiddle's signed upper half and by
+  // its unsigned lower half
   typedef struct packed {
-    logic signed [TwiddleW-1:0] re_re;
-    logic signed [TwiddleW-1:0] im_im;
-    logic signed [TwiddleW-1:0] re_im;
-    logic signed [TwiddleW-1:0] im_re;
+    logic signed [PartW-1:0] high;
+    logic signed [PartW-1:0] low;
+  } part_t;
+
+  typedef struct packed {
+    part_t re_re;
+    part_t im_im;
+    part_t re_im;
+    part_t im_re;
   } rotate_t;
 
   // ---------------------------------------------------------------------------
@@ -212,8 +221,7 @@ module alm_tp_butterfly
   // Twiddle ROMs: T_125 in every lane, T_1024 up to lane 3, T_729 up to lane 2
   // ---------------------------------------------------------------------------
 
-  // Copy 0 meets the real part of the point, copy 1 the imaginary part
-  tp_twiddle_t [1:0] twiddle[1:Lanes-1];
+  tp_twiddle_t twiddle[1:Lanes-1];
 
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_twiddle
     alm_tp_twiddle #(
@@ -442,12 +450,22 @@ module alm_tp_butterfly
     s5_sat     <= |s4_sat;
   end
 
+  // Each product is taken in two parts, which stage 6 adds. The whole
+  // product in one stage missed the clock by about 120 ps at the slow corner
+  // on its carry chain.
+  function automatic part_t split(logic signed [TP_W-1:0] value, logic signed [TP_TW_W-1:0] factor);
+    part_t product;
+    product.high = PartW'(value) * PartW'(signed'(factor[TP_TW_W-1:HalfW]));
+    product.low  = PartW'(value) * PartW'(signed'({1'b0, factor[HalfW-1:0]}));
+    return product;
+  endfunction
+
   for (genvar lane = 1; lane < Lanes; lane++) begin : g_rotate
     always_ff @(posedge clk) begin
-      s5_rotate[lane].re_re <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane][0].re);
-      s5_rotate[lane].im_im <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane][1].im);
-      s5_rotate[lane].re_im <= TwiddleW'(s4_value[lane].re) * TwiddleW'(twiddle[lane][0].im);
-      s5_rotate[lane].im_re <= TwiddleW'(s4_value[lane].im) * TwiddleW'(twiddle[lane][1].re);
+      s5_rotate[lane].re_re <= split(s4_value[lane].re, twiddle[lane].re);
+      s5_rotate[lane].im_im <= split(s4_value[lane].im, twiddle[lane].im);
+      s5_rotate[lane].re_im <= split(s4_value[lane].re, twiddle[lane].im);
+      s5_rotate[lane].im_re <= split(s4_value[lane].im, twiddle[lane].re);
     end
   end
 
@@ -457,6 +475,10 @@ module alm_tp_butterfly
 
   // The twiddle of lane 0 is always T_N(0), which leaves the value unchanged
   localparam logic signed [RotateW-1:0] RotateHalf = RotateW'(1) <<< (Frac - 1);
+
+  function automatic logic signed [RotateW-1:0] joined(part_t product);
+    return (RotateW'(product.high) <<< HalfW) + RotateW'(product.low);
+  endfunction
 
   logic      [Lanes-1:1] rotate_sat;
   tp_point_t             rotated    [1:Lanes-1];
@@ -470,8 +492,8 @@ module alm_tp_butterfly
     logic                        clipped_im;
 
     always_comb begin
-      sum_re = RotateW'(s5_rotate[lane].re_re) - RotateW'(s5_rotate[lane].im_im) + RotateHalf;
-      sum_im = RotateW'(s5_rotate[lane].re_im) + RotateW'(s5_rotate[lane].im_re) + RotateHalf;
+      sum_re = joined(s5_rotate[lane].re_re) - joined(s5_rotate[lane].im_im) + RotateHalf;
+      sum_im = joined(s5_rotate[lane].re_im) + joined(s5_rotate[lane].im_re) + RotateHalf;
       shifted_re = (AccW - Frac)'(sum_re >>> Frac);
       shifted_im = (AccW - Frac)'(sum_im >>> Frac);
       rotated[lane].re = saturate(shifted_re, clipped_re);

@@ -12,7 +12,7 @@ module alm_tp_twiddle
     input  logic                       clk,
     input  tp_dim_t                    in_dim,
     input  logic        [TP_EXP_W-1:0] in_exponent,
-    output tp_twiddle_t [         1:0] out_twiddle
+    output tp_twiddle_t                out_twiddle
 );
 
   localparam int IndexW = 9;
@@ -88,27 +88,18 @@ module alm_tp_twiddle
   // Unfold: quarter turns of T_1024, conjugates of T_729 and T_125
   // ---------------------------------------------------------------------------
 
-  // The value leaves in two copies, one for the products with each component
-  // of the point, because one register driving all four products missed the
-  // clock on its load at the slow corner
-  tp_twiddle_t unfolded;
-
-  always_comb begin
-    unfolded = read_value;
+  always_ff @(posedge clk) begin
+    out_twiddle <= read_value;
     if (read_dim == TP_DIM_1) begin
       unique case (read_quadrant)
-        2'd1: unfolded = '{re: -read_value.im, im: read_value.re};
-        2'd2: unfolded = '{re: -read_value.re, im: -read_value.im};
-        2'd3: unfolded = '{re: read_value.im, im: -read_value.re};
-        default: unfolded = read_value;
+        2'd1: out_twiddle <= '{re: -read_value.im, im: read_value.re};
+        2'd2: out_twiddle <= '{re: -read_value.re, im: -read_value.im};
+        2'd3: out_twiddle <= '{re: read_value.im, im: -read_value.re};
+        default: out_twiddle <= read_value;
       endcase
     end else if (read_conjugate) begin
-      unfolded = '{re: read_value.re, im: -read_value.im};
+      out_twiddle <= '{re: read_value.re, im: -read_value.im};
     end
-  end
-
-  always_ff @(posedge clk) begin
-    out_twiddle <= {2{unfolded}};
   end
 
 endmodule

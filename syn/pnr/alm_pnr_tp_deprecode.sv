@@ -7,8 +7,8 @@
 module alm_pnr_tp_deprecode
   import alm_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
     `ALM_PNR_SLOT_RD_READER_PORTS(slot_rd, tp_slot_t),
     `ALM_PNR_STREAM_SINK_PORTS(sym_in, sym_beat_t),
     `ALM_PNR_STREAM_SOURCE_PORTS(sym_out, sym_beat_t),

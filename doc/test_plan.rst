@@ -1574,7 +1574,8 @@ m56) were drawn for the compressed soft-buffer storage, three each from the
 soft-buffer packer and unpacker and two from the HARQ write-back. Four of the
 eight are control logic. Ten more (m57 to m66) were drawn for transform
 precoding, eight from the transform deprecoder and two from the pi/2-BPSK
-lines of the soft demapper, and five of the ten are control logic. The 61
+lines of the soft demapper, and five of the ten are control logic. m60 left
+the table when a timing change of the butterfly removed its line, so 60
 faults are kept in ``dv/mutants/mutants.tsv`` as old text, new text and the test that should
 catch each. They are deliberate test bugs. A row whose text moved to another
 line with an RTL change keeps its fault and takes the new line number, as
@@ -1582,7 +1583,8 @@ m31 did with the UCI change of the descrambler and m14 and m15 did when the
 UCI section of job setup moved to a module of its own, and as m13, m14 and
 m15 did again with the soft-buffer fields of job setup and the HARQ table,
 and m14 and m15 once more with the transform-precoding fields and parameter
-errors of job setup.
+errors of job setup, and m09, m10, m27, m58, m59, m62 and m66 with the
+changes of release 1.5.
 A row whose line
 moved to another file takes that file too, as m37 and m38 did when the UCI
 writer was split (m37 in ``alm_uci_segments``, m38 in ``alm_uci_issue``).
@@ -1737,13 +1739,14 @@ killed and m63 survived.
 =====  ===================================  ===================================  ============  ==========================
 Fault  Old text                             New text                             Test          Caught by
 =====  ===================================  ===================================  ============  ==========================
-m57    ``all_free = 1'b0;``                 ``all_free = 1'b1;``                 tp_deprecode  a_idle_free
+m57    ``all_free = 1'b0;``                 ``all_free = 1'b1;``                 tp_deprecode  a_idle_owes_none
 m58    ``s2_base[0] <= widen(s1_ab_sum);``  ``s2_base[1] <= widen(s1_ab_sum);``  tp_butterfly  radix-2 outputs
                                                                                                (every_radix_and_shift)
 m59    ``s2_base[0] <= '{`` (radix 5)       ``s2_base[1] <= '{``                 tp_butterfly  radix-5 outputs
                                                                                                (every_radix_and_shift)
-m60    ``mix(s1_p_diff, TwoFifths.im,       ``mix(s1_p_diff, TwoFifths.im,       tp_butterfly  radix-5 outputs
-       s1_q_diff, -Fifth.im)``              s1_q_diff, +Fifth.im)``                            (every_radix_and_shift)
+m60    ``mix(s1_p_diff, TwoFifths.im,       ``mix(s1_p_diff, TwoFifths.im,       tp_butterfly  removed, its line gone
+       s1_q_diff, -Fifth.im)``              s1_q_diff, +Fifth.im)``                            (killed by radix-5 outputs
+                                                                                               before that)
 m61    ``if (!rst_n) begin`` (engine read   ``if (rst_n) begin``                 tp_engine     a_budget
        enables)
 m62    ``end else if (issue &&              ``end else if (!(issue &&            tp_deprecode  output beat count

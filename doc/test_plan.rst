@@ -1139,8 +1139,8 @@ then gave the same figures with only the failed run against it.
 =====================  ==================  ==========  ==============
 Measure                Result              Target      Make target
 =====================  ==================  ==========  ==============
-Line coverage          97.8 % (6159/6298)  90 %        make coverage
-Branch coverage        96.9 % (3570/3683)  90 %        make coverage
+Line coverage          97.8 % (6191/6330)  90 %        make coverage
+Branch coverage        96.9 % (3573/3686)  90 %        make coverage
 Cover points           192 of 192 hit      all         make coverage
 =====================  ==================  ==========  ==============
 
@@ -2782,3 +2782,28 @@ may take much less than its eight-core CPU over two. That was not
 measured. The rest of the test step is mostly the P = 288 and P = 320
 folders, which carry the multi-CB paths that no smaller build reaches, and
 the top-level runs at P = 64.
+
+A whole CI run was then made on the RTL of release 1.5, with the
+deprecoder's bench, its top-level folders, its proofs and its planted faults
+in it, from a clean clone with an empty home folder on the eight-core
+machine with nothing else running. It passed every step in 749 s of wall
+time and 5,908 s of CPU, inside the 10,000 s target, so the estimate above
+was far too high. The CPU of each step is given in the next table.
+
+=========  ========
+Step       CPU s
+=========  ========
+test       2,456
+coverage   2,353
+formal     548
+mutants    499
+lint       26
+elab       2
+model      22
+total      5,908
+=========  ========
+
+The test step took about a third of its release 1.4 CPU, mostly from the
+changes of the harness above, whose gain on an idle machine is larger than
+the pairs measured on the loaded one showed. A two-core run was not made,
+and its time is estimated as the CPU over two.

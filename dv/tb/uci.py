@@ -1132,6 +1132,33 @@ def place(block, job, skew=0, placer=None):
     return placer(job)
 
 
+async def run_interleaved(block, rejected, accepted, batch=6):
+    """Post rejected and accepted jobs in turn, batch at a time, and wait for each batch.
+
+    rejected holds (name, job) pairs. Every job is marked retired, and the jobs
+    are returned in the order posted.
+    """
+    order = []
+    for n in range(max(len(rejected), len(accepted))):
+        if n < len(rejected):
+            order.append(rejected[n][1])
+        if n < len(accepted):
+            order.append(accepted[n])
+    posted = 0
+    while posted < len(order):
+        jobs = order[posted:posted + batch]
+        for job in jobs:
+            place(block, job)
+        await block.post()
+        for job in jobs:
+            await block.send(job)
+        posted += len(jobs)
+        await block.wait_completed(posted)
+    for job in order:
+        job.extra["retired"] = True
+    return order
+
+
 def expected_regions(job):
     """{class: bytes} of the model's UCI output for a job."""
     return {region.cls: region.data for region in job.result.uci_regions}

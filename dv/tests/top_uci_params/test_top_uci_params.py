@@ -154,24 +154,7 @@ async def limits_and_rejections(dut):
 
     rejected = rejected_cases()
     accepted = accepted_cases() + [ignored_section_job()]
-    order = []
-    for n in range(max(len(rejected), len(accepted))):
-        if n < len(rejected):
-            order.append(rejected[n][1])
-        if n < len(accepted):
-            order.append(accepted[n])
-    posted = 0
-    while posted < len(order):
-        batch = order[posted:posted + 6]
-        for job in batch:
-            uci.place(block, job)
-        await block.post()
-        for job in batch:
-            await block.send(job)
-        posted += len(batch)
-        await block.wait_completed(posted)
-    for job in order:
-        job.extra["retired"] = True
+    order = await uci.run_interleaved(block, rejected, accepted)
 
     failures = uci.check_jobs(block, order, capture)
     for name, job in rejected:

@@ -10,10 +10,11 @@
 # and an empty PNR_GATE_P leaves out the gate-level run. The default list
 # starts with the largest builds, so that a parallel run ends sooner.
 PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
-PNR_UNITS       ?= ldpc_dp job_slots out_dma crc_deseg soft_demap uci_store harq_table harq_mgr \
-                   cb_buffer ldpc_seq descrambler uci_out job_setup uci_segments uci_map rr_row \
-                   rr_bank uci_setup cb_split desc_fetch axi_rd_mux rr_input uci_demux layer_demap \
-                   rr_row_start uci_issue dec_dispatch regs axi_wr_mux sb_unpack sb_pack
+PNR_UNITS       ?= ldpc_dp tp_engine job_slots out_dma crc_deseg tp_butterfly soft_demap uci_store \
+                   harq_table harq_mgr cb_buffer ldpc_seq descrambler uci_out job_setup uci_segments \
+                   tp_buffers uci_map tp_output rr_row rr_bank uci_setup cb_split desc_fetch axi_rd_mux \
+                   tp_input rr_input uci_demux layer_demap rr_row_start uci_issue dec_dispatch regs \
+                   axi_wr_mux sb_unpack sb_pack
 PNR_P           ?= 64
 PNR_P_ldpc_dp   ?= 32
 PNR_CORES       ?= 2

@@ -82,8 +82,10 @@ ID    Use
 At most 16 read bursts are outstanding. No burst crosses a 4 KB boundary and
 no burst is longer than 16 beats. The W channel carries the bursts in AW
 order, and each burst's data is complete in the block before its AW is
-raised, so WVALID follows the AW handshake within a few cycles and stays high
-to WLAST unless WREADY is low.
+raised, so WVALID rises at most one cycle after the later of the AW handshake
+and the previous burst's WLAST, and stays high to WLAST unless WREADY is low.
+For a UCI burst, WVALID can rise up to two cycles later when it follows UCI
+bursts that a write error or an abort stopped (section 6.9).
 
 2.1 Reset
 ---------
@@ -96,11 +98,12 @@ so an access offered in the first cycle is taken at the second rising edge.
 
 A reset discards every job in flight without records, including the CBs
 held by a decoder core, in a core's queue of decoded CBs or in the order of
-dispatch. The AXI4 memory and
-the stream source must be reset with the block, because a read response, a
-write response or a stream beat left over from before the reset would be
-taken as new. The HARQ context table is cleared, so every context is invalid
-after reset.
+dispatch. The AXI4 memory, the stream source and the AXI4-Lite master must
+be reset with the block, or be idle at the first edge of the reset. A read
+response, a write response or a stream beat left over from before the reset
+would be taken as new, and an AXI4-Lite access whose response has not been
+taken by that edge never receives one. The HARQ context table is cleared, so
+every context is invalid after reset.
 
 2.2 Memory responses
 --------------------
@@ -120,9 +123,12 @@ write-back, and in section 6.7 for payload and record writes.
 The registers sit on the AXI4-Lite port in a 4 KB space. Each register is
 32 bits wide. A write takes effect only when all four ``wstrb`` bits are set;
 a write with other strobes is answered OKAY and ignored. Unmapped addresses
-read as zero and ignore writes. Every access is answered OKAY. A read in the
-same cycle as a write to the same register returns the value before the
-write. The register map is given in the following table.
+read as zero and ignore writes. Bits outside the listed fields, ``RESUME``,
+``SKIP`` and the write-only ``ABORT`` read as zero. Every access is answered
+OKAY. A write is taken at the later of its AW and W handshakes, and a read at
+its AR handshake. A read taken at the same edge as a write to the same
+register returns the value before the write. The register map is given in
+the following table.
 
 ======  ================  ======  ============  ========================================
 Offset  Name              Access  Reset         Fields
@@ -152,7 +158,11 @@ Offset  Name              Access  Reset         Fields
 The fields behave as follows:
 
 * ``CTRL.ENABLE`` allows descriptor fetch. Clearing it stops further fetches;
-  jobs already fetched complete.
+  jobs already fetched complete. A descriptor read can still start at the
+  edge that takes the write that clears ``ENABLE``, and none starts later.
+  Its address reaches the AR channel at the next edge, or at the one after
+  when a HARQ prefetch read is granted first, and later only while ARREADY is
+  low or 16 reads are outstanding.
 * The block fetches descriptor ``RING_HEAD`` whenever ``ENABLE`` is set,
   ``HALTED`` is clear, ``RING_HEAD`` differs from ``RING_TAIL``, ``RING_SIZE``
   is not zero and a job slot is free. ``RING_HEAD`` then advances by one,
@@ -181,7 +191,10 @@ The fields behave as follows:
 --------------------------
 
 A descriptor read that returns an error (section 2.2) sets ``STATUS.HALTED``,
-``STATUS.DESC_ERR`` and ``IRQ_STATUS.DESC_ERR``. ``RING_HEAD`` stays at the
+``STATUS.DESC_ERR`` and ``IRQ_STATUS.DESC_ERR``. The three bits are set at the
+same edge, the second after the edge that takes the failing read's last beat
+at the AXI4 port. A HARQ prefetch beat that waits ahead of that beat in the
+register slice delays them by the cycles it waits. ``RING_HEAD`` stays at the
 failed index, no further descriptor is fetched, and the jobs already in slots
 complete normally. Software then writes one of two commands to ``CTRL``:
 
@@ -565,7 +578,8 @@ format. Otherwise it is a retransmission. The entry then takes the job's
 RNTI, NDI, geometry, format and high-water column. A soft buffer is never
 converted from one format to another. For a retransmission hw_old is the stored
 high-water column and hw_new is the larger of hw_old and the job's own hw_col;
-for new data hw_old is none and hw_new = hw_col.
+for new data hw_old is none and hw_new = hw_col. A retransmission that its
+first fill combines as new data (below) keeps the hw_new of its setup.
 
 The class becomes final when the job's first CB is filled. Before that fill
 the block waits until every earlier job on the same context has received all
@@ -737,7 +751,9 @@ Payload bursts never cross 4 KB, and a burst's first and last beats carry
 byte strobes for the bytes they hold. The data bits of a skipped CB are taken
 as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
 job is reported failed. Payload bursts issued before a payload error response
-(section 2.2) arrives complete normally.
+(section 2.2) arrives complete normally. Each payload byte is written by
+exactly one beat, except the bytes of the bursts that a write error or an
+abort stops, which are not written.
 
 After every payload, HARQ write-back and UCI write response of the job has
 returned, the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
@@ -772,7 +788,9 @@ Bit  Flag          Set when
 2    INPUT_SHORT   the packet had fewer than N_RE REs
 3    INPUT_LONG    the packet had more than N_RE REs
 4    HARQ_RD_ERR   a prefetch read returned an error; that CB was
-                   combined as new data
+                   combined as new data. The error sets this flag
+                   alone, and NEW_DATA and HARQ_LOST keep the
+                   job's class.
 5    HARQ_WR_ERR   a write-back returned an error; the rest of that
                    CB was not written and the context is unreadable
 6    HARQ_LOST     a retransmission was combined as new data
@@ -841,8 +859,9 @@ at or after the end of CSI part 1. A class of zero LLRs takes no space. The
 writes use ID 4, bursts of up to 16 beats that start on a 32-byte beat
 boundary and never cross 4 KB, and byte strobes only on a class's last beat,
 which carry exactly the bytes of the class. No other byte of memory is
-written. The bursts of one class are in address order, and the classes of a
-job may interleave.
+written. Each UCI byte is written by exactly one beat, except the LLRs that a
+write error or an abort drops (below), which are not written. The bursts of
+one class are in address order, and the classes of a job may interleave.
 
 A UCI write that returns an error (section 2.2) sets ``UCI_WR_ERR`` in the
 record. A UCI burst of the job whose AWVALID rises more than 2 cycles after

@@ -1,0 +1,175 @@
+# =============================================================================
+# resets.py : short resets and resets in a running block
+# =============================================================================
+
+import logging
+
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from .axi import AxiMemory, RegisterMaster, StreamSource
+from .clock_reset import start_clock
+from .driver import (COMPLETED_COUNT, ID, ID_VALUE, LLR_CLIP, MS_OFFSET, STATUS, Block,
+                     PortMonitor, idle_inputs)
+from .watchdog import Watchdog
+
+# register values read in the first cycle after a reset
+FIRST_READS = {
+    ID:              ID_VALUE,
+    LLR_CLIP:        127,
+    MS_OFFSET:       1,
+    COMPLETED_COUNT: 0,
+    STATUS:          0,
+}
+
+
+class LowEdges:
+    """Rising edges at which rst_n is low, counted from the start."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if not int(self.dut.rst_n.value):
+                self.count += 1
+
+
+# =============================================================================
+# Power-up with a one-cycle reset
+# =============================================================================
+
+
+class PowerUpBlock(Block):
+    """A Block whose power-up reset holds rst_n low for exactly one rising edge.
+
+    The models are built before the first edge, so that they see the reset
+    too. The block's flops keep their random start values up to that edge.
+    """
+
+    async def power_up(self, watchdog_cycles, first_read=ID):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
+        idle_inputs(dut)
+        self.memory = AxiMemory(dut, read_latency=self.read_latency,
+                                write_latency=self.write_latency, write_delay=self.write_delay)
+        self.regs = RegisterMaster(dut)
+        self.stream = StreamSource(dut)
+        self.monitor = PortMonitor(dut).start()
+        for model in (self.memory.read_if, self.memory.write_if, self.regs.master.read_if,
+                      self.regs.master.write_if, self.stream.source):
+            model.log.setLevel(logging.WARNING)
+        for name in ("m_axi_bid", "m_axi_bresp", "m_axi_rid", "m_axi_rdata", "m_axi_rresp",
+                     "m_axi_rlast", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast"):
+            getattr(dut, name).value = 0
+
+        # The clock may start high, so a falling edge can come at time 0. Waiting
+        # for the first rising edge first keeps that edge out of the count.
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        return await release(self, first_read)
+
+
+# =============================================================================
+# Reset release with a read in its first cycle
+# =============================================================================
+
+
+async def release(block, first_read):
+    """Raise rst_n after a falling edge with a read offered in the same cycle.
+
+    The read must be refused before the first edge with rst_n high and taken
+    at the second. The register master's read channel is cleared afterwards,
+    because it would take this response as its own. Returns the data read.
+    """
+    dut = block.dut
+    dut.s_axil_araddr.value = first_read
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.rst_n.value = 1
+    await ReadOnly()
+    early = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    taken = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    assert not early, "read address taken in the first cycle after reset"
+    assert taken, "read address offered as reset ends not taken at the second edge"
+
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+            data = int(dut.s_axil_rdata.value)
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError("no read data within 20 cycles of the first access after reset")
+    await FallingEdge(dut.clk)
+    block.regs.master.read_if.r_channel.clear()
+    return data
+
+
+async def reset_and_read(block, cycles, first_read):
+    """Block.reset of a given length, with the read value checked.
+
+    The port monitor starts its counts afresh, so that beats and records
+    from before the reset are not counted.
+    """
+    value = await block.reset(cycles=cycles, first_read=first_read)
+    block.monitor.restart()
+    want = FIRST_READS[first_read]
+    assert value == want, \
+        f"register {first_read:#05x} read {value:#x} in the first cycle after a " \
+        f"{cycles}-cycle reset, reset value {want:#x}"
+
+
+# =============================================================================
+# Traffic states
+# =============================================================================
+
+
+async def wait_streaming_and_writing(block, limit=200_000):
+    """Wait for a cycle that takes a stream beat and a write beat after a record.
+
+    A job has then retired while a later packet still streams, so the
+    decoder holds CBs in between. Returns the cycles waited.
+    """
+    dut = block.dut
+    for cycle in range(limit):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        streaming = int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value)
+        writing = int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value)
+        if streaming and writing and block.monitor.responses:
+            return cycle
+    raise AssertionError(f"no cycle with a stream beat and a write beat after the first "
+                         f"record within {limit} cycles")
+
+
+async def wait_beats(block, count, limit=400_000):
+    """Wait until the port monitor has counted count input beats."""
+    for _ in range(limit):
+        if block.monitor.beats >= count:
+            return
+        await RisingEdge(block.dut.clk)
+    raise AssertionError(f"{block.monitor.beats} input beats taken, {count} awaited")
+
+
+def discarded_writes(block, busy, writes_before):
+    """Memory writes after a reset that land in a discarded job's record or payload."""
+    areas = [(job.desc.record_addr & ~0xFF, 256) for job in busy]
+    areas += [(job.desc.out_addr, job.desc.tbs // 8) for job in busy]
+    found = []
+    for address, length, _ in block.memory.writes[writes_before:]:
+        for start, size in areas:
+            if address < start + size and start < address + 32 * length:
+                found.append(f"write to {address:#x} after the reset lands in a discarded "
+                             f"job's output at {start:#x}")
+    return found
+
+
+__all__ = ["FIRST_READS", "LowEdges", "PowerUpBlock", "discarded_writes", "release",
+           "reset_and_read", "wait_beats", "wait_streaming_and_writing"]

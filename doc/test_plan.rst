@@ -358,6 +358,26 @@ top_dec2_reset              top level at P = 64: reset while one core holds a lo
                             CB and the other's readout waits on full queue entries,
                             a read of ID or LLR_CLIP offered in the first cycle
                             after reset, then jobs that decode as new data
+top_reset_power_up          top level at P = 64: rst_n low at the first rising edge
+                            only, from the random power-up state, an ID read in
+                            the first cycle after it, then jobs of one to three
+                            layers checked in full
+top_reset_short             top level at P = 64: resets of one, two and three
+                            cycles while a packet streams, CBs decode and a
+                            payload is written, a register read in the first cycle
+                            after each, then jobs checked in full, with no write of
+                            a discarded job after the reset
+top_reset_running           top level at P = 64: resets of four to eight cycles
+                            while idle 20 to 100 cycles after an earlier reset, in
+                            traffic posted just after one, and on the input,
+                            transform or output of a TP job and a job with UCI,
+                            each followed by jobs checked in full with their UCI
+                            regions
+top_packet_tag_wrap         top level at P = 64: a short three-layer packet as job 0
+                            and a short 8-PRB TP packet as job 16, which share a
+                            tag, with exact packets between, and the same with two
+                            long packets, every record's input flags against the
+                            model
 top_one_core_e2e,           the one-core build (``ALM_DEC_CORES=1``) at P = 64,
 top_one_core_harq,          running the tests of top_e2e_small, top_harq_combine,
 top_one_core_abort,         top_abort, top_four_layer, top_regs and top_dec2_order,

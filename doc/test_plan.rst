@@ -389,6 +389,15 @@ top_uci_recovery            top level at P = 64: ABORT while a job writes its UC
                             on a burst of the HARQ-ACK, CSI1 and CSI2 region in
                             turn, with the other jobs, the TB and the soft buffers
                             exact
+top_stop_slow_w             top level at P = 64 with WREADY high in 15 to 40 % of
+                            cycles: SLVERR and DECERR on 20 to 40 % of the UCI
+                            responses and 5 to 15 % of the write-back responses,
+                            and ABORT of a UCI job while four bursts wait for W,
+                            each later burst of the job's UCI or of the failing CB
+                            judged at the port against the stop bound and the
+                            growth the port shows, every job against the model
+                            (known issue, listed in its test.cfg)
+top_stop_slow_w_one_core    the same in the one-core build
 top_uci_harq                top level at P = 64: TBs whose UCI, and so E, changes
                             between transmissions, with and without UCI, FH and a
                             change of layers and modulation, failing at RV0 and

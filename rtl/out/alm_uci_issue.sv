@@ -120,6 +120,11 @@ module alm_uci_issue
   logic                aw_drop;
   logic                aw_commit;
   logic                aw_issue;
+  logic [SegmentW-1:0] held_seg;
+  logic [  SLOT_W-1:0] held_slot;
+  logic                held_stop;
+  logic                withdraw;
+  logic                held_read;
   logic                pend_room;
   logic                pend_valid;
   logic [  SLOT_W-1:0] b_slot;
@@ -139,6 +144,16 @@ module alm_uci_issue
   assign aw_commit = aw_waiting && aw_open && (aw_drop || pend_room);
   assign aw_issue = aw_commit && !aw_drop;
 
+  // A request that waits for its grant is judged against the stop in every
+  // cycle and withdrawn, because the sharing can hold it for many W bursts
+  assign held_stop = slots.abort[held_slot] || wr_err[held_slot] || (b_valid && resp_error(
+      b_resp
+  ) && (b_slot == held_slot));
+  assign withdraw = aw_valid && !aw_ready && held_stop;
+
+  // The held burst has had its first line read, or all of it
+  assign held_read = (read_ptr == aw_ptr) || ((read_ptr + 1'b1 == aw_ptr) && (reading || read_go));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
@@ -147,7 +162,7 @@ module alm_uci_issue
     end else begin
       if (aw_issue) begin
         aw_valid <= 1'b1;
-      end else if (aw_ready) begin
+      end else if (aw_ready || withdraw) begin
         aw_valid <= 1'b0;
       end
       if (write_queue) begin
@@ -161,8 +176,10 @@ module alm_uci_issue
 
   always_ff @(posedge clk) begin
     if (aw_issue) begin
-      aw_addr <= {seg_line[aw_seg], LineShift'(0)};
-      aw_len  <= AXI_LEN_W'(seg_beats[aw_seg] - 1'b1);
+      aw_addr   <= {seg_line[aw_seg], LineShift'(0)};
+      aw_len    <= AXI_LEN_W'(seg_beats[aw_seg] - 1'b1);
+      held_seg  <= aw_seg;
+      held_slot <= aw_slot;
     end
   end
 
@@ -172,6 +189,8 @@ module alm_uci_issue
         seg_drop[s] <= 1'b0;
       end else if (aw_commit && (aw_seg == SegmentW'(s))) begin
         seg_drop[s] <= aw_drop;
+      end else if (withdraw && !held_read && (held_seg == SegmentW'(s))) begin
+        seg_drop[s] <= 1'b1;
       end
     end
   end
@@ -186,6 +205,8 @@ module alm_uci_issue
   // segment may be taken by a class before the burst's last line is read.
   logic                  read_waiting;
   logic                  read_drop;
+  logic                  read_skip;
+  logic                  read_open;
   logic                  w_fire;
   logic                  out_last;
   logic [AXI_STRB_W-1:0] out_strb;
@@ -199,7 +220,8 @@ module alm_uci_issue
   assign read_waiting = (read_ptr != aw_ptr);
   assign read_seg     = order[read_ptr[SegmentW-1:0]];
   assign read_drop    = read_waiting && seg_drop[read_seg];
-  assign read_go      = read_waiting && !seg_drop[read_seg] && (!w_valid || w_fire);
+  assign read_open    = !seg_drop[read_seg] && (!w_valid || w_fire);
+  assign read_go      = read_waiting && (read_skip || read_open);
   assign read_addr    = {read_seg, read_beat};
   assign burst_beats  = reading ? read_length : seg_beats[read_seg];
   assign burst_final  = reading ? read_final : seg_final[read_seg];
@@ -207,17 +229,29 @@ module alm_uci_issue
   assign read_last    = ((SegCountW'(read_beat) + 1'b1) == burst_beats);
   assign w_fire       = w_valid && w_ready;
 
+  // A withdrawn burst whose read has begun is read to its end without W, so
+  // a class that took its segment sees the read pass every line
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_valid   <= 1'b0;
+      read_skip <= 1'b0;
       read_ptr  <= '0;
       read_beat <= '0;
     end else begin
-      if (read_go) begin
-        w_valid   <= 1'b1;
-        read_beat <= read_last ? '0 : read_beat + 1'b1;
+      if (withdraw && held_read) begin
+        w_valid <= 1'b0;
+      end else if (read_go && !read_skip) begin
+        w_valid <= 1'b1;
       end else if (w_fire) begin
         w_valid <= 1'b0;
+      end
+      if (withdraw && held_read && (read_ptr != aw_ptr) && !(read_go && read_last)) begin
+        read_skip <= 1'b1;
+      end else if (read_go && read_last) begin
+        read_skip <= 1'b0;
+      end
+      if (read_go) begin
+        read_beat <= read_last ? '0 : read_beat + 1'b1;
       end
       if ((read_go && read_last) || read_drop) begin
         read_ptr <= read_ptr + 1'b1;
@@ -259,7 +293,13 @@ module alm_uci_issue
   // Responses
   // ===========================================================================
 
-  logic [$clog2(OUTSTANDING+1)-1:0] unused_pend_count;
+  localparam int PendCountW = $clog2(OUTSTANDING + 1);
+
+  logic [PendCountW-1:0] pend_count;
+  logic                  unused_pend_ready;
+
+  // A burst enters the queue at its grant, so the held request takes a place
+  assign pend_room = ((pend_count + PendCountW'(aw_valid)) < PendCountW'(OUTSTANDING));
 
   alm_fifo #(
       .WIDTH(SLOT_W),
@@ -267,13 +307,13 @@ module alm_uci_issue
   ) u_pending (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (aw_issue),
-      .in_ready (pend_room),
-      .in_data  (aw_slot),
+      .in_valid (aw_valid && aw_ready),
+      .in_ready (unused_pend_ready),
+      .in_data  (held_slot),
       .out_valid(pend_valid),
       .out_ready(b_fire),
       .out_data (b_slot),
-      .count    (unused_pend_count)
+      .count    (pend_count)
   );
 
   assign b_ready = pend_valid;
@@ -285,12 +325,16 @@ module alm_uci_issue
   // from its allocation until it is dropped or its burst's response returns.
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
     logic pend_up;
+    logic drop_commit;
+    logic drop_held;
     logic pend_drop;
     logic pend_resp;
 
-    assign pend_up   = allocate && (job_slot == SLOT_W'(s));
-    assign pend_drop = aw_commit && aw_drop && (aw_slot == SLOT_W'(s));
-    assign pend_resp = b_fire && (b_slot == SLOT_W'(s));
+    assign pend_up     = allocate && (job_slot == SLOT_W'(s));
+    assign drop_commit = aw_commit && aw_drop && (aw_slot == SLOT_W'(s));
+    assign drop_held   = withdraw && (held_slot == SLOT_W'(s));
+    assign pend_drop   = drop_commit || drop_held;
+    assign pend_resp   = b_fire && (b_slot == SLOT_W'(s));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

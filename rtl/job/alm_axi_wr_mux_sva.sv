@@ -145,18 +145,20 @@ module alm_axi_wr_mux_sva
   a_aw_aligned :
   assert property (m_axi_awvalid |-> m_axi_awaddr[4:0] == '0);
 
+  // A requester may lower a request without a grant only to withdraw a burst
+  // that it has stopped, so only the fields are held while the request stays
   a_harq_request_stable :
-  assert property (harq_aw_valid && !harq_aw_ready |=> harq_aw_valid && $stable(
+  assert property (harq_aw_valid && !harq_aw_ready ##1 harq_aw_valid |-> $stable(
       {harq_aw_addr, harq_aw_len}
   ));
 
   a_out_request_stable :
-  assert property (out_aw_valid && !out_aw_ready |=> out_aw_valid && $stable(
+  assert property (out_aw_valid && !out_aw_ready ##1 out_aw_valid |-> $stable(
       {out_aw_addr, out_aw_len}
   ));
 
   a_uci_request_stable :
-  assert property (uci_aw_valid && !uci_aw_ready |=> uci_aw_valid && $stable(
+  assert property (uci_aw_valid && !uci_aw_ready ##1 uci_aw_valid |-> $stable(
       {uci_aw_addr, uci_aw_len}
   ));
 

@@ -20,6 +20,14 @@ module alm_uci_issue_sva
     input logic      [AXI_STRB_W-1:0] w_strb,
     input logic                       w_last,
     input logic                       aw_issue,
+    input logic      [    SLOT_W-1:0] aw_slot,
+    input logic                       withdraw,
+    // stops
+    input logic      [ JOB_SLOTS-1:0] slot_abort,
+    input logic      [ JOB_SLOTS-1:0] wr_err,
+    input logic                       b_valid,
+    input logic      [           1:0] b_resp,
+    input logic      [    SLOT_W-1:0] b_slot,
     // reports
     input logic                       done_valid,
     input logic                       done_ready,
@@ -64,11 +72,13 @@ module alm_uci_issue_sva
     end else begin
       if (aw_issue) begin
         len_tail <= len_tail + 1'b1;
+      end else if (withdraw) begin
+        len_tail <= len_tail - 1'b1;
       end
       if (w_fire && w_last) begin
         len_head <= len_head + 1'b1;
       end
-      len_count <= len_count + 4'(aw_issue) - 4'(w_fire && w_last);
+      len_count <= len_count + 4'(aw_issue) - 4'(withdraw) - 4'(w_fire && w_last);
       if (w_fire) begin
         beat_index <= w_last ? '0 : beat_index + 1'b1;
       end
@@ -82,6 +92,40 @@ module alm_uci_issue_sva
     aw_issued <= aw_issue;
     if (aw_issued) begin
       issued_len[len_tail-1'b1] <= aw_len;
+    end
+  end
+
+  // ===========================================================================
+  // Stopped jobs
+  // ===========================================================================
+
+  // A slot's job is stopped by its abort mark, an earlier error response, or
+  // an error response offered in this cycle
+  logic [JOB_SLOTS-1:0] stopped;
+  logic [JOB_SLOTS-1:0] stopped_before;
+  logic [   SLOT_W-1:0] request_slot;
+  logic                 request_before;
+  logic                 ready_before;
+
+  always_comb begin
+    stopped = slot_abort | wr_err;
+    if (b_valid && resp_error(b_resp)) begin
+      stopped[b_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_before <= '0;
+      request_before <= 1'b0;
+      ready_before   <= 1'b0;
+    end else begin
+      stopped_before <= stopped;
+      request_before <= aw_valid;
+      ready_before   <= aw_ready;
+    end
+    if (aw_issue) begin
+      request_slot <= aw_slot;
     end
   end
 
@@ -105,11 +149,22 @@ module alm_uci_issue_sva
   // AXI write channels
   // ===========================================================================
 
-  a_aw_hold        : assert property (aw_valid && !aw_ready
+  a_aw_hold        : assert property (aw_valid && !aw_ready && !withdraw
                                       |=> aw_valid && $stable(aw_addr) && $stable(aw_len));
-  a_w_hold         : assert property (w_valid && !w_ready
+  a_w_hold         : assert property (w_valid && !w_ready && !withdraw
                                       |=> w_valid && $stable(w_data) && $stable(w_strb)
                                           && $stable(w_last));
+
+  // ===========================================================================
+  // Withdrawn requests
+  // ===========================================================================
+
+  a_withdraw_held    : assert property (withdraw |-> aw_valid && !aw_ready);
+  a_withdraw_stopped : assert property (withdraw |-> stopped[request_slot]);
+  a_withdraw_only    : assert property (request_before && !ready_before && !aw_valid
+                                        |-> $past(withdraw));
+  a_stopped_dropped  : assert property (aw_valid |-> !stopped_before[request_slot]);
+  a_stopped_no_grant : assert property (aw_valid && aw_ready |-> !stopped_before[request_slot]);
   a_burst_length   : assert property (aw_valid |-> aw_len < AXI_LEN_W'(BURST_BEATS)
                                                    && aw_len < AXI_LEN_W'(SEGMENT_BEATS));
   a_beat_aligned   : assert property (aw_valid |-> aw_addr[$clog2(LineBytes)-1:0] == '0);

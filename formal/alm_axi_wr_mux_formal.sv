@@ -397,12 +397,16 @@ module alm_axi_wr_mux_formal
     end
   end
 
+  // A request may be withdrawn without a grant, and its fields hold while it stays
   m_harq_aw_hold : assume property (@(posedge clk) first || !$past(harq.aw_valid && !harq.aw_ready)
-                                    || harq.aw_valid);
+                                    || !harq.aw_valid
+                                    || {harq.aw_addr, harq.aw_len} == $past({harq.aw_addr, harq.aw_len}));
   m_out_aw_hold  : assume property (@(posedge clk) first || !$past(out.aw_valid && !out.aw_ready)
-                                    || out.aw_valid);
+                                    || !out.aw_valid
+                                    || {out.aw_addr, out.aw_len} == $past({out.aw_addr, out.aw_len}));
   m_uci_aw_hold  : assume property (@(posedge clk) first || !$past(uci.aw_valid && !uci.aw_ready)
-                                    || uci.aw_valid);
+                                    || !uci.aw_valid
+                                    || {uci.aw_addr, uci.aw_len} == $past({uci.aw_addr, uci.aw_len}));
   m_aw_ready     : assume property (@(posedge clk) !m_axi_awvalid || m_axi_awready
                                     || aw_stall < WaitW'(ReadyWait));
   m_w_burst      : assume property (@(posedge clk) pending == '0 || w_done

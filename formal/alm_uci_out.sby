@@ -1,4 +1,4 @@
-# asserts: 17
+# asserts: 19
 [options]
 mode prove
 depth 6

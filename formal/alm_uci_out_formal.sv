@@ -360,6 +360,20 @@ module alm_uci_out_formal
                                         && (8'(dut.u_issue.read_beat)
                                             < 8'(dut.u_issue.read_length))
                                         && (8'(dut.u_issue.read_length) <= 8'(SegmentBeats))));
+  // A withdrawn burst read to its end without W is behind any held request,
+  // and a held request that has not been read keeps its queue entry
+  logic [1:0] held_index;
+
+  assign held_index = dut.u_issue.aw_ptr[1:0] - 2'd1;
+
+  a_skip         : assert property (@(posedge clk) !rst_n || !dut.u_issue.read_skip
+                                    || (dut.u_issue.reading && (issue_length != '0)
+                                        && !(dut.u_issue.aw_valid && (issue_length == 3'd1))));
+  a_held_entry   : assert property (@(posedge clk) !rst_n || !dut.u_issue.aw_valid
+                                    || (issue_length == '0)
+                                    || ((dut.u_issue.held_seg == dut.u_issue.order[held_index])
+                                        && ((issue_length == 3'd1 && dut.u_issue.reading)
+                                            || !dut.u_issue.seg_drop[dut.u_issue.held_seg])));
   a_behind       : assert property (@(posedge clk) !rst_n || !dut.u_issue.reading
                                     || !(filling[dut.u_issue.read_seg])
                                     || (read_seg_lines <= 8'(dut.u_issue.read_beat)));

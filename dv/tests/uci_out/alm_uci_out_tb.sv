@@ -30,9 +30,21 @@
 //   done_ready        in   1      job report taken
 //   done_job          out  4      job tag, in tag order
 //   done_wr_err       out  1      a UCI write of the job returned an error
-//   m_axi_aw*, w*, b* out/in      AXI4 write channels, ID 4 on every burst
+//   fill_aw_valid     in   1      filler burst request on the HARQ port (ID 2)
+//   fill_aw_ready     out  1      filler request granted
+//   fill_aw_addr      in   40     filler burst address
+//   fill_aw_len       in   8      filler beats minus one
+//   fill_w_valid      in   1      filler write data valid
+//   fill_w_ready      out  1      filler write data taken
+//   fill_w_last       in   1      last beat of the filler burst
+//   uci_request       out  1      the writer's request to the write sharing
+//   uci_grant         out  1      the write sharing grants that request
+//   m_axi_aw*, w*, b* out/in      AXI4 write channels of the write sharing
 //
-// Every other field of the store entry reads as zero.
+// The writer reaches the port through the write sharing, so its requests wait
+// for the sharing's queue as in the block. The filler writes zeros with full
+// strobes and its responses are taken at once. Every other field of the store
+// entry reads as zero.
 module alm_uci_out_tb
   import alm_pkg::*;
 (
@@ -58,6 +70,16 @@ module alm_uci_out_tb
     input  logic                              in_punct,
     input  logic [   FE_CNT_W-1:0]            in_count,
     input  logic [    FE_LLRS-1:0][LLR_W-1:0] in_llr,
+    // filler requester
+    input  logic                              fill_aw_valid,
+    output logic                              fill_aw_ready,
+    input  logic [ AXI_ADDR_W-1:0]            fill_aw_addr,
+    input  logic [  AXI_LEN_W-1:0]            fill_aw_len,
+    input  logic                              fill_w_valid,
+    output logic                              fill_w_ready,
+    input  logic                              fill_w_last,
+    output logic                              uci_request,
+    output logic                              uci_grant,
     // job reports
     output logic                              done_valid,
     input  logic                              done_ready,
@@ -153,13 +175,37 @@ module alm_uci_out_tb
   // ===========================================================================
 
   alm_axi_wr_if uci_wr ();
+  alm_axi_wr_if fill_wr ();
+  alm_axi_wr_if idle_wr ();
 
-  alm_tb_axi_wr_port #(
-      .ID(ID_UCI)
-  ) u_axi_wr_port (
+  assign fill_wr.aw_valid = fill_aw_valid;
+  assign fill_wr.aw_addr  = fill_aw_addr;
+  assign fill_wr.aw_len   = fill_aw_len;
+  assign fill_wr.w_valid  = fill_w_valid;
+  assign fill_wr.w_data   = '0;
+  assign fill_wr.w_strb   = '1;
+  assign fill_wr.w_last   = fill_w_last;
+  assign fill_wr.b_ready  = 1'b1;
+  assign fill_aw_ready    = fill_wr.aw_ready;
+  assign fill_w_ready     = fill_wr.w_ready;
+  assign uci_request      = uci_wr.aw_valid;
+  assign uci_grant        = uci_wr.aw_ready;
+
+  assign idle_wr.aw_valid = 1'b0;
+  assign idle_wr.aw_addr  = '0;
+  assign idle_wr.aw_len   = '0;
+  assign idle_wr.w_valid  = 1'b0;
+  assign idle_wr.w_data   = '0;
+  assign idle_wr.w_strb   = '0;
+  assign idle_wr.w_last   = 1'b0;
+  assign idle_wr.b_ready  = 1'b1;
+
+  alm_axi_wr_mux u_axi_wr_mux (
       .clk          (clk),
       .rst_n        (rst_n),
-      .requester    (uci_wr),
+      .harq         (fill_wr),
+      .out          (idle_wr),
+      .uci          (uci_wr),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
       .m_axi_awlen  (m_axi_awlen),

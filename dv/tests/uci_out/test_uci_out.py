@@ -3,6 +3,7 @@
 # =============================================================================
 
 import logging
+from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -20,6 +21,8 @@ PROGRESS_LIMIT = 2_000
 SLOTS = 8
 TAGS = 16
 UCI_ID = 4
+FILL_ID = 2
+FILL_BASE = 0x1F_0000_0000
 BEAT = 32
 PAGE = 4096
 MAX_BEATS = 16
@@ -44,7 +47,8 @@ LOCKSTEP_STALL_SHARE = 0.15
 INPUTS = ("entry_we", "entry_slot", "entry_reject", "entry_uci_en", "entry_uci_addr",
           "entry_ack_bytes", "entry_csi1_bytes", "entry_csi2_bytes", "slot_ready", "slot_lap",
           "slot_abort", "in_valid", "in_job", "in_cls", "in_punct", "in_count", "in_llr",
-          "done_ready")
+          "done_ready", "fill_aw_valid", "fill_aw_addr", "fill_aw_len", "fill_w_valid",
+          "fill_w_last")
 
 
 # =============================================================================
@@ -94,9 +98,14 @@ class Job:
     punct: float = 0.0              # share of CSI part 2 REs punctured by HARQ-ACK
     error_class: int = 0
     abort_after: int = -1
+    abort_waiting: bool = False     # abort while a later request waits in the sharing
     llrs: dict = field(default_factory=dict)
     beats: list = field(default_factory=list)
     seen: dict = field(default_factory=dict)
+
+    @property
+    def aborted(self):
+        return self.abort_after >= 0 or self.abort_waiting
 
     @property
     def tag(self):
@@ -227,6 +236,9 @@ class Bench:
         self.stalls = 0
         self.stall_by_job = {}
         self.punct_stalls = 0
+        self.aw_stalls = set()      # edges with the port's AW held by AWREADY
+        self.waiting = set()        # edges with a writer request not granted
+        self.filling = False
 
     def fail(self, text):
         if len(self.errors) < 30:
@@ -248,6 +260,7 @@ class Bench:
         channels = handshakes(dut, "in_", "done_", "m_axi_aw", "m_axi_w", "m_axi_b")
         self.progress = ProgressCheck(dut.clk, channels, PROGRESS_LIMIT, log=dut._log).start()
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.filler())
 
     async def clock_counter(self):
         while True:
@@ -262,6 +275,7 @@ class Bench:
         dut = self.dut
         strobes = []
         presented = None
+        w_order = deque()
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
@@ -276,7 +290,15 @@ class Bench:
                     self.fail("AW changed before its handshake")
             elif presented is not None:
                 self.fail("AWVALID dropped before its handshake")
-            if awvalid and awready:
+            if awvalid and not awready:
+                self.aw_stalls.add(edge)
+            if int(dut.uci_request.value) and not int(dut.uci_grant.value):
+                self.waiting.add(edge)
+            if awvalid and awready and int(dut.m_axi_awid.value) != UCI_ID:
+                w_order.append(int(dut.m_axi_awid.value))
+                presented = None
+            elif awvalid and awready:
+                w_order.append(UCI_ID)
                 address, beats = presented[1]
                 ids = (int(dut.m_axi_awid.value), int(dut.m_axi_awsize.value),
                        int(dut.m_axi_awburst.value), int(dut.m_axi_awcache.value),
@@ -292,14 +314,17 @@ class Bench:
                 self.aw_log.append(dict(raise_edge=presented[0], accept=edge, addr=address,
                                         beats=beats))
                 presented = None
-            # W may lead its AW on the unit's own port, so W bursts are paired
-            # with the AWs by position
+            # W bursts follow the AWs in order, the filler's among them
             if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
                 strobes.append(int(dut.m_axi_wstrb.value))
                 if int(dut.m_axi_wlast.value):
-                    self.w_bursts.append(strobes)
+                    if not w_order:
+                        self.fail("WLAST without an AW")
+                    elif w_order.popleft() == UCI_ID:
+                        self.w_bursts.append(strobes)
                     strobes = []
-            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) \
+                    and int(dut.m_axi_bid.value) == UCI_ID:
                 self.b_log.append((edge, int(dut.m_axi_bresp.value)))
             if int(dut.done_valid.value) and int(dut.done_ready.value):
                 self.done.append((edge, int(dut.done_job.value), int(dut.done_wr_err.value)))
@@ -312,6 +337,36 @@ class Bench:
                 job = self.streaming
                 if job is not None:
                     self.stall_by_job[job.number] = self.stall_by_job.get(job.number, 0) + 1
+
+    # -------------------------------------------------------------------------
+    # Filler bursts of 16 beats on the sharing's HARQ port while filling is set
+    # -------------------------------------------------------------------------
+
+    async def filler(self):
+        dut = self.dut
+        address = FILL_BASE
+        requested = False
+        granted = 0                 # bursts granted whose W has not ended
+        beat = 0
+        while True:
+            await FallingEdge(dut.clk)
+            if not requested and self.filling:
+                dut.fill_aw_addr.value = address
+                dut.fill_aw_len.value = MAX_BEATS - 1
+                address += MAX_BEATS * BEAT
+                requested = True
+            dut.fill_aw_valid.value = int(requested)
+            dut.fill_w_valid.value = int(granted > 0)
+            dut.fill_w_last.value = int(beat == MAX_BEATS - 1)
+            await ReadOnly()
+            if requested and int(dut.fill_aw_ready.value):
+                requested = False
+                granted += 1
+            if granted and int(dut.fill_w_ready.value):
+                beat += 1
+                if beat == MAX_BEATS:
+                    beat = 0
+                    granted -= 1
 
     # -------------------------------------------------------------------------
     # Stimulus: UCI store, slot levels, beats and report ready, at falling edges
@@ -395,6 +450,11 @@ class Bench:
                     and not abort >> job.slot & 1:
                 abort |= 1 << job.slot
                 job.seen["abort"] = self.cycle + 1
+            for job in jobs[reported:loaded]:
+                if job.abort_waiting and "abort" not in job.seen and self.cycle in self.waiting \
+                        and any(self.owner([job], b["addr"])[0] is job for b in self.aw_log):
+                    abort |= 1 << job.slot
+                    job.seen["abort"] = self.cycle + 1
 
             dut.slot_ready.value = ready
             dut.slot_lap.value = lap
@@ -436,7 +496,7 @@ class Bench:
             if "done" not in job.seen:
                 continue
             _, _, wr_err = job.seen["done"]
-            if wr_err != int(bool(job.error_class) and job.abort_after < 0):
+            if wr_err != int(bool(job.error_class) and not job.aborted):
                 self.fail(f"job {job.number}: wr_err {wr_err}")
 
         # W bursts: one per AW, with its length
@@ -471,7 +531,7 @@ class Bench:
         for (number, cls), bursts in by_class.items():
             job = jobs[number - jobs[0].number]
             start, size = job.regions()[cls]
-            clean = not job.error_class and job.abort_after < 0
+            clean = not job.error_class and not job.aborted
             expected = start
             for burst in bursts:
                 if burst["addr"] < expected or (clean and burst["addr"] != expected):
@@ -489,7 +549,7 @@ class Bench:
             for cls, (region, size) in job.regions().items():
                 offset = region - start + 2 * BEAT
                 expected[offset:offset + size] = job.llrs[cls]
-            clean = not job.error_class and job.abort_after < 0
+            clean = not job.error_class and not job.aborted
             for index, (got, want) in enumerate(zip(seen, expected)):
                 if got != want and (clean or got != FILL or index < 2 * BEAT
                                     or index >= len(seen) - 2 * BEAT):
@@ -506,7 +566,7 @@ class Bench:
             if job.error_class:
                 line = error_line(job)
                 failing = [b for b in mine if b["addr"] <= line < b["addr"] + b["beats"] * BEAT]
-                if job.abort_after < 0 and len(failing) != 1:
+                if not job.aborted and len(failing) != 1:
                     self.fail(f"job {job.number}: {len(failing)} bursts over the failing line")
                     continue
                 # responses return in AW order, so the failing burst's is at its index
@@ -515,17 +575,25 @@ class Bench:
                 if after and not self.b_log[index][1] & 2:
                     self.fail(f"job {job.number}: the failing burst was answered OKAY")
                 if after:
-                    late = [b for b in mine if b["raise_edge"] > after[0] + ERROR_BOUND]
+                    late = [b for b in mine
+                            if b["raise_edge"] > after[0] + ERROR_BOUND + self.growth(after[0], b)]
                     if late:
                         self.fail(f"job {job.number}: {len(late)} bursts raised after the "
                                   f"error response of cycle {after[0]}")
                 lines = sum(-(-size // BEAT) for size in job.sizes)
                 job.seen["unwritten"] = lines - sum(b["beats"] for b in mine)
-            if job.abort_after >= 0 and "abort" in job.seen:
-                late = [b for b in mine if b["raise_edge"] > job.seen["abort"] + ABORT_BOUND]
+            if job.aborted and "abort" in job.seen:
+                stop = job.seen["abort"]
+                late = [b for b in mine
+                        if b["raise_edge"] > stop + ABORT_BOUND + self.growth(stop, b)]
                 if late:
                     self.fail(f"job {job.number}: {len(late)} bursts raised after the abort "
                               f"of cycle {job.seen['abort']}")
+
+    def growth(self, stop, burst):
+        """Cycles after the stop in which the port's AW held another address, which
+        extend the stop bound (Interface specification, 6.9)."""
+        return sum(1 for edge in self.aw_stalls if stop < edge < burst["raise_edge"])
 
     def verdict(self, jobs):
         self.watchdog.stop()
@@ -737,3 +805,56 @@ async def one_llr_per_symbol(dut):
     await bench.run(jobs)
     await bench.settle()
     bench.verdict(jobs)
+
+
+async def stop_behind_full_queue(dut, salt, error):
+    """One UCI job of seven CSI part 1 bursts behind a filler that keeps the
+    sharing's queue full on a slow W channel. The first burst fails, or the job
+    is aborted, while the second waits in the sharing."""
+    bench = Bench(dut, salt, aw_busy=0.0, w_busy=0.8, b_busy=0.0, latency=4, gap=0.0,
+                  done_busy=0.0)
+    await bench.start()
+    # The memory takes every address at once, so a request waits only for the
+    # sharing's queue and never on the AW channel
+    bench.ram.aw_channel.queue_occupancy_limit = 16
+    bench.filling = True
+    await bench.settle(150)
+    job = Job(0, addr=0x18_0000_0000, layers=2, qm=8, res=(0, 200, 0), order="runs")
+    if error:
+        job.error_class = CSI1
+    else:
+        job.abort_waiting = True
+    jobs = [job, Job(1, addr=0x18_0001_0000, layers=2, qm=8, res=(0, 40, 0), order="runs")]
+    await bench.run(jobs)
+    bench.filling = False
+    await bench.settle(2000)
+    bench.verdict(jobs)
+
+    # the case must have reached its stop with a request waiting in the sharing
+    mine = [b for b in bench.aw_log if bench.owner([job], b["addr"])[0] is job]
+    if error:
+        index = bench.aw_log.index(mine[0])
+        stop = bench.b_log[index][0]
+    else:
+        stop = job.seen["abort"]
+    dut._log.info(f"stop at cycle {stop}, the job's AWVALID rose at {[b['raise_edge'] for b in mine]}")
+    assert any(edge in bench.waiting for edge in range(stop, stop + 3)), \
+        f"no writer request waited in the sharing at the stop of cycle {stop}"
+    total = sum(-(-size // BEAT) for size in job.sizes)
+    assert sum(b["beats"] for b in mine) < total, "the stopped job wrote every line"
+    clean = [b for b in bench.aw_log if bench.owner([jobs[1]], b["addr"])[0] is jobs[1]]
+    assert sum(b["beats"] for b in clean) == sum(-(-s // BEAT) for s in jobs[1].sizes)
+
+
+@cocotb.test()
+async def error_behind_full_queue(dut):
+    """An error response to a UCI burst while the job's next request waits behind a
+    full write sharing: the request is withdrawn, and no burst of the job rises
+    later than the bound."""
+    await stop_behind_full_queue(dut, 10, error=True)
+
+
+@cocotb.test()
+async def abort_behind_full_queue(dut):
+    """An abort while the job's next request waits behind a full write sharing."""
+    await stop_behind_full_queue(dut, 11, error=False)

@@ -204,7 +204,13 @@ first holds W, and the input waits with them (section 4.3).
 
 A burst is dropped at the address stage when its job is marked aborted or
 has an error response (BRESP bit 1), including a response offered in that
-cycle, so no burst of the job rises later. The dropped job's beats are still
+cycle. A request that waits for its grant, for example while the write
+sharing's queue is full, is judged by the same rule in every cycle and
+withdrawn, so the last burst of a stopped job rises at ``AWVALID`` at most 2
+cycles after the error response or the ``ABORT`` write response, plus the
+waits given for it (Interface specification, section 6.9). A withdrawn burst whose
+first line has been read is read to its end without W, so that a class that
+took its segment sees the read pass. The dropped job's beats are still
 packed and its segments freed without a write. Responses return in AW order,
 and a 16-entry queue holds the slot of each issued burst. A per-slot count
 runs from a segment's allocation to its drop or its response, and a job is

@@ -217,6 +217,20 @@ LLRs of a CB pass it, so every LLR of one CB carries the same skip flag. The rec
 status of the CBs that were decoded before the mark took effect. From the
 first payload burst after the mark, no payload of the job is written.
 
+The mark is taken at the first edge at which the ABORT's BVALID is high. It
+reaches a job that took its slot before that edge and retires at or after it.
+A job takes its slot at the second edge after the edge that takes its
+descriptor's last read beat, and retires at the second edge after the edge
+that takes its record's write response. Each of these delays grows by one for
+every cycle that the beat or the response waits in the block behind a
+response of another ID, and a retirement also waits a cycle behind a
+written-off job that retires just ahead of it. The CB that a unit holds when
+the mark is taken may still have its prefetch reads and write-back bursts
+issued, or its write-back cut, and no later CB of the job has any. The
+record's flags are taken when its write is queued, at the latest at the edge
+before its AWVALID rises. An ABORT whose mark is taken at or after that edge
+leaves ``ABORTED`` clear and has no other effect on the job.
+
 4. Descriptor
 =============
 
@@ -458,7 +472,17 @@ NL      Beats per RE   Packet beats   Ignored
 
 Codeword symbol NL * i + l is layer l of RE i (TS 38.211 section 6.3.1.3),
 so the symbols arrive in codeword order. TREADY is low until the job of the
-next packet has been set up.
+next packet has been set up. Job setup takes the descriptors one at a time,
+in at most 295 cycles each, and the next descriptor can be read while a job
+is being set up. A job is set up at most 295 cycles after the later of two
+edges: the third edge after the one that takes its descriptor's last read
+beat, and the edge at which the job before it was set up. A first beat
+offered to an idle input after that is taken in the cycle it is offered. The
+first beat of a packet offered to an idle input is therefore taken at most
+299 cycles after the edge that takes the last read beat of its job's
+descriptor when the job before it has been set up by then, and at most 584
+cycles after it in every case. Both bounds grow by one for every cycle that
+the descriptor beat waits in the block behind a HARQ prefetch read beat.
 
 A transform-precoded job (TP_EN) has one layer, and each of its symbols is
 M_sc consecutive REs in ascending subcarrier order, the frequency-domain
@@ -786,9 +810,10 @@ Bit  Flag          Set when
                    (section 6.10) in a symbol that is not padded
 ===  ============  ==================================================
 
-After the record's write response the job retires: ``COMPLETED_COUNT``
-increments and ``IRQ_STATUS.DONE`` is set. A written-off job retires in its
-turn without a record. Jobs therefore retire in job order. The slot is freed
+After the record's write response the job retires (section 3.2), and
+``COMPLETED_COUNT`` increments and ``IRQ_STATUS.DONE`` is set at the next
+edge, the third after the edge that takes the response. A written-off job
+retires in its turn without a record. Jobs therefore retire in job order. The slot is freed
 at retirement if the job's packet has been taken, and otherwise when the
 packet has been dropped (section 4.2). A record write error (section 2.2) also sets
 ``STATUS.RECORD_ERR`` and ``IRQ_STATUS.RECORD_ERR``, and the next job

@@ -513,6 +513,9 @@ module alm_harq_writeback
   logic                       burst_ready;
   logic                       burst_killed;
   logic                       error_waiting;
+  logic                       aw_withdraw;
+  logic                       b_fire;
+  logic                       b_error;
   logic      [AXI_STRB_W-1:0] w_last_strb;
 
   logic            resp_push;
@@ -529,9 +532,12 @@ module alm_harq_writeback
   assign burst_killed = kill_armed && (kill_seq == burst.seq) && !burst.marker;
 
   // No new AW is raised while an error response waits at B, even before it is
-  // taken. The response may be for this burst's CB, and AWVALID cannot be
-  // withdrawn once raised.
+  // taken, because the response may be for this burst's CB. A request that the
+  // write sharing has not granted is withdrawn with its data once an error
+  // response of its own CB is taken, since a full sharing queue can hold it for
+  // many cycles.
   assign error_waiting = harq_wr.b_valid && resp_error(harq_wr.b_resp);
+  assign aw_withdraw = (aw_state == AW_ADDR) && !aw_fire && b_error && (resp.seq == burst.seq);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -548,6 +554,8 @@ module alm_harq_writeback
         AW_ADDR: begin
           if (aw_fire) begin
             aw_state <= AW_DATA;
+          end else if (aw_withdraw) begin
+            aw_state <= AW_DROP;
           end
         end
         AW_DATA: begin
@@ -564,10 +572,12 @@ module alm_harq_writeback
     end
   end
 
-  // Markers pass straight to the response queue
-  assign burst_pop = (aw_state == AW_IDLE)
-                  && ((burst_valid && burst.marker && resp_ready)
-                      || (burst_ready && (burst_killed || (resp_ready && !error_waiting))));
+  // Markers pass straight to the response queue. A burst leaves the queue
+  // when granted or dropped.
+  assign burst_pop = ((aw_state == AW_IDLE)
+                      && ((burst_valid && burst.marker && resp_ready)
+                          || (burst_ready && burst_killed)))
+                  || aw_fire || aw_withdraw;
 
   always_ff @(posedge clk) begin
     if (aw_state == AW_IDLE) begin
@@ -598,8 +608,6 @@ module alm_harq_writeback
   flag_event_t wr_flag_event;
   flag_event_t wr_flag_head;
   logic        job_error;
-  logic        b_fire;
-  logic        b_error;
 
   always_comb begin
     resp_in        = '0;
@@ -607,7 +615,7 @@ module alm_harq_writeback
     resp_in.failed = burst.failed;
     resp_in.job    = burst.job;
     resp_in.seq    = burst.seq;
-    resp_push      = burst_pop && !burst_killed && (burst.marker || resp_ready);
+    resp_push      = burst_pop && (burst.marker || aw_fire);
   end
 
   alm_fifo #(

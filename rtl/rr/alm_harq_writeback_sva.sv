@@ -34,6 +34,8 @@ module alm_harq_writeback_sva
     input logic                       head_ready,
     input logic                       flag_push,
     input logic                       flag_ready,
+    input logic                       resp_push,
+    input logic                       resp_ready,
     input logic                       token_skip,
     input logic                       reading,
     input logic                       setup,
@@ -204,9 +206,9 @@ module alm_harq_writeback_sva
 
   // verilog_format: off
 
-  // Address channel holds until taken, and bursts stay inside 4 KB
-  a_aw_hold      : assert property (aw_valid && !aw_ready |=> aw_valid && $stable(aw_addr)
-                                                             && $stable(aw_len));
+  // Address and length hold while requested, and bursts stay inside 4 KB
+  a_aw_hold      : assert property (aw_valid && !aw_ready |=> !aw_valid || ($stable(aw_addr)
+                                                                          && $stable(aw_len)));
   a_aw_4k        : assert property (aw_valid |-> int'(aw_addr % PAGE_BYTES)
                                                  + (int'(aw_len) + 1) * BEAT_BYTES <= PAGE_BYTES);
   a_aw_len       : assert property (aw_valid |-> aw_len < AXI_LEN_W'(BURST_BEATS));
@@ -248,6 +250,12 @@ module alm_harq_writeback_sva
   a_aw_error_hold : assert property (aw_rise |-> !b_error_q);
   a_aw_error_stop : assert property (aw_rise |-> !(stopped && aw_seq == stop_seq));
 
+  // A request is withdrawn only for a stopped CB, and no burst of a CB is
+  // granted after its error response has been taken
+  a_aw_withdraw   : assert property (aw_valid && !aw_ready ##1 !aw_valid
+                                     |-> stopped && aw_seq == stop_seq);
+  a_aw_stop_grant : assert property (aw_valid && aw_ready |-> !(stopped && aw_seq == stop_seq));
+
   // Context table handshake
   a_wb_pulse     : assert property (wb_valid |=> !wb_valid || wb_job != $past(wb_job));
 
@@ -256,6 +264,7 @@ module alm_harq_writeback_sva
   a_data_room    : assert property (data_push |-> data_ready);
   a_head_room    : assert property (head_push |-> head_ready);
   a_flag_room    : assert property (flag_push |-> flag_ready);
+  a_resp_room    : assert property (resp_push |-> resp_ready);
   a_skip_no_read : assert property (reading |-> !token_skip);
 
   // verilog_format: on

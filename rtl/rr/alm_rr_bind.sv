@@ -170,6 +170,8 @@ bind alm_harq_writeback alm_harq_writeback_sva #(
     .head_ready       (head_ready),
     .flag_push        (wr_flag_push),
     .flag_ready       (wr_flag_ready),
+    .resp_push        (resp_push),
+    .resp_ready       (resp_ready),
     .token_skip       (wb_token.skip),
     .reading          (wb_state == WB_READ),
     .setup            (wb_state == WB_SETUP),
@@ -183,7 +185,7 @@ bind alm_harq_writeback alm_harq_writeback_sva #(
     .burst_push_len   (burst_in.len),
     .burst_pop        (burst_pop),
     .burst_pop_marker (burst.marker),
-    .burst_pop_killed (burst_killed),
+    .burst_pop_killed (!aw_fire),
     .burst_pop_addr   (burst.addr),
     .data_last        (wb_bypass ? last_pipe[READ_DELAY-1] : pack_last),
     .data_pop         (data_pop)

@@ -1020,11 +1020,18 @@ context's soft buffer in bursts of up to 16 beats. The lines wait in a
 of the W channel. A burst's address is issued only once every line of the
 burst is held, so its W beats then follow at one per cycle. While an error
 response is shown at the unit's B input, no new address is raised, and once
-the response is taken the CB's remaining bursts are dropped. The unit's last
-address request for the CB therefore rises no later than the first cycle the
-response is shown at its B input. That is one cycle after the response at the
-port when the write-response register is free, and the shared AW register adds
-one more cycle before AWVALID rises at the port.
+the response is taken the CB's remaining bursts are dropped. A request of the
+CB that the write sharing has not yet granted is withdrawn in the next cycle
+and its beats are discarded from the RAM, because a full sharing queue can
+hold a request for many cycles. This is the only case in which the unit lowers
+a request without a grant, and the address and length hold while the request
+is raised. The last grant of the CB therefore comes no later than the cycle
+the response is taken at the unit's B input. That is one cycle after the
+response at the port when the write-response register is free, and the shared
+AW register adds one more cycle before AWVALID rises at the port. The response
+is taken in the cycle it is shown, except one cycle later when the end marker
+of the job before leaves the response queue first, and later still while the
+write-back's flag queue is full.
 
 A retransmission's first fill waits until every earlier job on its HARQ
 context has its write-back responses. The context's readable state is then

@@ -531,13 +531,12 @@ module alm_harq_writeback
                      && ((COUNT_W + 1)'(data_count) > (COUNT_W + 1)'(burst.len));
   assign burst_killed = kill_armed && (kill_seq == burst.seq) && !burst.marker;
 
-  // No new AW is raised while an error response waits at B, even before it is
-  // taken, because the response may be for this burst's CB. A request that the
-  // write sharing has not granted is withdrawn with its data once an error
-  // response of its own CB is taken, since a full sharing queue can hold it for
-  // many cycles.
+  // A request is held low while an error response is shown at B, because the
+  // response may be for this burst's CB and can wait there behind an end marker
+  // or for flag room. Once an error of the same CB is taken the request is
+  // withdrawn with its data, and otherwise it is raised again.
   assign error_waiting = harq_wr.b_valid && resp_error(harq_wr.b_resp);
-  assign aw_withdraw = (aw_state == AW_ADDR) && !aw_fire && b_error && (resp.seq == burst.seq);
+  assign aw_withdraw   = (aw_state == AW_ADDR) && b_error && (resp.seq == burst.seq);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -592,7 +591,7 @@ module alm_harq_writeback
     end
   end
 
-  assign harq_wr.aw_valid = (aw_state == AW_ADDR);
+  assign harq_wr.aw_valid = (aw_state == AW_ADDR) && !error_waiting;
   assign harq_wr.w_valid  = (aw_state == AW_DATA);
   assign harq_wr.w_data   = data_out;
   assign harq_wr.w_strb   = (w_left == 5'd1) ? w_last_strb : '1;

@@ -68,17 +68,20 @@ module alm_harq_writeback_sva
   endclocking
   `include "alm_checker_guard.svh"
 
-  logic               aw_valid_q;
-  logic               aw_rise;
-  logic               b_error;
-  logic               b_error_q;
-  logic [    SEQ_W-1:0] aw_seq;
-  logic               stopped;
-  logic [    SEQ_W-1:0] stop_seq;
-  logic [AXI_LEN_W:0] w_count;
-  logic [AXI_LEN_W:0] w_expected;
-  logic               w_open;
-  int                 writes_out;
+  logic                  aw_valid_q;
+  logic                  aw_rise;
+  logic                  b_error;
+  logic                  dropped;
+  logic                  pending;
+  logic [AXI_ADDR_W-1:0] pending_addr;
+  logic [ AXI_LEN_W-1:0] pending_len;
+  logic [     SEQ_W-1:0] aw_seq;
+  logic                  stopped;
+  logic [     SEQ_W-1:0] stop_seq;
+  logic [   AXI_LEN_W:0] w_count;
+  logic [   AXI_LEN_W:0] w_expected;
+  logic                  w_open;
+  int                    writes_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,21 +106,26 @@ module alm_harq_writeback_sva
   // CB of the raised AW, and the CB stopped by an error response
   assign b_error = b_valid && resp_error(b_resp);
   assign aw_rise = aw_valid && !aw_valid_q;
+  assign dropped = burst_pop && !burst_pop_marker && burst_pop_killed;
 
   always_ff @(posedge clk) begin
     if (aw_idle) begin
       aw_seq <= burst_seq;
+    end
+    if (aw_valid) begin
+      pending_addr <= aw_addr;
+      pending_len  <= aw_len;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-      b_error_q  <= 1'b0;
+      pending    <= 1'b0;
       stopped    <= 1'b0;
     end else begin
       aw_valid_q <= aw_valid;
-      b_error_q  <= b_error;
+      pending    <= (pending || aw_valid) && !(aw_valid && aw_ready) && !dropped;
       if (b_error && b_ready) begin
         stopped  <= 1'b1;
         stop_seq <= resp_seq;
@@ -246,15 +254,20 @@ module alm_harq_writeback_sva
   // AW rises only with the whole burst in the data buffer
   a_aw_buffered  : assert property (aw_valid |-> buffered > int'(aw_len));
 
-  // A CB raises no AW after its error response is shown at B
-  a_aw_error_hold : assert property (aw_rise |-> !b_error_q);
+  // No AW is raised while an error response is shown at B, and a stopped CB
+  // raises none after it
+  a_aw_error_wait : assert property (aw_valid |-> !b_error);
   a_aw_error_stop : assert property (aw_rise |-> !(stopped && aw_seq == stop_seq));
-
-  // A request is withdrawn only for a stopped CB, and no burst of a CB is
-  // granted after its error response has been taken
-  a_aw_withdraw   : assert property (aw_valid && !aw_ready ##1 !aw_valid
-                                     |-> stopped && aw_seq == stop_seq);
   a_aw_stop_grant : assert property (aw_valid && aw_ready |-> !(stopped && aw_seq == stop_seq));
+
+  // An ungranted request is lowered only while an error response is shown, and
+  // comes back with its address unless withdrawn. Only a stopped CB leaves for
+  // the drop path without a grant.
+  a_aw_pause      : assert property (pending && !aw_valid |-> b_error);
+  a_aw_resume     : assert property (pending && aw_valid |-> aw_addr == pending_addr
+                                                           && aw_len == pending_len);
+  a_aw_withdraw   : assert property (dropped |-> (stopped && burst_seq == stop_seq)
+                                              || (b_error && b_ready && resp_seq == burst_seq));
 
   // Context table handshake
   a_wb_pulse     : assert property (wb_valid |=> !wb_valid || wb_job != $past(wb_job));

@@ -111,17 +111,15 @@ class SharedQueue:
                                 and self.draw.random() < self.w_open)
 
 
-class StopWatch:
-    """Grants of a CB's bursts after the error response that stops the CB.
+class ShownWatch:
+    """Grants of a CB's bursts from the first cycle its error response is shown at B.
 
-    The unit bench has no write sharing, so the unit's B port and AW grant are
-    the ports seen here. In the block the response slice shows a response one
-    cycle after the port, and the sharing's address register raises AWVALID one
-    cycle after the grant. The 2 cycles from the error response to the last
-    AWVALID of the CB therefore leave no grant of the CB after the cycle that
-    the unit takes the response. A response shown at B and not yet taken is
-    logged with its wait, which the interface specification allows only
-    behind an earlier response.
+    The unit's B port and AW grant are the ports seen here. The response of the
+    oldest burst without one is the one shown, because the unit writes with one
+    ID. In the block a response is shown at the unit one cycle after the port,
+    and AWVALID rises at the port one cycle after the grant, so the 2 cycles
+    allowed from the error response to the last AWVALID of its CB leave no
+    grant of the CB in or after the cycle the response is shown at the unit.
     """
 
     def __init__(self, dut, job):
@@ -131,9 +129,9 @@ class StopWatch:
         self.sent = deque()
         self.stops = []
         self.late = []
-        self.pending_at_stop = []
-        self.shown = None
         self.waits = []
+        self.waiting_before = []
+        self.shown = None
         self.task = cocotb.start_soon(self._run())
 
     def cb_start(self, address):
@@ -145,6 +143,7 @@ class StopWatch:
 
     async def _run(self):
         dut = self.dut
+        request = None
         while self.job.wb_failed is None:
             await FallingEdge(dut.clk)
             await ReadOnly()
@@ -155,21 +154,21 @@ class StopWatch:
             error = b_valid and response_error(int(dut.m_axi_bresp.value))
             if error and self.shown is None:
                 self.shown = self.cycle
+                cb = self.cb_start(self.sent[0])
+                self.stops.append((self.cycle, cb))
+                if request is not None and self.cb_start(request) == cb:
+                    self.waiting_before.append(request)
             if aw_valid and int(dut.m_axi_awready.value):
                 cb = self.cb_start(aw_address)
                 for cycle, stopped in self.stops:
                     if cb is not None and cb == stopped:
                         self.late.append((aw_address, self.cycle - cycle))
                 self.sent.append(aw_address)
+            request = aw_address if aw_valid and not int(dut.m_axi_awready.value) else None
             if b_valid and int(dut.m_axi_bready.value):
-                address = self.sent.popleft()
+                self.sent.popleft()
                 if error:
-                    cb = self.cb_start(address)
-                    self.stops.append((self.cycle, cb))
                     self.waits.append(self.cycle - self.shown)
-                    if aw_valid and not int(dut.m_axi_awready.value) and \
-                            self.cb_start(aw_address) == cb:
-                        self.pending_at_stop.append(aw_address)
                 self.shown = None
 
 
@@ -195,15 +194,110 @@ async def write_back_error_behind_a_full_queue(dut):
         failing = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}), wr_error_cbs={0},
                             wr_error_span=(512, 1024))
         after = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 3}))
-        watch = StopWatch(dut, failing)
+        watch = ShownWatch(dut, failing)
         await bench.run([failing, after])
-        dut._log.info("format %d: error responses at cycles %s, requests waiting then %s, "
-                      "cycles shown before taken %s", fmt, watch.stops,
-                      [hex(a) for a in watch.pending_at_stop], watch.waits)
+        dut._log.info("format %d: error responses shown at cycles %s, requests of the CB "
+                      "waiting the cycle before %s, cycles shown before taken %s", fmt,
+                      watch.stops, [hex(a) for a in watch.waiting_before], watch.waits)
         assert watch.stops, "no write-back error response was seen"
-        assert watch.pending_at_stop, \
+        assert watch.waiting_before, \
             "no later burst of the CB was waiting for the queue when the error response came"
         assert not watch.late, \
-            "bursts of a stopped CB granted after its error response was taken, as " \
+            "bursts of a stopped CB granted from the cycle its error response was shown, as " \
             f"(address, cycles after): {[(hex(a), c) for a, c in watch.late]}"
         assert after.as_new and after.lost
+
+
+# =============================================================================
+# Error response taken late
+# =============================================================================
+
+class LateTake:
+    """Holds B and AW so that an error response is shown a cycle before it is taken.
+
+    B is held from the start, with no limit on the memory model's queue of
+    responses, and AW is closed after the first grant of the failing CB, so a
+    later burst of the CB waits at AW. Once every granted burst has its
+    response queued, B is released and the responses of the job before
+    come back to back. The failing CB's first response then follows the end
+    marker of the job before at the head of the unit's response queue, so it is
+    shown a cycle before it is taken. AW opens when the response before it is
+    taken, because the memory model applies a new pause at its next edge or the
+    one after, which is the cycle the error is shown or the one it is taken.
+    """
+
+    def __init__(self, dut, memory, failing):
+        self.dut = dut
+        self.b = memory.write_if.b_channel
+        self.aw = memory.write_if.aw_channel
+        self.base = failing.params.desc.softbuf_addr
+        self.end = self.base + failing.stride
+        self.limit = self.b.queue_occupancy_limit
+        self.b.queue_occupancy_limit = 0
+        self.b.pause = True
+        self.task = cocotb.start_soon(self._run())
+
+    def inside(self, address):
+        return self.base <= address < self.end
+
+    async def _run(self):
+        dut = self.dut
+        sent = deque()
+        released = False
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            aw_valid = int(dut.m_axi_awvalid.value)
+            address = int(dut.m_axi_awaddr.value)
+            if aw_valid and int(dut.m_axi_awready.value):
+                sent.append(address)
+                if self.inside(address):
+                    self.aw.pause = True
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                sent.popleft()
+                if released and sent and sent[0] == self.base:
+                    self.aw.pause = False
+                    self.b.queue_occupancy_limit = self.limit
+                    return
+            if not released and aw_valid and self.inside(address) and address != self.base \
+                    and self.b.count() == len(sent):
+                self.b.pause = False
+                released = True
+
+
+@cocotb.test()
+async def write_back_error_taken_late(dut):
+    """An error response waits at B behind the end marker of the job before, in 8 and 6 bits.
+
+    The failing CB's first burst answers an error directly after the last
+    response of the job before, while a later burst of the CB waits at AW.
+    No burst of the CB may be granted from the cycle the response is shown,
+    and the CB is left unwritten.
+    """
+    bench = Bench(dut, 27, formats=True, seed_memory=True, memory_stall=0.0, latency=20)
+    await bench.start()
+    draw = bench.draw
+    for index, fmt in enumerate((0, 1)):
+        before = bench.add(descriptor(draw, tbs=1000, bg2=1, zc=104, mod=1, n_re=700,
+                                      ctx=40 + 2 * index,
+                                      softbuf_addr=0x100_0000 * (41 + 2 * index)), fmt=fmt)
+        desc = descriptor(draw, tbs=8000, bg2=0, zc=384, mod=2, n_re=3000, ctx=41 + 2 * index,
+                          softbuf_addr=0x100_0000 * (42 + 2 * index))
+        failing = bench.add(desc, fmt=fmt, shift=1, wr_error_cbs={0}, wr_error_span=(0, 512))
+        assert failing.length(failing.params.hw_new) > 2 * 512
+        LateTake(dut, bench.memory, failing)
+        watch = ShownWatch(dut, failing)
+        try:
+            await bench.run([before, failing])
+        finally:
+            dut._log.info("format %d: error responses shown at cycles %s, requests of the CB "
+                          "waiting the cycle before %s, cycles shown before taken %s, late "
+                          "grants %s", fmt, watch.stops, [hex(a) for a in watch.waiting_before],
+                          watch.waits, [(hex(a), c) for a, c in watch.late])
+        assert watch.stops, "no write-back error response was seen"
+        assert watch.waiting_before, \
+            "no later burst of the CB was waiting at AW when the error response was shown"
+        assert max(watch.waits) >= 1, "the error response was taken in the cycle it was shown"
+        assert not watch.late, \
+            "bursts of a stopped CB granted from the cycle its error response was shown, as " \
+            f"(address, cycles after): {[(hex(a), c) for a, c in watch.late]}"

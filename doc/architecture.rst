@@ -1018,20 +1018,21 @@ The write-back unit reads a drained buffer line by line and writes it to the
 context's soft buffer in bursts of up to 16 beats. The lines wait in a
 32-line 1R1W RAM behind a four-line register queue, which is refilled ahead
 of the W channel. A burst's address is issued only once every line of the
-burst is held, so its W beats then follow at one per cycle. While an error
-response is shown at the unit's B input, no new address is raised, and once
-the response is taken the CB's remaining bursts are dropped. A request of the
-CB that the write sharing has not yet granted is withdrawn in the next cycle
-and its beats are discarded from the RAM, because a full sharing queue can
-hold a request for many cycles. This is the only case in which the unit lowers
-a request without a grant, and the address and length hold while the request
-is raised. The last grant of the CB therefore comes no later than the cycle
-the response is taken at the unit's B input. That is one cycle after the
-response at the port when the write-response register is free, and the shared
-AW register adds one more cycle before AWVALID rises at the port. The response
-is taken in the cycle it is shown, except one cycle later when the end marker
-of the job before leaves the response queue first, and later still while the
-write-back's flag queue is full.
+burst is held, so its W beats then follow at one per cycle.
+
+While an error response is shown at the unit's B input, the address request
+is held low, whether the response is taken at once or waits behind the end
+marker of the job before or for room in the flag queue. Once the response is
+taken, the CB's remaining bursts are dropped. A request of that CB that the
+write sharing has not granted is withdrawn and its beats are discarded from
+the RAM, and a request of a later CB is raised again with the same address
+and length. These are the only cases in which a request falls without a
+grant. No burst of a CB is therefore granted from the first cycle its error
+response is shown at the unit. That is one cycle after the response at the
+port when the write-response register is free, and AWVALID rises at the port
+one cycle after the grant, so AWVALID of a stopped CB's burst rises at most 1
+cycle after the error response at the port, plus one cycle for every cycle
+the response waits behind an earlier one.
 
 A retransmission's first fill waits until every earlier job on its HARQ
 context has its write-back responses. The context's readable state is then

@@ -78,7 +78,10 @@ rr                          rate recovery, CB buffers and HARQ manager against t
                             prefetch error in mid-CB
 rr_stop                     the rr bench with a compressed CB whose write-back is
                             stopped by an error response while its lines are still
-                            being read
+                            being read, while a later burst waits behind a full
+                            write-sharing queue, and while the response waits
+                            behind the end marker of the job before, with no burst
+                            of the CB granted from the cycle the response is shown
 sb_codec                    soft-buffer packer and unpacker alone and back to back
                             against a reference written from the packing and
                             read-back rules: every value at both formats and all

@@ -145,15 +145,16 @@ module alm_axi_wr_mux_sva
   a_aw_aligned :
   assert property (m_axi_awvalid |-> m_axi_awaddr[4:0] == '0);
 
-  // A requester may lower a request without a grant only to withdraw a burst
-  // that it has stopped, so only the fields are held while the request stays
+  // The write-back and the UCI writer may lower a request without a grant, to
+  // pause or withdraw it on a stop, so only its fields are held while it stays
   a_harq_request_stable :
   assert property (harq_aw_valid && !harq_aw_ready ##1 harq_aw_valid |-> $stable(
       {harq_aw_addr, harq_aw_len}
   ));
 
+  // The output DMA never withdraws a request
   a_out_request_stable :
-  assert property (out_aw_valid && !out_aw_ready ##1 out_aw_valid |-> $stable(
+  assert property (out_aw_valid && !out_aw_ready |=> out_aw_valid && $stable(
       {out_aw_addr, out_aw_len}
   ));
 

@@ -114,7 +114,7 @@ module alm_axi_wr_mux_sva
   assert property (w_beat && !m_axi_wlast |=> $stable(w_from));
 
   a_w_source_held :
-  assert property (in_burst |-> $stable(w_from));
+  assert property (history_clean(1) && in_burst |-> $stable(w_from));
 
   a_w_continuous :
   assert property (w_beat && !m_axi_wlast |=> m_axi_wvalid);

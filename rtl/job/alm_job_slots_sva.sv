@@ -117,9 +117,9 @@ module alm_job_slots_sva
 
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_hold
     a_free_after_packet :
-    assert property ($fell(occupied[s]) |-> packet_seen[s]);
+    assert property (history_clean(1) && $fell(occupied[s]) |-> packet_seen[s]);
     a_free_after_retire :
-    assert property ($fell(occupied[s]) |-> retire_seen[s]);
+    assert property (history_clean(1) && $fell(occupied[s]) |-> retire_seen[s]);
     c_held_after_retire :
     cover property (retire_seen[s] && occupied[s] && !packet_seen[s]);
   end

@@ -113,7 +113,7 @@ module alm_dec_dispatch_sva
   for (genvar c = 0; c < DEC_CORES; c++) begin : g_owner
     a_req_by_owner     : assert property (core_req[c] |-> copy_open && copy_owner == CORE_W'(c));
     a_release_by_owner : assert property (core_release[c] |-> copy_open && copy_owner == CORE_W'(c));
-    a_rsp_to_owner     : assert property (core_rsp_valid[c]
+    a_rsp_to_owner     : assert property (history_clean(1) && core_rsp_valid[c]
                                           |-> $past(dec_rsp_valid && copy_owner == CORE_W'(c)));
   end
 
@@ -121,7 +121,8 @@ module alm_dec_dispatch_sva
   a_pool_release      : assert property (dec_release == (core_release != '0));
   a_rsp_forwarded     : assert property ($past(rst_n) |-> (core_rsp_valid != '0) == $past(dec_rsp_valid));
   a_rsp_one_core      : assert property ($onehot0(core_rsp_valid));
-  a_rsp_data          : assert property (core_rsp_valid != '0 |-> rsp_llr == $past(dec_rsp_llr));
+  a_rsp_data          : assert property (history_clean(1) && core_rsp_valid != '0
+                                         |-> rsp_llr == $past(dec_rsp_llr));
 
   // Order FIFO: never full at a hand-off, entries leave in hand-off order
   a_order_room        : assert property (handoff |-> order_count < OrderCountW'(ORDER_DEPTH));

@@ -86,7 +86,8 @@ module alm_ldpc_seq_sva
 
   // Column reads answered after the stated latency, one for one
   a_rsp_latency       : assert property (col_req |-> ##DEC_COL_LATENCY col_rsp_valid);
-  a_rsp_requested     : assert property (col_rsp_valid |-> $past(col_req, DEC_COL_LATENCY));
+  a_rsp_requested     : assert property (history_clean(DEC_COL_LATENCY) && col_rsp_valid
+                                         |-> $past(col_req, DEC_COL_LATENCY));
 
   // One token at a time, one release and one decision for each
   a_one_token         : assert property (tokens_open >= 0 && tokens_open <= 1);

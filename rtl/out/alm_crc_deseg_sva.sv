@@ -117,7 +117,7 @@ module alm_crc_deseg_sva
                                         |=> done_valid[core] && $stable(done[core]));
     a_col_order      : assert property (col_fire |-> col[core].column == next_column);
     a_crc_latency    : assert property (col_fire && col[core].last |-> ##CrcLatency crc_valid[core]);
-    a_crc_caused     : assert property (crc_valid[core]
+    a_crc_caused     : assert property (history_clean(CrcLatency) && crc_valid[core]
                                         |-> $past(col_fire && col[core].last, CrcLatency));
     a_done_after_crc : assert property (done_fire && !done[core].skip |-> crc_owed);
     a_skip_alone     : assert property (done_fire && done[core].skip

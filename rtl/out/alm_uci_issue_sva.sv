@@ -79,7 +79,7 @@ module alm_uci_issue_sva
   logic aw_issued;
 
   always_ff @(posedge clk) begin
-    aw_issued <= aw_issue;
+    aw_issued <= rst_n && aw_issue;
     if (aw_issued) begin
       issued_len[len_tail-1'b1] <= aw_len;
     end

@@ -98,7 +98,8 @@ module alm_cb_buffer_sva
   a_rmw_owner      : assert property (((|rmw_rd) || (|rmw_wr) || rmw_done) |-> rmw_ready);
   a_rmw_one_access : assert property ((rmw_rd & rmw_wr) == '0);
   a_dec_owner      : assert property (dec_req |-> phase_bits[dec_req_buffer] == PhaseDrain);
-  a_dec_read_owner : assert property ($past(dec_req) |-> phase_bits[$past(dec_req_buffer)] == PhaseDrain);
+  a_dec_read_owner : assert property (history_clean(1) && $past(dec_req)
+                                      |-> phase_bits[$past(dec_req_buffer)] == PhaseDrain);
   a_dec_column     : assert property (dec_req |-> dec_req_column >= COL_W'(FIRST_COL)
                                                   && dec_req_column < COL_W'(FIRST_COL + CB_WORDS));
   a_wb_owner       : assert property (wb_rd_valid && wb_rd_ready
@@ -115,10 +116,12 @@ module alm_cb_buffer_sva
   end
 
   // Decoder priority and fixed read latency
-  a_dec_priority   : assert property ($past(dec_req) && wb_rd_valid
+  a_dec_priority   : assert property (history_clean(1) && $past(dec_req) && wb_rd_valid
                                       && ($past(dec_req_buffer) == wb_rd_buffer) |-> !wb_rd_ready);
-  a_dec_latency    : assert property (dec_rsp_valid == $past(dec_req, COL_READ_LATENCY));
-  a_wb_latency     : assert property (wb_rsp_valid == $past(wb_rd_valid && wb_rd_ready, 2));
+  a_dec_latency    : assert property (history_clean(COL_READ_LATENCY)
+                                      |-> dec_rsp_valid == $past(dec_req, COL_READ_LATENCY));
+  a_wb_latency     : assert property (history_clean(2)
+                                      |-> wb_rsp_valid == $past(wb_rd_valid && wb_rd_ready, 2));
 
   // Buffers advance in token order
   a_fill_order     : assert property (fill_done && fill_free && fill_seen

@@ -26,7 +26,7 @@ module alm_rr_bank_sva #(
 
   // One access per cycle, a write two cycles after its read
   a_one_access    : assert property (!(rd && wr));
-  a_write_follows : assert property (wr == $past(rd, 2));
+  a_write_follows : assert property (history_clean(2) |-> wr == $past(rd, 2));
 
   // verilog_format: on
 

@@ -33,7 +33,7 @@ module alm_rr_row_start_sva
   a_q0_range   : assert property (setup_first |-> gen_q < ncb_free);
 
   // Each later row starts E/Qm positions on, modulo the filler-free buffer
-  a_row_step   : assert property (setup && !setup_first |->
+  a_row_step   : assert property (history_clean(1) && setup && !setup_first |->
       32'(gen_q) == next_start($past(gen_q), $past(row_offset), ncb_free));
 
   // The division leaves a lane below Zc and a word inside the buffer

@@ -146,8 +146,8 @@ module alm_sb_unpack_sva
 
   // One line per cycle while beats are offered: a gap inside a CB follows a
   // cycle without a beat offered
-  a_line_rate     : assert property (!line_valid && lines_out > 0 && lines_out < cb_lines
-                                     |-> $past(!beat_valid, 2));
+  a_line_rate     : assert property (history_clean(2) && !line_valid && lines_out > 0
+                                     && lines_out < cb_lines |-> $past(!beat_valid, 2));
 
   // verilog_format: on
 

@@ -85,7 +85,8 @@ module alm_tp_butterfly_sva
 
   a_valid_shadow    : assert property (valid == shadow);
   a_latency         : assert property (in_valid |-> ##TP_BFLY_LATENCY out_valid);
-  a_no_extra        : assert property (out_valid |-> $past(in_valid, TP_BFLY_LATENCY));
+  a_no_extra        : assert property (history_clean(TP_BFLY_LATENCY) && out_valid
+                                       |-> $past(in_valid, TP_BFLY_LATENCY));
   a_out_valid_known : assert property (!$isunknown(out_valid));
   a_out_known       : assert property (out_valid |-> !$isunknown({out_point, out_sat}));
 

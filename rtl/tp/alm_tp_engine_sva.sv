@@ -54,7 +54,6 @@ module alm_tp_engine_sva
   logic [           15:0]             reads;
   logic [           15:0]             writes;
   logic [           15:0]             points;
-  logic [            3:0]             settle;
   logic [           15:0]             elapsed;
   logic [           15:0]             budget;
   logic [            2:0]             lanes;
@@ -68,15 +67,6 @@ module alm_tp_engine_sva
       pending <= 1'b1;
     end else if (done) begin
       pending <= 1'b0;
-    end
-  end
-
-  // Cycles since reset, so that the write mirror looks back no further
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle <= '0;
-    end else if (int'(settle) < WRITE_DELAY) begin
-      settle <= settle + 4'd1;
     end
   end
 
@@ -164,9 +154,9 @@ module alm_tp_engine_sva
   a_read_lanes     : assert property (rd_en != '0 |-> $countones(rd_en) == int'(lanes));
   a_read_range     : assert property (read_range == '1);
   a_write_range    : assert property (write_range == '1);
-  a_write_mirror   : assert property (int'(settle) == WRITE_DELAY
+  a_write_mirror   : assert property (history_clean(WRITE_DELAY)
                                       |-> wr_en == $past(rd_en, WRITE_DELAY));
-  a_write_addr     : assert property (int'(settle) == WRITE_DELAY && wr_en != '0
+  a_write_addr     : assert property (history_clean(WRITE_DELAY) && wr_en != '0
                                       |-> wr_addr == $past(rd_addr, WRITE_DELAY));
   a_write_lanes    : assert property (bfly_out_valid == out_valid);
 
@@ -174,12 +164,13 @@ module alm_tp_engine_sva
   // Stage order
   // ===========================================================================
 
-  a_stage_rises    : assert property (busy && $past(busy) && stage != $past(stage)
-                                      |-> stage == $past(stage) + 1'b1);
+  a_stage_rises    : assert property (history_clean(1) && busy && $past(busy)
+                                      && stage != $past(stage) |-> stage == $past(stage) + 1'b1);
   a_stage_count    : assert property (busy |-> 3'(stage) < stages);
-  a_stage_quiet    : assert property (stage != $past(stage) |-> !issue_valid && !lanes_busy);
+  a_stage_quiet    : assert property (history_clean(1) && stage != $past(stage)
+                                      |-> !issue_valid && !lanes_busy);
   a_read_order     : assert property (read_order == '1);
-  a_write_order    : assert property (write_order == '1);
+  a_write_order    : assert property (history_clean(WRITE_DELAY) |-> write_order == '1);
 
   // With the order checks, M_sc reads and writes per stage mean that every
   // point was read and written once by every stage

@@ -31,3 +31,15 @@ always @(posedge clk) begin
 end
 
 let history_clean(depth) = int'(history_edges) >= depth;
+
+// -----------------------------------------------------------------------------
+// Reset reached the registers
+// -----------------------------------------------------------------------------
+
+// Valid and ready outputs are registers, so they are low after the first edge
+// with rst_n low, not at it. reset_settled holds from the second such edge.
+bit reset_before = 1'b0;
+
+always @(posedge clk) reset_before <= clock_low && rst_n === 1'b0;
+
+let reset_settled = reset_before && rst_n === 1'b0;

@@ -77,7 +77,7 @@ module alm_cb_split_sva
 
   a_in_stable    : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
   a_out_stable   : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet  : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
+  a_reset_quiet  : assert property (disable iff (1'b0) reset_settled |-> !in_ready);
 
   // ---------------------------------------------------------------------------
   // E LLRs per CB, C CBs per job

@@ -163,8 +163,7 @@ module alm_layer_demap_sva
                                       |=> s_axis_tvalid
                                           && $stable({s_axis_tdata, s_axis_tuser, s_axis_tlast}));
   a_out_stable     : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet    : assert property (disable iff (1'b0) reset_taken && !rst_n && !$past(rst_n)
-                                      |-> !s_axis_tready);
+  a_reset_quiet    : assert property (disable iff (1'b0) reset_settled |-> !s_axis_tready);
 
   // ---------------------------------------------------------------------------
   // REs per job

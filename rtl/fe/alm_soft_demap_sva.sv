@@ -157,7 +157,7 @@ module alm_soft_demap_sva
 
   a_in_stable   : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
   a_out_stable  : assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
-  a_reset_quiet : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
+  a_reset_quiet : assert property (disable iff (1'b0) reset_settled |-> !in_ready);
 
   // ---------------------------------------------------------------------------
   // One LLR beat per symbol beat, in order

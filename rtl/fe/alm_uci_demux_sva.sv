@@ -63,9 +63,8 @@ module alm_uci_demux_sva
   a_in_stable     : assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
   a_sch_stable    : assert property (sch_valid && !sch_ready |=> sch_valid && $stable(sch_data));
   a_uci_stable    : assert property (uci_valid && !uci_ready |=> uci_valid && $stable(uci_data));
-  a_reset_quiet   : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !in_ready);
-  a_reset_empty   : assert property (disable iff (1'b0) reset_taken && !rst_n && $past(!rst_n)
-                                     |-> !sch_valid && !uci_valid);
+  a_reset_quiet   : assert property (disable iff (1'b0) reset_settled |-> !in_ready);
+  a_reset_empty   : assert property (disable iff (1'b0) reset_settled |-> !sch_valid && !uci_valid);
 
   // ---------------------------------------------------------------------------
   // Tags

@@ -175,9 +175,8 @@ module alm_axi_wr_mux_sva
   // Reset
   // ---------------------------------------------------------------------------
 
-  // The ready is a register, so it is low from the second cycle of a reset
   a_reset_quiet :
-  assert property (disable iff (1'b0) reset_taken && !rst_n && !$past(rst_n) |-> !m_axi_bready);
+  assert property (disable iff (1'b0) reset_settled |-> !m_axi_bready);
 
   a_reset_clears :
   assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);

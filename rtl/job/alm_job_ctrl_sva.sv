@@ -137,7 +137,7 @@ module alm_job_ctrl_sva
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
 
   a_reset_quiet :
-  assert property (disable iff (1'b0) reset_taken && !rst_n && !$past(rst_n)
+  assert property (disable iff (1'b0) reset_settled
                    |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   a_reset_clears :

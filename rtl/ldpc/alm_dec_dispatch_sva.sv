@@ -49,11 +49,6 @@ module alm_dec_dispatch_sva
   logic       [ShadowW-1:0] shadow_rd;
   int                       shadow_count;
 
-  // Registered outputs are quiet once an edge has passed in reset
-  bit                       reset_edge = 1'b0;
-
-  always @(posedge clk) reset_edge <= clock_low && rst_n === 1'b0;
-
   assign handoff = dec_token_valid && dec_token_ready;
 
   always_comb begin
@@ -131,7 +126,7 @@ module alm_dec_dispatch_sva
   a_order_stable      : assert property (order_valid && !order_ready |=> order_valid && $stable(order_data));
 
   // Quiet in reset
-  a_reset_quiet       : assert property (disable iff (1'b0) clock_low && reset_edge && rst_n === 1'b0
+  a_reset_quiet       : assert property (disable iff (1'b0) reset_settled
                                          |-> !dec_token_ready && core_valid == '0 && !order_valid
                                              && !dec_req && !dec_release && core_rsp_valid == '0);
 

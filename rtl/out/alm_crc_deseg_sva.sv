@@ -126,7 +126,7 @@ module alm_crc_deseg_sva
                                         |-> done[core].last_cb
                                             == (CB_CNT_W'(done[core].cb) + 1'b1 == done_job_cbs));
     a_halves         : assert property (halves_busy[core] <= 2'd2);
-    a_reset_quiet    : assert property (disable iff (1'b0) reset_taken && !rst_n
+    a_reset_quiet    : assert property (disable iff (1'b0) reset_settled
                                         |-> !col_ready[core] && !done_ready[core]);
 
     // A readout never writes a half whose committed CB is not yet unpacked,

@@ -140,7 +140,7 @@ module alm_deseg_order_sva
                                                && (cb.cb == order_head.cb));
   a_pop_after_take : assert property (order_fire |-> !order_held || take);
   a_cb_hold        : assert property (cb_valid && !cb_ready |=> cb_valid && $stable(cb));
-  a_reset_quiet    : assert property (disable iff (1'b0) reset_taken && !rst_n |-> !order_ready);
+  a_reset_quiet    : assert property (disable iff (1'b0) reset_settled |-> !order_ready);
 
   // verilog_format: on
 

@@ -97,9 +97,7 @@ module alm_tp_deprecode_sva
   else $error("job %0h ends inside a symbol", in_job);
 
   a_reset_quiet :
-  assert property (
-    @(posedge clk) disable iff (!clock_low)
-    (rst_n === 1'b0) |-> !in_ready && !out_valid && !flag_valid)
+  assert property (disable iff (1'b0) reset_settled |-> !in_ready && !out_valid && !flag_valid)
   else $error("deprecoder port active in reset");
 
   a_fifo_room :

@@ -126,7 +126,9 @@ module alm_layer_demap_sva
   assign out_job_done  = (done_valid && (done_job == out_data.job))
                          || ((done_ahead != '0) && (done_ahead <= job_tag_t'(JOB_SLOTS)));
 
-  // Flags raised so far for the job of the last flag pulse
+  // Flags raised so far for the job of the last flag pulse. They are dropped
+  // when that job's last beat leaves, because the job sixteen tags on carries
+  // the same tag and may be flagged again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_flags     <= '0;
@@ -134,6 +136,8 @@ module alm_layer_demap_sva
     end else if (flag_valid) begin
       job_flags_tag <= flag_job;
       job_flags     <= ((flag_job == job_flags_tag) ? job_flags : '0) | flag_flags;
+    end else if (out_take && out_data.last && (out_data.job == job_flags_tag)) begin
+      job_flags <= '0;
     end
   end
 

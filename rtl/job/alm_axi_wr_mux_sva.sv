@@ -114,7 +114,7 @@ module alm_axi_wr_mux_sva
   assert property (w_beat && !m_axi_wlast |=> $stable(w_from));
 
   a_w_source_held :
-  assert property (in_burst |-> $stable(w_from));
+  assert property (history_clean(1) && in_burst |-> $stable(w_from));
 
   a_w_continuous :
   assert property (w_beat && !m_axi_wlast |=> m_axi_wvalid);
@@ -178,9 +178,8 @@ module alm_axi_wr_mux_sva
   // Reset
   // ---------------------------------------------------------------------------
 
-  // The ready is a register, so it is low from the second cycle of a reset
   a_reset_quiet :
-  assert property (disable iff (1'b0) reset_taken && !rst_n && !$past(rst_n) |-> !m_axi_bready);
+  assert property (disable iff (1'b0) reset_settled |-> !m_axi_bready);
 
   a_reset_clears :
   assert property (disable iff (1'b0) clock_low && !rst_n |=> !m_axi_awvalid && !m_axi_wvalid);

@@ -117,7 +117,7 @@ module alm_crc_deseg_sva
                                         |=> done_valid[core] && $stable(done[core]));
     a_col_order      : assert property (col_fire |-> col[core].column == next_column);
     a_crc_latency    : assert property (col_fire && col[core].last |-> ##CrcLatency crc_valid[core]);
-    a_crc_caused     : assert property (crc_valid[core]
+    a_crc_caused     : assert property (history_clean(CrcLatency) && crc_valid[core]
                                         |-> $past(col_fire && col[core].last, CrcLatency));
     a_done_after_crc : assert property (done_fire && !done[core].skip |-> crc_owed);
     a_skip_alone     : assert property (done_fire && done[core].skip
@@ -126,7 +126,7 @@ module alm_crc_deseg_sva
                                         |-> done[core].last_cb
                                             == (CB_CNT_W'(done[core].cb) + 1'b1 == done_job_cbs));
     a_halves         : assert property (halves_busy[core] <= 2'd2);
-    a_reset_quiet    : assert property (disable iff (1'b0) reset_taken && !rst_n
+    a_reset_quiet    : assert property (disable iff (1'b0) reset_settled
                                         |-> !col_ready[core] && !done_ready[core]);
 
     // A readout never writes a half whose committed CB is not yet unpacked,

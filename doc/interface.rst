@@ -181,9 +181,10 @@ The fields behave as follows:
   of retired jobs that are held for their packets (section 4.2).
 * ``LLR_CLIP`` and ``MS_OFFSET`` are copied into a job's slot at the second
   edge after the edge that takes the descriptor's last read beat at the AXI4
-  port, because the read data passes a register slice first. A write taken
-  at or before the first of those two edges reaches the job, and a later
-  write affects only jobs fetched after it.
+  port, because the read data passes a register slice first, and one edge
+  later for every cycle that a HARQ prefetch beat waits ahead of that beat in
+  the slice. A write taken at or before the first of those two edges reaches
+  the job, and a later write affects only jobs fetched after it.
   ``LLR_CLIP`` = 0 gives all-zero LLRs.
 * ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 

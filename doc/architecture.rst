@@ -185,7 +185,9 @@ same cycle. The burst address of a segment is copied from its class's line
 register in every cycle while the segment is empty, rather than on its first
 write, because the line-write decision comes too late in the cycle to load
 it at full size. The class's line register changes only on the class's own
-writes, so the copy holds the line of the first write. At most three segments fill at once, so a full buffer always
+writes, so the copy holds the line of the first write. For the same reason
+the segment's final flag and tail are taken on every write, because the
+write that queues a segment is its last. At most three segments fill at once, so a full buffer always
 holds a queued segment, whose data is complete, and the class that waits
 for a segment waits only for the read of a burst to start. The queue passes
 an address stage, which raises AW or drops the burst, and a read stage,
@@ -214,8 +216,10 @@ took its segment sees the read pass. The dropped job's beats are still
 packed and its segments freed without a write. Responses return in AW order,
 and a 16-entry queue holds the slot of each issued burst. A per-slot count
 runs from a segment's allocation to its drop or its response, and a job is
-reported once the intake has passed it and its count is zero. The report
-carries the job's error flag.
+reported once the intake has passed it and its count is zero. The allocation
+is decided late in the cycle, so it reaches the count one cycle later through
+a per-slot flag, which the report also reads. The report carries the job's
+error flag.
 
 The figures of the unit are given in the next table.
 

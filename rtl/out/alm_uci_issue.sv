@@ -84,6 +84,7 @@ module alm_uci_issue
 
   logic [JOB_SLOTS-1:0] wr_err;
   logic [ PendingW-1:0] pending  [JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] allocated;
   logic [ Segments-1:0] seg_drop;
 
   // A segment is freed once the first line of its burst is read, and the
@@ -323,14 +324,14 @@ module alm_uci_issue
 
   // Segments and bursts of each slot's job not yet finished. A segment counts
   // from its allocation until it is dropped or its burst's response returns.
+  // The allocation, which settles late in the cycle, enters the count one
+  // cycle later through its own flag, and the report reads both.
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
-    logic pend_up;
     logic drop_commit;
     logic drop_held;
     logic pend_drop;
     logic pend_resp;
 
-    assign pend_up     = allocate && (job_slot == SLOT_W'(s));
     assign drop_commit = aw_commit && aw_drop && (aw_slot == SLOT_W'(s));
     assign drop_held   = withdraw && (held_slot == SLOT_W'(s));
     assign pend_drop   = drop_commit || drop_held;
@@ -338,15 +339,18 @@ module alm_uci_issue
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        wr_err[s]  <= 1'b0;
-        pending[s] <= '0;
+        wr_err[s]    <= 1'b0;
+        pending[s]   <= '0;
+        allocated[s] <= 1'b0;
       end else begin
+        allocated[s] <= allocate && (job_slot == SLOT_W'(s));
         if (job_read && (job_slot == SLOT_W'(s))) begin
           wr_err[s] <= 1'b0;
         end else if (b_error && (b_slot == SLOT_W'(s))) begin
           wr_err[s] <= 1'b1;
         end
-        pending[s] <= pending[s] + PendingW'(pend_up) - PendingW'(pend_drop) - PendingW'(pend_resp);
+        pending[s] <= pending[s] + PendingW'(allocated[s]) - PendingW'(pend_drop)
+            - PendingW'(pend_resp);
       end
     end
   end
@@ -363,7 +367,7 @@ module alm_uci_issue
   assign report_slot = tag_slot(report_tag);
   assign report = tag_live(
       report_tag, slots.ready, slots.lap
-  ) && (report_tag != job_tag) && (pending[report_slot] == '0) &&
+  ) && (report_tag != job_tag) && (pending[report_slot] == '0) && !allocated[report_slot] &&
       (!done_out.valid || done_out.ready);
 
   always_ff @(posedge clk) begin

@@ -522,6 +522,8 @@ module alm_uci_segments
     end
   end
 
+  // The write that queues a segment is its last, so the final flag and tail
+  // are taken on every write, which keeps the late queue decision off them
   always_ff @(posedge clk) begin
     for (int s = 0; s < Segments; s++) begin
       if (allocate && (free_seg == SegmentW'(s))) begin
@@ -530,10 +532,8 @@ module alm_uci_segments
         seg_final[s] <= 1'b0;
       end else if (write && (write_seg == SegmentW'(s))) begin
         seg_beats[s] <= seg_beats[s] + 1'b1;
-        if (write_queue) begin
-          seg_final[s] <= write_final;
-          seg_tail[s]  <= write_class_tail;
-        end
+        seg_final[s] <= write_final;
+        seg_tail[s]  <= write_class_tail;
       end
     end
   end

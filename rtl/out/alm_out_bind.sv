@@ -128,7 +128,8 @@ bind alm_uci_segments alm_uci_segments_sva u_alm_uci_segments_sva (
 );
 
 bind alm_uci_issue alm_uci_issue_sva #(
-    .SEGMENT_BEATS(SEGMENT_BEATS)
+    .SEGMENT_BEATS(SEGMENT_BEATS),
+    .OUTSTANDING  (OUTSTANDING)
 ) u_alm_uci_issue_sva (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -145,10 +146,11 @@ bind alm_uci_issue alm_uci_issue_sva #(
     .aw_slot   (aw_slot),
     .withdraw  (withdraw),
     .slot_abort(slots.abort),
-    .wr_err    (wr_err),
+    .job_read  (job_read),
+    .job_slot  (job_slot),
     .b_valid   (b_valid),
+    .b_ready   (b_ready),
     .b_resp    (b_resp),
-    .b_slot    (b_slot),
     .done_valid(done_out.valid),
     .done_ready(done_out.ready),
     .done      (done_out.data),

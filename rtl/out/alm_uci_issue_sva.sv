@@ -5,7 +5,8 @@
 module alm_uci_issue_sva
   import alm_pkg::*;
 #(
-    parameter int SEGMENT_BEATS = BURST_BEATS
+    parameter int SEGMENT_BEATS = BURST_BEATS,
+    parameter int OUTSTANDING   = 16
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -24,10 +25,11 @@ module alm_uci_issue_sva
     input logic                       withdraw,
     // stops
     input logic      [ JOB_SLOTS-1:0] slot_abort,
-    input logic      [ JOB_SLOTS-1:0] wr_err,
+    input logic                       job_read,
+    input logic      [    SLOT_W-1:0] job_slot,
     input logic                       b_valid,
+    input logic                       b_ready,
     input logic      [           1:0] b_resp,
-    input logic      [    SLOT_W-1:0] b_slot,
     // reports
     input logic                       done_valid,
     input logic                       done_ready,
@@ -47,10 +49,12 @@ module alm_uci_issue_sva
 
   logic aw_fire;
   logic w_fire;
+  logic b_fire;
   logic done_fire;
 
   assign aw_fire   = aw_valid && aw_ready;
   assign w_fire    = w_valid && w_ready;
+  assign b_fire    = b_valid && b_ready;
   assign done_fire = done_valid && done_ready;
 
   // ===========================================================================
@@ -96,38 +100,78 @@ module alm_uci_issue_sva
   end
 
   // ===========================================================================
-  // Stopped jobs
+  // Stopped jobs, from the checker's own record of slots and responses
   // ===========================================================================
 
-  // A slot's job is stopped by its abort mark, an earlier error response, or
-  // an error response offered in this cycle
+  localparam int RespDepth = 1 << $clog2(OUTSTANDING + 1);
+  localparam int RespW = $clog2(RespDepth);
+
+  logic [   SLOT_W-1:0] request_slot;
+  logic [   SLOT_W-1:0] granted_slot  [RespDepth];
+  logic [      RespW:0] resp_head;
+  logic [      RespW:0] resp_tail;
+  logic [   SLOT_W-1:0] resp_slot;
+  logic [JOB_SLOTS-1:0] error_seen;
   logic [JOB_SLOTS-1:0] stopped;
   logic [JOB_SLOTS-1:0] stopped_before;
-  logic [   SLOT_W-1:0] request_slot;
   logic                 request_before;
   logic                 ready_before;
+  logic [          4:0] granted_open;
+  logic                 w_of_held;
 
+  // Responses return in grant order
+  assign resp_slot = granted_slot[resp_head[RespW-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (aw_issue) begin
+      request_slot <= aw_slot;
+    end
+    if (aw_fire) begin
+      granted_slot[resp_tail[RespW-1:0]] <= request_slot;
+    end
+  end
+
+  // A slot's job is stopped by its abort mark, an earlier error response
+  // since the slot's job was read, or an error response offered in this cycle
   always_comb begin
-    stopped = slot_abort | wr_err;
-    if (b_valid && resp_error(b_resp)) begin
-      stopped[b_slot] = 1'b1;
+    stopped = slot_abort | error_seen;
+    if (b_valid && (resp_head != resp_tail) && resp_error(b_resp)) begin
+      stopped[resp_slot] = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      resp_head      <= '0;
+      resp_tail      <= '0;
+      error_seen     <= '0;
       stopped_before <= '0;
       request_before <= 1'b0;
       ready_before   <= 1'b0;
+      granted_open   <= '0;
     end else begin
+      if (aw_fire) begin
+        resp_tail <= resp_tail + 1'b1;
+      end
+      if (b_fire) begin
+        resp_head <= resp_head + 1'b1;
+      end
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        if (job_read && (job_slot == SLOT_W'(slot))) begin
+          error_seen[slot] <= 1'b0;
+        end else if (b_fire && resp_error(b_resp) && (resp_slot == SLOT_W'(slot))) begin
+          error_seen[slot] <= 1'b1;
+        end
+      end
       stopped_before <= stopped;
       request_before <= aw_valid;
       ready_before   <= aw_ready;
-    end
-    if (aw_issue) begin
-      request_slot <= aw_slot;
+      granted_open   <= granted_open + 5'(aw_fire) - 5'(w_fire && w_last);
     end
   end
+
+  // With every granted burst's W done, a beat on W belongs to the waiting request
+  assign w_of_held = (granted_open == '0);
 
   // ===========================================================================
   // Reports
@@ -151,7 +195,7 @@ module alm_uci_issue_sva
 
   a_aw_hold        : assert property (aw_valid && !aw_ready && !withdraw
                                       |=> aw_valid && $stable(aw_addr) && $stable(aw_len));
-  a_w_hold         : assert property (w_valid && !w_ready && !withdraw
+  a_w_hold         : assert property (w_valid && !w_ready && !(withdraw && w_of_held)
                                       |=> w_valid && $stable(w_data) && $stable(w_strb)
                                           && $stable(w_last));
 
@@ -164,7 +208,7 @@ module alm_uci_issue_sva
   a_withdraw_only    : assert property (request_before && !ready_before && !aw_valid
                                         |-> $past(withdraw));
   a_stopped_dropped  : assert property (aw_valid |-> !stopped_before[request_slot]);
-  a_stopped_no_grant : assert property (aw_valid && aw_ready |-> !stopped_before[request_slot]);
+  a_resp_expected    : assert property (b_fire |-> resp_head != resp_tail);
   a_burst_length   : assert property (aw_valid |-> aw_len < AXI_LEN_W'(BURST_BEATS)
                                                    && aw_len < AXI_LEN_W'(SEGMENT_BEATS));
   a_beat_aligned   : assert property (aw_valid |-> aw_addr[$clog2(LineBytes)-1:0] == '0);

@@ -124,7 +124,10 @@ uci_out                     UCI buffer layout of every class against the
                             their HARQ-ACK LLRs and CSI part 2 zeros, class ends on
                             partial beats, 4 KB crossings, a write error in each
                             class, abort in mid-job, jobs without UCI and rejected
-                            jobs reported in order, AW, W and B backpressure
+                            jobs reported in order, AW, W and B backpressure, an
+                            error and an abort while a later request waits behind
+                            a full write-sharing queue, and aborts while a waiting
+                            request's first line is already on W
 top_regs                    register access through the top, first cycle after reset
 gate_sb                     one TB sent at RV 0 and RV 2 in 6-bit storage with shift
                             1, payload, record, soft-buffer bytes and strobes

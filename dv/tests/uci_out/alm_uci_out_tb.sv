@@ -39,6 +39,11 @@
 //   fill_w_last       in   1      last beat of the filler burst
 //   uci_request       out  1      the writer's request to the write sharing
 //   uci_grant         out  1      the write sharing grants that request
+//   uci_aw_addr       out  40     address of that request
+//   uci_aw_len        out  8      beats of that request minus one
+//   uci_w_valid       out  1      the writer's write data valid
+//   uci_w_ready       out  1      the write sharing takes that beat
+//   uci_w_last        out  1      last beat of the writer's burst
 //   m_axi_aw*, w*, b* out/in      AXI4 write channels of the write sharing
 //
 // The writer reaches the port through the write sharing, so its requests wait
@@ -80,6 +85,11 @@ module alm_uci_out_tb
     input  logic                              fill_w_last,
     output logic                              uci_request,
     output logic                              uci_grant,
+    output logic [ AXI_ADDR_W-1:0]            uci_aw_addr,
+    output logic [  AXI_LEN_W-1:0]            uci_aw_len,
+    output logic                              uci_w_valid,
+    output logic                              uci_w_ready,
+    output logic                              uci_w_last,
     // job reports
     output logic                              done_valid,
     input  logic                              done_ready,
@@ -190,6 +200,11 @@ module alm_uci_out_tb
   assign fill_w_ready     = fill_wr.w_ready;
   assign uci_request      = uci_wr.aw_valid;
   assign uci_grant        = uci_wr.aw_ready;
+  assign uci_aw_addr      = uci_wr.aw_addr;
+  assign uci_aw_len       = uci_wr.aw_len;
+  assign uci_w_valid      = uci_wr.w_valid;
+  assign uci_w_ready      = uci_wr.w_ready;
+  assign uci_w_last       = uci_wr.w_last;
 
   assign idle_wr.aw_valid = 1'b0;
   assign idle_wr.aw_addr  = '0;

@@ -99,13 +99,14 @@ class Job:
     error_class: int = 0
     abort_after: int = -1
     abort_waiting: bool = False     # abort while a later request waits in the sharing
+    abort_on_w: bool = False        # abort while a waiting request has its first line on W
     llrs: dict = field(default_factory=dict)
     beats: list = field(default_factory=list)
     seen: dict = field(default_factory=dict)
 
     @property
     def aborted(self):
-        return self.abort_after >= 0 or self.abort_waiting
+        return self.abort_after >= 0 or self.abort_waiting or self.abort_on_w
 
     @property
     def tag(self):
@@ -238,6 +239,8 @@ class Bench:
         self.punct_stalls = 0
         self.aw_stalls = set()      # edges with the port's AW held by AWREADY
         self.waiting = set()        # edges with a writer request not granted
+        self.held_on_w = {}         # edge: address of a waiting request whose line is on W
+        self.withdrawn = []         # (edge, address, beats, first line on W) of withdrawals
         self.filling = False
 
     def fail(self, text):
@@ -276,6 +279,10 @@ class Bench:
         strobes = []
         presented = None
         w_order = deque()
+        granted = 0                 # the writer's requests granted
+        started = 0                 # the writer's W bursts with a beat presented
+        in_burst = False
+        held = None                 # (address, beats, first line on W) of a waiting request
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
@@ -294,6 +301,32 @@ class Bench:
                 self.aw_stalls.add(edge)
             if int(dut.uci_request.value) and not int(dut.uci_grant.value):
                 self.waiting.add(edge)
+
+            # The writer's W runs ahead of its grants only with the waiting
+            # burst's first line, which the sharing cannot take
+            request = int(dut.uci_request.value)
+            if held is not None and not request:
+                self.withdrawn.append((edge, *held))
+                if held[2]:
+                    started -= 1
+                    in_burst = False
+            w_valid = int(dut.uci_w_valid.value)
+            if w_valid and not in_burst:
+                started += 1
+                in_burst = True
+            held = None
+            if request and not int(dut.uci_grant.value):
+                held = (int(dut.uci_aw_addr.value), int(dut.uci_aw_len.value) + 1,
+                        bool(w_valid and started > granted))
+                if held[2]:
+                    self.held_on_w[edge] = held[0]
+            if request and int(dut.uci_grant.value):
+                granted += 1
+            if w_valid and int(dut.uci_w_ready.value):
+                if started > granted:
+                    self.fail("the writer's W beat taken before its burst was granted")
+                if int(dut.uci_w_last.value):
+                    in_burst = False
             if awvalid and awready and int(dut.m_axi_awid.value) != UCI_ID:
                 w_order.append(int(dut.m_axi_awid.value))
                 presented = None
@@ -453,6 +486,10 @@ class Bench:
             for job in jobs[reported:loaded]:
                 if job.abort_waiting and "abort" not in job.seen and self.cycle in self.waiting \
                         and any(self.owner([job], b["addr"])[0] is job for b in self.aw_log):
+                    abort |= 1 << job.slot
+                    job.seen["abort"] = self.cycle + 1
+                if job.abort_on_w and "abort" not in job.seen and self.cycle in self.held_on_w \
+                        and self.owner([job], self.held_on_w[self.cycle])[0] is job:
                     abort |= 1 << job.slot
                     job.seen["abort"] = self.cycle + 1
 
@@ -858,3 +895,38 @@ async def error_behind_full_queue(dut):
 async def abort_behind_full_queue(dut):
     """An abort while the job's next request waits behind a full write sharing."""
     await stop_behind_full_queue(dut, 11, error=False)
+
+
+@cocotb.test()
+async def abort_with_line_on_w(dut):
+    """Aborts while the job's request waits for its grant with the burst's first
+    line already read toward W: the request is withdrawn, the line never reaches
+    the port, and the burst's read runs to its end without W. A write error in
+    the middle job stops only that job, while the clean job after it waits."""
+    bench = Bench(dut, 12, aw_busy=0.7, w_busy=0.5, b_busy=0.0, latency=60, gap=0.0,
+                  done_busy=0.0)
+    await bench.start()
+    bench.filling = True
+    await bench.settle(150)
+    jobs = [Job(0, layers=2, qm=8, res=(0, 200, 60), order="runs"),
+            Job(1, layers=2, qm=8, res=(20, 40, 30), order="runs"),
+            Job(2, layers=2, qm=8, res=(10, 100, 50), order="runs"),
+            Job(3, layers=2, qm=8, res=(0, 0, 6), order="runs"),
+            Job(4, layers=2, qm=8, res=(60, 60, 60), order="runs"),
+            Job(5, layers=2, qm=8, res=(0, 90, 40), order="random")]
+    for job in jobs:
+        job.abort_on_w = job.number not in (3, 4)
+    jobs[3].error_class = CSI2
+    placed(jobs, 0x19_0000_0000)
+    await bench.run(jobs)
+    bench.filling = False
+    await bench.settle(1000)
+    bench.verdict(jobs)
+
+    # the case must have withdrawn a burst of several lines whose first line was on W
+    skipped = [entry for entry in bench.withdrawn if entry[3] and entry[2] > 1]
+    dut._log.info(f"{len(bench.withdrawn)} requests withdrawn, {len(skipped)} of several lines "
+                  f"with the first on W")
+    assert skipped, "no burst of several lines was withdrawn with its first line on W"
+    stopped = [job.number for job in jobs if "abort" in job.seen]
+    assert stopped, "no job was aborted"

@@ -59,6 +59,7 @@ module alm_harq_writeback_sva
   localparam int PAGE_BYTES = 4096;
   localparam int BURST_BYTES = BURST_BEATS * BEAT_BYTES;
   localparam int ENDS = 8;
+  localparam int WRITES = 16;
 
   function automatic int stored_line_bytes(sb_fmt_t value);
     return (value == SB_FMT_6) ? 24 : (value == SB_FMT_4) ? 16 : 32;
@@ -150,6 +151,8 @@ module alm_harq_writeback_sva
   int                    pushed_bursts;
   longint                packed_beats;
   longint                end_of_push [ENDS];
+  int                    cb_of_push  [ENDS];
+  int                    cb_number;
   int                    push_index;
   int                    pop_index;
   longint                w_end;
@@ -186,10 +189,15 @@ module alm_harq_writeback_sva
       push_index <= 0;
       pop_index  <= 0;
       buffered   <= 0;
+      cb_number  <= 0;
     end else begin
+      if (setup) begin
+        cb_number <= cb_number + 1;
+      end
       if (burst_push && !burst_push_marker) begin
         end_of_push[push_index % ENDS] <= (pushed_bursts == 0)
                                           ? longint'(burst_push_addr) + cb_bytes : cb_end;
+        cb_of_push[push_index % ENDS]  <= cb_number;
         push_index <= push_index + 1;
       end
       if (burst_pop && !burst_pop_marker) begin
@@ -203,6 +211,44 @@ module alm_harq_writeback_sva
         w_address <= w_address + BEAT_BYTES;
       end
       buffered <= buffered + int'(data_push) - int'(data_pop);
+    end
+  end
+
+  // ===========================================================================
+  // CB of each granted burst and of the response shown at B
+  // ===========================================================================
+
+  // Every CB set-up is numbered here, and each granted burst's number is kept
+  // in grant order, so the head belongs to the response shown at B. A CB is
+  // stopped from the first cycle one of its error responses is shown.
+  int   granted_cb [WRITES];
+  int   granted_in;
+  int   granted_out;
+  int   grant_cb;
+  int   shown_cb;
+  logic stop_known;
+  int   stop_cb;
+
+  assign grant_cb = cb_of_push[pop_index % ENDS];
+  assign shown_cb = granted_cb[granted_out % WRITES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted_in  <= 0;
+      granted_out <= 0;
+      stop_known  <= 1'b0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        granted_cb[granted_in % WRITES] <= grant_cb;
+        granted_in <= granted_in + 1;
+      end
+      if (b_valid && b_ready) begin
+        granted_out <= granted_out + 1;
+      end
+      if (b_error && granted_out != granted_in) begin
+        stop_known <= 1'b1;
+        stop_cb    <= shown_cb;
+      end
     end
   end
 
@@ -254,9 +300,13 @@ module alm_harq_writeback_sva
   // AW rises only with the whole burst in the data buffer
   a_aw_buffered  : assert property (aw_valid |-> buffered > int'(aw_len));
 
-  // No AW is raised while an error response is shown at B, and a stopped CB
-  // raises none after it
-  a_aw_error_wait : assert property (aw_valid |-> !b_error);
+  // No burst of a CB is granted from the first cycle one of its error
+  // responses is shown at B, and a stopped CB raises no AW after the response
+  a_aw_error_grant : assert property (aw_valid && aw_ready
+                                      |-> !(b_error && granted_out != granted_in
+                                            && grant_cb == shown_cb)
+                                          && !(stop_known && grant_cb == stop_cb))
+    else $error("burst of CB %0d granted after its error response was shown", grant_cb);
   a_aw_error_stop : assert property (aw_rise |-> !(stopped && aw_seq == stop_seq));
   a_aw_stop_grant : assert property (aw_valid && aw_ready |-> !(stopped && aw_seq == stop_seq));
 

@@ -81,7 +81,8 @@ rr_stop                     the rr bench with a compressed CB whose write-back i
                             being read, while a later burst waits behind a full
                             write-sharing queue, and while the response waits
                             behind the end marker of the job before, with no burst
-                            of the CB granted from the cycle the response is shown
+                            of the CB granted from the cycle the response is shown,
+                            and CB 1's waiting request resumed after CB 0's error
 sb_codec                    soft-buffer packer and unpacker alone and back to back
                             against a reference written from the packing and
                             read-back rules: every value at both formats and all

@@ -301,3 +301,91 @@ async def write_back_error_taken_late(dut):
         assert not watch.late, \
             "bursts of a stopped CB granted from the cycle its error response was shown, as " \
             f"(address, cycles after): {[(hex(a), c) for a, c in watch.late]}"
+
+
+# =============================================================================
+# Error response of an earlier CB
+# =============================================================================
+
+class ResumeWatch:
+    """Write-back requests paused by an error response at B, from the port.
+
+    A request that falls without a grant in a cycle an error response is
+    shown is paused. It is resumed if the next request raised has the same
+    address and length, and withdrawn otherwise. A request that falls without
+    a grant and with no error response shown is recorded as a fault.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.paused = None
+        self.resumed = []
+        self.withdrawn = []
+        self.faults = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        waiting = None
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            aw_valid = int(dut.m_axi_awvalid.value)
+            request = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awlen.value))
+            error = int(dut.m_axi_bvalid.value) and response_error(int(dut.m_axi_bresp.value))
+            if self.paused is not None and aw_valid:
+                (self.resumed if request == self.paused else self.withdrawn).append(self.paused)
+                self.paused = None
+            if waiting is not None and not aw_valid:
+                if error:
+                    self.paused = waiting
+                else:
+                    self.faults.append(waiting)
+            waiting = request if aw_valid and not int(dut.m_axi_awready.value) else None
+
+
+@cocotb.test()
+async def write_back_error_while_next_cb_waits(dut):
+    """CB 0's last burst answers an error while CB 1's first burst waits, in 8, 6 and 4 bits.
+
+    W is open in a quarter of the cycles, so CB 1's first request waits for
+    room in the sharing's queue when the error response comes. The request is
+    lowered while the response is shown and raised again once it is taken,
+    because the error is not of its own CB. CB 0's failing burst is left
+    unwritten and CB 1 is written in full over seeded memory, so a lost
+    burst shows.
+    """
+    bench = Bench(dut, 28, formats=True, seed_memory=True, memory_stall=0.0, latency=20)
+    await bench.start()
+    SharedQueue(dut, bench.memory, w_open=0.25, salt=bench.draw.randint(0, 10_000))
+    draw = bench.draw
+    for index, fmt in enumerate((0, 1, 2)):
+        desc = descriptor(draw, tbs=16000, bg2=0, zc=384, mod=2, n_re=6000, ctx=30 + index,
+                          softbuf_addr=0x100_0000 * (31 + index))
+        failing = bench.add(desc, fmt=fmt, shift=1, wr_error_cbs={0})
+        length = failing.length(failing.params.hw_new)
+        assert failing.params.c == 2 and length > 2 * 512
+        failing.wr_error_span = ((length - 1) // 512 * 512, failing.stride)
+        after = bench.add(P.Descriptor(**{**desc.__dict__, "rv": 2}))
+        watch = ShownWatch(dut, failing)
+        resume = ResumeWatch(dut)
+        await bench.run([failing, after])
+        resume.task.cancel()
+        dut._log.info("format %d: error responses shown at cycles %s, requests resumed %s, "
+                      "withdrawn %s", fmt, watch.stops,
+                      [(hex(a), n) for a, n in resume.resumed],
+                      [(hex(a), n) for a, n in resume.withdrawn])
+
+        next_cb = bench.cb_address(failing, 1)
+        assert watch.stops, "no write-back error response was seen"
+        assert not resume.faults, \
+            f"requests fell without a grant or an error response: {resume.faults}"
+        assert len(resume.resumed) >= 1, "no request was paused by an error response and resumed"
+        assert any(address == next_cb for address, _ in resume.resumed), \
+            "CB 1's first request was not the one resumed"
+        assert failing.image(failing.expected[1])[:512] != failing.before[1][:512], \
+            "CB 1's first burst writes what memory held, so its loss would not show"
+        assert not watch.late, \
+            "bursts of a stopped CB granted from the cycle its error response was shown, as " \
+            f"(address, cycles after): {[(hex(a), c) for a, c in watch.late]}"
+        assert after.as_new and after.lost

@@ -98,7 +98,11 @@ adds the requester's ID (2, 3 or 4) to the address, so a waiting write
 request is passed over at most once by each of the other two. A read is granted only while fewer than 16 are
 outstanding, counted from the grant to the RLAST handshake at the port. The
 write side keeps the requester of each granted burst in a four-entry queue,
-and W is taken from the requester at its head until WLAST.
+grants only while that queue has room, and takes W from the requester at its
+head until WLAST. Because a write request can wait there for several bursts,
+the HARQ write-back and the UCI writer may lower a request before its grant
+when its CB or job is stopped, and raise it again only with the same address
+and length. The output DMA holds its request until the grant.
 
 Responses are routed by ID. R and B first pass a two-entry register slice
 (``alm_axi_resp_slice``), and the ID of the beat held in the slice selects

@@ -84,8 +84,10 @@ no burst is longer than 16 beats. The W channel carries the bursts in AW
 order, and each burst's data is complete in the block before its AW is
 raised, so WVALID rises at most one cycle after the later of the AW handshake
 and the previous burst's WLAST, and stays high to WLAST unless WREADY is low.
-For a UCI burst, WVALID can rise up to two cycles later when it follows UCI
-bursts that a write error or an abort stopped (section 6.9).
+For a UCI burst, WVALID can rise up to 13 cycles later when it follows UCI
+bursts that a write error or an abort stopped (section 6.9), because the rest
+of a stopped burst whose first line was already read is read out first, one
+line a cycle.
 
 2.1 Reset
 ---------
@@ -239,11 +241,11 @@ that takes its record's write response. Each of these delays grows by one for
 every cycle that the beat or the response waits in the block behind a
 response of another ID, and a retirement also waits a cycle behind a
 written-off job that retires just ahead of it. The CB that a unit holds when
-the mark is taken may still have its prefetch reads and write-back bursts
-issued, or its write-back cut, and no later CB of the job has any. The
-record's flags are taken when its write is queued, at the latest at the edge
-before its AWVALID rises. An ABORT whose mark is taken at or after that edge
-leaves ``ABORTED`` clear and has no other effect on the job.
+the mark is taken still has its prefetch reads and write-back bursts issued,
+because the abort does not cut a CB in progress, and no later CB of the job
+has any. The record's flags are taken when its write is queued, at the latest
+at the edge before its AWVALID rises. An ABORT whose mark is taken at or after
+that edge leaves ``ABORTED`` clear and has no other effect on the job.
 
 4. Descriptor
 =============

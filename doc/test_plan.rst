@@ -423,7 +423,6 @@ top_stop_slow_w             top level at P = 64 with WREADY high in 15 to 40 % o
                             each later burst of the job's UCI or of the failing CB
                             judged at the port against the stop bound and the
                             growth the port shows, every job against the model
-                            (known issue, listed in its test.cfg)
 top_stop_slow_w_one_core    the same in the one-core build
 top_uci_harq                top level at P = 64: TBs whose UCI, and so E, changes
                             between transmissions, with and without UCI, FH and a

@@ -718,7 +718,10 @@ Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
 Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
                                                    top_recovery_multi_cb,
                                                    top_abort_four_cb
-Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small, top_dec2_reset
+Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small, top_dec2_reset,
+                                                   top_reset_short, top_reset_running
+Reset of one cycle at power-up and of one, two     top_reset_power_up, top_reset_short
+and three cycles in traffic
 Rate-recovery beats of two and one symbols in      rr
 turn, and of one symbol throughout, at any slot
 layer count, and at one beat per cycle
@@ -823,6 +826,10 @@ Abort during a compressed write-back               top_sb_errors, top_sb_errors_
 Reset during a compressed write-back               top_sb_reset
 RV 2 retransmissions in each format at rate 1/3    top_sb_throughput_one_third (perf),
 and 0.90 (review finding 26)                       top_sb_throughput (perf)
+Short or long packets of two jobs sixteen apart,   top_packet_tag_wrap
+which share a job tag
+Write error or abort while a later request of the  rr_stop, uci_out, top_stop_slow_w,
+CB or job waits behind a full write-sharing queue  top_stop_slow_w_one_core
 =================================================  ==============================================
 
 3.1 UCI mapping cases

@@ -171,6 +171,47 @@ class PortMonitor:
 
 
 # =============================================================================
+# Reset release with a read in its first cycle
+# =============================================================================
+
+
+async def release(block, first_read):
+    """Raise rst_n after a falling edge with a read offered in the same cycle.
+
+    The read must be refused before the first edge with rst_n high and taken
+    at the second. The register master's read channel is cleared afterwards,
+    because it would take this response as its own. Returns the data read.
+    """
+    dut = block.dut
+    dut.s_axil_araddr.value = first_read
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.rst_n.value = 1
+    await ReadOnly()
+    early = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    taken = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    assert not early, "read address taken in the first cycle after reset"
+    assert taken, "read address offered as reset ends not taken at the second edge"
+
+    # handshakes are judged on the values held before each rising edge
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+            data = int(dut.s_axil_rdata.value)
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError("no read data within 20 cycles of the first access after reset")
+    await FallingEdge(dut.clk)
+    block.regs.master.read_if.r_channel.clear()
+    return data
+
+
+# =============================================================================
 # Driver
 # =============================================================================
 
@@ -253,33 +294,7 @@ class Block:
         self.jobs = [job for job in self.jobs if job.extra.get("retired")]
         self.llr_clip, self.ms_offset = 127, 1
 
-        # read offered in the first cycle after reset
-        dut.s_axil_araddr.value = first_read
-        dut.s_axil_arprot.value = 0
-        dut.s_axil_arvalid.value = 1
-        dut.rst_n.value = 1
-        await ReadOnly()
-        early = int(dut.s_axil_arready.value)
-        await FallingEdge(dut.clk)
-        await ReadOnly()
-        taken = int(dut.s_axil_arready.value)
-        await FallingEdge(dut.clk)
-        dut.s_axil_arvalid.value = 0
-        assert not early, "read address taken in the first cycle after reset"
-        assert taken, "read address offered as reset ends not taken at the second edge"
-
-        # handshakes are judged on the values held before each rising edge
-        for _ in range(20):
-            await ReadOnly()
-            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-                data = int(dut.s_axil_rdata.value)
-                break
-            await FallingEdge(dut.clk)
-        else:
-            raise AssertionError("no read data within 20 cycles of the first access after reset")
-        await FallingEdge(dut.clk)
-        self.regs.master.read_if.r_channel.clear()
-        return data
+        return await release(self, first_read)
 
     # Set-up
     async def configure(self, llr_clip=127, ms_offset=1, irq_enable=IRQ_DONE):

@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from .axi import AxiMemory, RegisterMaster, StreamSource
 from .clock_reset import start_clock
 from .driver import (COMPLETED_COUNT, ID, ID_VALUE, LLR_CLIP, MS_OFFSET, STATUS, Block,
-                     PortMonitor, idle_inputs)
+                     PortMonitor, idle_inputs, release)
 from .watchdog import Watchdog
 
 # register values read in the first cycle after a reset
@@ -73,43 +73,8 @@ class PowerUpBlock(Block):
 
 
 # =============================================================================
-# Reset release with a read in its first cycle
+# Reset with the first read checked
 # =============================================================================
-
-
-async def release(block, first_read):
-    """Raise rst_n after a falling edge with a read offered in the same cycle.
-
-    The read must be refused before the first edge with rst_n high and taken
-    at the second. The register master's read channel is cleared afterwards,
-    because it would take this response as its own. Returns the data read.
-    """
-    dut = block.dut
-    dut.s_axil_araddr.value = first_read
-    dut.s_axil_arprot.value = 0
-    dut.s_axil_arvalid.value = 1
-    dut.rst_n.value = 1
-    await ReadOnly()
-    early = int(dut.s_axil_arready.value)
-    await FallingEdge(dut.clk)
-    await ReadOnly()
-    taken = int(dut.s_axil_arready.value)
-    await FallingEdge(dut.clk)
-    dut.s_axil_arvalid.value = 0
-    assert not early, "read address taken in the first cycle after reset"
-    assert taken, "read address offered as reset ends not taken at the second edge"
-
-    for _ in range(20):
-        await ReadOnly()
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            data = int(dut.s_axil_rdata.value)
-            break
-        await FallingEdge(dut.clk)
-    else:
-        raise AssertionError("no read data within 20 cycles of the first access after reset")
-    await FallingEdge(dut.clk)
-    block.regs.master.read_if.r_channel.clear()
-    return data
 
 
 async def reset_and_read(block, cycles, first_read):

@@ -1403,6 +1403,33 @@ def late_bursts(capture, job, after, bound):
 
 
 # =============================================================================
+# Checks through the recovery harness
+# =============================================================================
+
+
+def place_all(harness, jobs, faults=None, place_job=place):
+    """Place jobs through the harness; faults maps a job's position to the model's faults.
+
+    place_job(block, job, placer=...) sets up each job's UCI buffer.
+    """
+    for position, job in enumerate(jobs):
+        chosen = (faults or {}).get(position)
+        place_job(harness.block, job, placer=lambda j, f=chosen: harness.place(j, f))
+
+
+def exact_errors(harness, job):
+    errors = harness.check_exact(job) + region_errors(harness.block, job)
+    return errors + sign_check(harness.block, job)
+
+
+async def settle_errors(harness, capture, complete):
+    """Soft buffers, the idle block and every UCI burst, once all jobs have retired."""
+    errors = harness.check_softbufs()
+    errors += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
+    return errors + burst_errors(capture, harness.block.jobs, complete)
+
+
+# =============================================================================
 # Running jobs
 # =============================================================================
 

@@ -293,24 +293,6 @@ def slow_w(harness, pause, salt):
     harness.memory.write_if.w_channel.set_pause_generator(random_pauses(pause, salt))
 
 
-def place_all(harness, jobs, faults):
-    """Place jobs; faults[n] holds the model's faults of jobs[n]."""
-    for position, job in enumerate(jobs):
-        chosen = faults.get(position)
-        uci.place(harness.block, job, placer=lambda j, f=chosen: harness.place(j, f))
-
-
-def exact_errors(harness, job):
-    errors = harness.check_exact(job) + uci.region_errors(harness.block, job)
-    return errors + uci.sign_check(harness.block, job)
-
-
-async def settle(harness, capture, failures, complete):
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    failures += uci.burst_errors(capture, harness.block.jobs, complete)
-
-
 def error_responses(channels, ident, since):
     return [burst for burst in channels.bursts
             if burst.ident == ident and burst.answered is not None and burst.answered >= since
@@ -377,7 +359,7 @@ async def error_responses_with_slow_w(dut):
                 faults[slot] = fault
             jobs.append(job)
             number += 1
-        place_all(harness, jobs, faults)
+        uci.place_all(harness, jobs, faults)
 
         # a UCI error range runs from a line in the first third of the job's buffer to its
         # end, so the bursts in flight behind the first error fail as well
@@ -448,9 +430,9 @@ async def error_responses_with_slow_w(dut):
                 errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
             else:
                 complete.append(job)
-                errors = exact_errors(harness, job)
+                errors = uci.exact_errors(harness, job)
             failures += [f"batch {batch} job {job.number} ({job.name}): {e}" for e in errors]
-        await settle(harness, capture, failures, complete)
+        failures += await uci.settle_errors(harness, capture, complete)
         cocotb.log.info("batch %d: WREADY pause %.2f, faults %s", batch, pause,
                         {jobs[n].number: sorted(f) for n, f in faults.items()})
 
@@ -498,7 +480,7 @@ async def abort_while_uci_bursts_wait(dut):
         jobs = [plain_job(number, 5300 + number), victim,
                 uci_job(number + 2, 5500 + number, layers=2), plain_job(number + 3, 5600 + number)]
         number += len(jobs)
-        place_all(harness, jobs, {})
+        uci.place_all(harness, jobs, {})
         start, end = uci_span(victim)
         total = sum(-(-length // BEAT) for _, length in uci.job_regions(victim).values())
         done = block.retired
@@ -542,7 +524,8 @@ async def abort_while_uci_bursts_wait(dut):
             if job is victim:
                 continue
             complete.append(job)
-            failures += [f"trial {trial} job {job.number}: {e}" for e in exact_errors(harness, job)]
+            failures += [f"trial {trial} job {job.number}: {e}"
+                         for e in uci.exact_errors(harness, job)]
         errors, decoded = harness.check_aborted(victim)
         if harness.writeback_beats(victim) < harness.full_writeback_beats(victim):
             harness.uncertain_softbufs(victim)
@@ -552,7 +535,7 @@ async def abort_while_uci_bursts_wait(dut):
                         "for W, victim wrote %d of %d UCI beats before it, %d UCI bursts raised "
                         "after it, %d of %d CBs decoded", trial, pause, mark, queued, written,
                         total, len(after), decoded, victim.result.params.c)
-        await settle(harness, capture, failures, complete)
+        failures += await uci.settle_errors(harness, capture, complete)
 
     ready = channels.ready_share()
     if not READY_SHARE[0] <= ready <= READY_SHARE[1]:

@@ -663,21 +663,8 @@ async def harness_start(dut, salt, write_latency=60):
     return harness, capture, gate
 
 
-def harness_place(harness, jobs, faults=None):
-    for position, job in enumerate(jobs):
-        chosen = (faults or {}).get(position)
-        place(harness.block, job, placer=lambda j, f=chosen: harness.place(j, f))
-
-
-def exact_errors(harness, job):
-    errors = harness.check_exact(job) + uci.region_errors(harness.block, job)
-    return errors + uci.sign_check(harness.block, job)
-
-
 async def settle(harness, capture, failures, complete):
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    failures += uci.burst_errors(capture, harness.block.jobs, complete)
+    failures += await uci.settle_errors(harness, capture, complete)
     assert not failures, "\n".join(failures[:40])
 
 
@@ -712,7 +699,7 @@ async def abort_of_the_job_after_a_uci_job(dut):
             else plain(base + 2, 9050 + base)
         after = corner_job(corners()[trial], base + 3, 9080 + base)
         jobs = [writer, victim, after, plain(base + 4, 9090 + base)]
-        harness_place(harness, jobs)
+        uci.place_all(harness, jobs, place_job=place)
         done = block.retired
         await harness.post()
         for job in jobs:
@@ -740,7 +727,7 @@ async def abort_of_the_job_after_a_uci_job(dut):
                 continue
             complete.append(job)
             failures += [f"trial {trial} job {job.number} ({job.name}): {e}"
-                         for e in exact_errors(harness, job)]
+                         for e in uci.exact_errors(harness, job)]
         errors, decoded = victim_errors(harness, capture, victim, mark)
         failures += [f"trial {trial} victim {victim.number}: {e}" for e in errors]
         cocotb.log.info("trial %d: abort at cycle %d with %d UCI bursts of the job before it "
@@ -753,7 +740,7 @@ async def abort_of_the_job_after_a_uci_job(dut):
     # ABORT with ALL while the first of three UCI jobs writes its UCI
     jobs = [heavy_job(90, 9190), heavy_job(91, 9191, reserved=True, layers=2),
             corner_job(corners()[12], 92, 9192)]
-    harness_place(harness, jobs)
+    uci.place_all(harness, jobs, place_job=place)
     done = block.retired
     await harness.post()
     for job in jobs:
@@ -838,7 +825,7 @@ async def error_on_the_last_uci_burst(dut):
                 errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
             else:
                 complete.append(job)
-                errors = exact_errors(harness, job)
+                errors = uci.exact_errors(harness, job)
             failures += [f"round {round_} job {job.number} ({job.name}): {e}" for e in errors]
         if not failing.result.status & record.UCI_WR_ERR:
             failures.append(f"round {round_}: the model does not flag UCI_WR_ERR")
@@ -879,7 +866,7 @@ async def exokay_and_an_early_error(dut):
     for job in jobs:
         job.extra["retired"] = True
         complete.append(job)
-        failures += [f"job {job.number} ({job.name}): {e}" for e in exact_errors(harness, job)]
+        failures += [f"job {job.number} ({job.name}): {e}" for e in uci.exact_errors(harness, job)]
     await settle(harness, capture, failures, complete)
 
     # an early error in a long job
@@ -916,7 +903,7 @@ async def exokay_and_an_early_error(dut):
             errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
         else:
             complete.append(job)
-            errors = exact_errors(harness, job)
+            errors = uci.exact_errors(harness, job)
         failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
     await settle(harness, capture, failures, complete)
 
@@ -956,7 +943,7 @@ async def exokay_and_an_early_error(dut):
             errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
         else:
             complete.append(job)
-            errors = exact_errors(harness, job)
+            errors = uci.exact_errors(harness, job)
         failures += [f"job {job.number} ({job.name}): {e}" for e in errors]
     await settle(harness, capture, failures, complete)
 
@@ -996,7 +983,7 @@ async def harness_run(harness, jobs, faults=None, arm=None):
     for start in range(0, len(jobs), room):
         batch = jobs[start:start + room]
         chosen = {n - start: f for n, f in (faults or {}).items() if start <= n < start + room}
-        harness_place(harness, batch, chosen)
+        uci.place_all(harness, batch, chosen, place_job=place)
         if arm is not None:
             arm()
         done = block.retired
@@ -1086,13 +1073,13 @@ async def written_off_between_uci_jobs(dut):
         skipped = corner_job(specs[3 + round_], base + 1, 9810 + base)
         after = [corner_job(specs[7 + round_], base + 2, 9820 + base),
                  interleaved_job(base + 3, 4, 9830 + base)]
-        harness_place(harness, [before])
+        uci.place_all(harness, [before], place_job=place)
         harness.place_written_off(skipped)
         start, end = uci.region_span(skipped.extra["section"], skipped.desc.layers,
                                      skipped.desc.qm)
         start, end = skipped.desc.uci_addr, skipped.desc.uci_addr + (end - start)
         block.memory.write(start, bytes([uci.UCI_GUARD]) * (end - start + uci.GUARD_AFTER))
-        harness_place(harness, after)
+        uci.place_all(harness, after, place_job=place)
         ring = ring_address(block.layout, skipped.index)
         harness.memory.fail_reads(ring, ring + 128, response)
         done = block.retired
@@ -1124,5 +1111,5 @@ async def written_off_between_uci_jobs(dut):
             job.extra["retired"] = True
             complete.append(job)
             failures += [f"round {round_} job {job.number} ({job.name}): {e}"
-                         for e in exact_errors(harness, job)]
+                         for e in uci.exact_errors(harness, job)]
         await settle(harness, capture, failures, complete)

@@ -53,22 +53,8 @@ async def start(dut, salt):
     return harness, capture
 
 
-def place_all(harness, jobs, faults=None):
-    """Place jobs through the harness; faults maps a job's position to the model's faults."""
-    for position, job in enumerate(jobs):
-        chosen = (faults or {}).get(position)
-        uci.place(harness.block, job, placer=lambda j, f=chosen: harness.place(j, f))
-
-
-def exact_errors(harness, job):
-    errors = harness.check_exact(job) + uci.region_errors(harness.block, job)
-    return errors + uci.sign_check(harness.block, job)
-
-
 async def settle(harness, capture, jobs, failures, complete):
-    failures += harness.check_softbufs()
-    failures += await harness.check_idle(sent_beats=sum(len(j.beats) for j in harness.jobs))
-    failures += uci.burst_errors(capture, harness.block.jobs, complete)
+    failures += await uci.settle_errors(harness, capture, complete)
     assert not failures, "\n".join(failures)
 
 
@@ -90,7 +76,7 @@ async def abort_in_mid_uci(dut):
         victim = heavy_job(base + 1, 900 + base, reserved=trial % 2 == 1)
         jobs = [plain(base, 800 + base), victim, heavy_job(base + 2, 950 + base, layers=2),
                 plain(base + 3, 850 + base)]
-        place_all(harness, jobs)
+        uci.place_all(harness, jobs)
         done = block.retired
         await harness.post()
         for job in jobs:
@@ -112,7 +98,8 @@ async def abort_in_mid_uci(dut):
             if job is victim:
                 continue
             complete.append(job)
-            failures += [f"trial {trial} job {job.number}: {e}" for e in exact_errors(harness, job)]
+            failures += [f"trial {trial} job {job.number}: {e}"
+                         for e in uci.exact_errors(harness, job)]
         errors, decoded = harness.check_aborted(victim)
         if harness.writeback_beats(victim) < harness.full_writeback_beats(victim):
             harness.uncertain_softbufs(victim)
@@ -149,7 +136,7 @@ async def write_error_in_each_uci_region(dut):
         base = 20 + 10 * round_
         failing = heavy_job(base + 1, 1200 + base, reserved=round_ == 1)
         jobs = [heavy_job(base, 1100 + base, layers=2), failing, plain(base + 2, 1300 + base)]
-        place_all(harness, jobs, {1: {"uci_error": (cls,)}})
+        uci.place_all(harness, jobs, {1: {"uci_error": (cls,)}})
         address, length = uci.job_regions(failing)[cls]
         middle = address + (length // 32) // 2 * 32
         response = AxiResp.SLVERR if round_ % 2 == 0 else AxiResp.DECERR
@@ -181,7 +168,7 @@ async def write_error_in_each_uci_region(dut):
                 errors = harness.check_exact(job) + uci.partial_region_errors(block, job, capture)
             else:
                 complete.append(job)
-                errors = exact_errors(harness, job)
+                errors = uci.exact_errors(harness, job)
             failures += [f"round {round_} job {job.number} ({job.name}): {e}" for e in errors]
         if not failing.result.status & record.TB_CRC_OK:
             failures.append(f"round {round_}: model TB CRC failed on the failing job")

@@ -1422,6 +1422,17 @@ def exact_errors(harness, job):
     return errors + sign_check(harness.block, job)
 
 
+def aborted_errors(harness, job):
+    """The aborted job's record checked, with its soft buffer left open if its write-back was cut.
+
+    Returns (errors, CBs decoded).
+    """
+    errors, decoded = harness.check_aborted(job)
+    if harness.writeback_beats(job) < harness.full_writeback_beats(job):
+        harness.uncertain_softbufs(job)
+    return errors, decoded
+
+
 async def settle_errors(harness, capture, complete):
     """Soft buffers, the idle block and every UCI burst, once all jobs have retired."""
     errors = harness.check_softbufs()

@@ -526,9 +526,7 @@ async def abort_while_uci_bursts_wait(dut):
             complete.append(job)
             failures += [f"trial {trial} job {job.number}: {e}"
                          for e in uci.exact_errors(harness, job)]
-        errors, decoded = harness.check_aborted(victim)
-        if harness.writeback_beats(victim) < harness.full_writeback_beats(victim):
-            harness.uncertain_softbufs(victim)
+        errors, decoded = uci.aborted_errors(harness, victim)
         errors += uci.partial_region_errors(block, victim, capture)
         failures += [f"trial {trial} victim {victim.number}: {e}" for e in errors]
         cocotb.log.info("trial %d: WREADY pause %.2f, abort at cycle %d with %d bursts waiting "

@@ -670,9 +670,7 @@ async def settle(harness, capture, failures, complete):
 
 def victim_errors(harness, capture, victim, mark):
     block = harness.block
-    errors, decoded = harness.check_aborted(victim)
-    if harness.writeback_beats(victim) < harness.full_writeback_beats(victim):
-        harness.uncertain_softbufs(victim)
+    errors, decoded = uci.aborted_errors(harness, victim)
     if "section" in victim.extra:
         errors += uci.partial_region_errors(block, victim, capture)
         late, _ = uci.late_bursts(capture, victim, mark, ABORT_STOP_CYCLES)

@@ -100,9 +100,7 @@ async def abort_in_mid_uci(dut):
             complete.append(job)
             failures += [f"trial {trial} job {job.number}: {e}"
                          for e in uci.exact_errors(harness, job)]
-        errors, decoded = harness.check_aborted(victim)
-        if harness.writeback_beats(victim) < harness.full_writeback_beats(victim):
-            harness.uncertain_softbufs(victim)
+        errors, decoded = uci.aborted_errors(harness, victim)
         errors += uci.partial_region_errors(block, victim, capture)
         late, waited = uci.late_bursts(capture, victim, mark, ABORT_STOP_CYCLES)
         errors += [f"UCI burst at {burst.address:#x} raised {burst.raised - mark} cycles after "

@@ -246,13 +246,9 @@ class Block:
         self.stale = True
         self.placed_hooks = []
 
-    async def start(self, watchdog_cycles):
+    def build_models(self):
+        """Memory, register, stream and port models, with their idle data lines driven low."""
         dut = self.dut
-        start_clock(dut.clk, reset_n=dut.rst_n)
-        self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
-        idle_inputs(dut)
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
         self.memory = AxiMemory(dut, read_latency=self.read_latency,
                                 write_latency=self.write_latency, write_delay=self.write_delay)
         self.regs = RegisterMaster(dut)
@@ -266,6 +262,15 @@ class Block:
         for name in ("m_axi_bid", "m_axi_bresp", "m_axi_rid", "m_axi_rdata", "m_axi_rresp",
                      "m_axi_rlast", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast"):
             getattr(dut, name).value = 0
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
+        idle_inputs(dut)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.build_models()
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

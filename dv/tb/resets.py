@@ -2,14 +2,11 @@
 # resets.py : short resets and resets in a running block
 # =============================================================================
 
-import logging
-
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from .axi import AxiMemory, RegisterMaster, StreamSource
 from .clock_reset import start_clock
 from .driver import (COMPLETED_COUNT, ID, ID_VALUE, LLR_CLIP, MS_OFFSET, STATUS, Block,
-                     PortMonitor, idle_inputs, release)
+                     idle_inputs, release)
 from .watchdog import Watchdog
 
 # register values read in the first cycle after a reset
@@ -53,17 +50,7 @@ class PowerUpBlock(Block):
         start_clock(dut.clk, reset_n=dut.rst_n)
         self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
         idle_inputs(dut)
-        self.memory = AxiMemory(dut, read_latency=self.read_latency,
-                                write_latency=self.write_latency, write_delay=self.write_delay)
-        self.regs = RegisterMaster(dut)
-        self.stream = StreamSource(dut)
-        self.monitor = PortMonitor(dut).start()
-        for model in (self.memory.read_if, self.memory.write_if, self.regs.master.read_if,
-                      self.regs.master.write_if, self.stream.source):
-            model.log.setLevel(logging.WARNING)
-        for name in ("m_axi_bid", "m_axi_bresp", "m_axi_rid", "m_axi_rdata", "m_axi_rresp",
-                     "m_axi_rlast", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast"):
-            getattr(dut, name).value = 0
+        self.build_models()
 
         # The clock may start high, so a falling edge can come at time 0. Waiting
         # for the first rising edge first keeps that edge out of the count.

@@ -171,6 +171,47 @@ class PortMonitor:
 
 
 # =============================================================================
+# Reset release with a read in its first cycle
+# =============================================================================
+
+
+async def release(block, first_read):
+    """Raise rst_n after a falling edge with a read offered in the same cycle.
+
+    The read must be refused before the first edge with rst_n high and taken
+    at the second. The register master's read channel is cleared afterwards,
+    because it would take this response as its own. Returns the data read.
+    """
+    dut = block.dut
+    dut.s_axil_araddr.value = first_read
+    dut.s_axil_arprot.value = 0
+    dut.s_axil_arvalid.value = 1
+    dut.rst_n.value = 1
+    await ReadOnly()
+    early = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    taken = int(dut.s_axil_arready.value)
+    await FallingEdge(dut.clk)
+    dut.s_axil_arvalid.value = 0
+    assert not early, "read address taken in the first cycle after reset"
+    assert taken, "read address offered as reset ends not taken at the second edge"
+
+    # handshakes are judged on the values held before each rising edge
+    for _ in range(20):
+        await ReadOnly()
+        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
+            data = int(dut.s_axil_rdata.value)
+            break
+        await FallingEdge(dut.clk)
+    else:
+        raise AssertionError("no read data within 20 cycles of the first access after reset")
+    await FallingEdge(dut.clk)
+    block.regs.master.read_if.r_channel.clear()
+    return data
+
+
+# =============================================================================
 # Driver
 # =============================================================================
 
@@ -205,13 +246,9 @@ class Block:
         self.stale = True
         self.placed_hooks = []
 
-    async def start(self, watchdog_cycles):
+    def build_models(self):
+        """Memory, register, stream and port models, with their idle data lines driven low."""
         dut = self.dut
-        start_clock(dut.clk, reset_n=dut.rst_n)
-        self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
-        idle_inputs(dut)
-        await FallingEdge(dut.clk)
-        await FallingEdge(dut.clk)
         self.memory = AxiMemory(dut, read_latency=self.read_latency,
                                 write_latency=self.write_latency, write_delay=self.write_delay)
         self.regs = RegisterMaster(dut)
@@ -225,6 +262,15 @@ class Block:
         for name in ("m_axi_bid", "m_axi_bresp", "m_axi_rid", "m_axi_rdata", "m_axi_rresp",
                      "m_axi_rlast", "s_axis_tdata", "s_axis_tuser", "s_axis_tlast"):
             getattr(dut, name).value = 0
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        start_clock(dut.clk, reset_n=dut.rst_n)
+        self.watchdog = Watchdog(dut.clk, watchdog_cycles).start()
+        idle_inputs(dut)
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        self.build_models()
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -253,33 +299,7 @@ class Block:
         self.jobs = [job for job in self.jobs if job.extra.get("retired")]
         self.llr_clip, self.ms_offset = 127, 1
 
-        # read offered in the first cycle after reset
-        dut.s_axil_araddr.value = first_read
-        dut.s_axil_arprot.value = 0
-        dut.s_axil_arvalid.value = 1
-        dut.rst_n.value = 1
-        await ReadOnly()
-        early = int(dut.s_axil_arready.value)
-        await FallingEdge(dut.clk)
-        await ReadOnly()
-        taken = int(dut.s_axil_arready.value)
-        await FallingEdge(dut.clk)
-        dut.s_axil_arvalid.value = 0
-        assert not early, "read address taken in the first cycle after reset"
-        assert taken, "read address offered as reset ends not taken at the second edge"
-
-        # handshakes are judged on the values held before each rising edge
-        for _ in range(20):
-            await ReadOnly()
-            if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-                data = int(dut.s_axil_rdata.value)
-                break
-            await FallingEdge(dut.clk)
-        else:
-            raise AssertionError("no read data within 20 cycles of the first access after reset")
-        await FallingEdge(dut.clk)
-        self.regs.master.read_if.r_channel.clear()
-        return data
+        return await release(self, first_read)
 
     # Set-up
     async def configure(self, llr_clip=127, ms_offset=1, irq_enable=IRQ_DONE):

@@ -2212,22 +2212,24 @@ total adds the steps' CPU times.
 =========  ========  =======  ========
 Step       CPU s     Wall s   2 cores
 =========  ========  =======  ========
-lint       52        63       0.4 min
-test       7,213     944      60 min
-elab       4         6        0.0 min
-model      54        67       0.5 min
-coverage   3,161     459      26 min
-formal     666       788      6 min
-mutants    906       169      8 min
-total      12,061    1,576    100 min
+lint       41        48       0.3 min
+test       3,341     518      28 min
+elab       2         3        0.0 min
+model      26        32       0.2 min
+coverage   3,558     443      30 min
+formal     869       735      7 min
+mutants    665       113      6 min
+total      8,507     1,079    71 min
 =========  ========  =======  ========
 
-The whole run took 26 minutes on eight cores, inside the 45-minute limit of
-release 1.4, and every step passed. The estimate for two cores, about 100
-minutes, is inside the 120-minute limit but above the 70-minute aim. It is
-taken from CPU times measured with eight jobs on eight cores, which run
-slower per job than two jobs on two cores would, so it is likely high, but
-it was not measured on two cores. The run of release 1.3 took 7,564 s of
+The whole run took 18 minutes on eight cores and every step passed. The
+estimate for two cores, about 71 minutes, is inside the 120-minute limit
+and about at the 70-minute aim. It is taken from CPU times measured with
+eight jobs on eight cores, which run slower per job than two jobs on two
+cores would, so it is likely high, but it was not measured on two cores.
+The run of release 1.4 took 12,061 s of CPU. Its test step of 7,213 s fell
+with the harness changes of section 8.7, and the deprecoder proofs and the
+reset, tag-wrap and stop-bound folders were added since. The run of release 1.3 took 7,564 s of
 CPU. Release 1.4 added the soft-buffer folders (``sb_codec``, ``rr_stop``,
 ``gate_sb`` and the eight ``top_sb_*`` folders of the regular suite, about
 1,000 s of run CPU with their builds on top), more cases in ``rr``,

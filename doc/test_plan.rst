@@ -2229,7 +2229,9 @@ eight jobs on eight cores, which run slower per job than two jobs on two
 cores would, so it is likely high, but it was not measured on two cores.
 The run of release 1.4 took 12,061 s of CPU. Its test step of 7,213 s fell
 with the harness changes of section 8.7, and the deprecoder proofs and the
-reset, tag-wrap and stop-bound folders were added since. The run of release 1.3 took 7,564 s of
+reset, tag-wrap and stop-bound folders were added since. The first run of
+release 1.5 in section 8.7 took 5,908 s, and the growth from it to 8,507 s
+was not traced step by step. The run of release 1.3 took 7,564 s of
 CPU. Release 1.4 added the soft-buffer folders (``sb_codec``, ``rr_stop``,
 ``gate_sb`` and the eight ``top_sb_*`` folders of the regular suite, about
 1,000 s of run CPU with their builds on top), more cases in ``rr``,

@@ -1433,6 +1433,25 @@ def aborted_errors(harness, job):
     return errors, decoded
 
 
+def abort_trial_errors(harness, capture, jobs, victim, complete, label):
+    """Every job of an abort trial retired, the others checked exactly and the
+    victim by the abort rules, each failure labelled.
+
+    Returns (failures, CBs of the victim decoded).
+    """
+    failures = []
+    for job in jobs:
+        job.extra["retired"] = True
+        if job is victim:
+            continue
+        complete.append(job)
+        failures += [f"{label} job {job.number}: {e}" for e in exact_errors(harness, job)]
+    errors, decoded = aborted_errors(harness, victim)
+    errors += partial_region_errors(harness.block, victim, capture)
+    failures += [f"{label} victim {victim.number}: {e}" for e in errors]
+    return failures, decoded
+
+
 async def settle_errors(harness, capture, complete):
     """Soft buffers, the idle block and every UCI burst, once all jobs have retired."""
     errors = harness.check_softbufs()

@@ -519,16 +519,9 @@ async def abort_while_uci_bursts_wait(dut):
                             "rose at cycle %d (+%d), grown bound cycle %d", trial, burst.address,
                             mark, burst.raised, burst.raised - mark, limit)
 
-        for job in jobs:
-            job.extra["retired"] = True
-            if job is victim:
-                continue
-            complete.append(job)
-            failures += [f"trial {trial} job {job.number}: {e}"
-                         for e in uci.exact_errors(harness, job)]
-        errors, decoded = uci.aborted_errors(harness, victim)
-        errors += uci.partial_region_errors(block, victim, capture)
-        failures += [f"trial {trial} victim {victim.number}: {e}" for e in errors]
+        errors, decoded = uci.abort_trial_errors(harness, capture, jobs, victim, complete,
+                                                 f"trial {trial}")
+        failures += errors
         cocotb.log.info("trial %d: WREADY pause %.2f, abort at cycle %d with %d bursts waiting "
                         "for W, victim wrote %d of %d UCI beats before it, %d UCI bursts raised "
                         "after it, %d of %d CBs decoded", trial, pause, mark, queued, written,

@@ -92,19 +92,11 @@ async def abort_in_mid_uci(dut):
         mark = capture.last_write(ABORT)
         await block.wait_completed(done + len(jobs))
 
-        failures = []
-        for job in jobs:
-            job.extra["retired"] = True
-            if job is victim:
-                continue
-            complete.append(job)
-            failures += [f"trial {trial} job {job.number}: {e}"
-                         for e in uci.exact_errors(harness, job)]
-        errors, decoded = uci.aborted_errors(harness, victim)
-        errors += uci.partial_region_errors(block, victim, capture)
+        failures, decoded = uci.abort_trial_errors(harness, capture, jobs, victim, complete,
+                                                   f"trial {trial}")
         late, waited = uci.late_bursts(capture, victim, mark, ABORT_STOP_CYCLES)
-        errors += [f"UCI burst at {burst.address:#x} raised {burst.raised - mark} cycles after "
-                   f"the ABORT response" for burst in late]
+        errors = [f"UCI burst at {burst.address:#x} raised {burst.raised - mark} cycles after "
+                  f"the ABORT response" for burst in late]
         after = [burst for burst in capture.of_job(victim) if burst.raised > mark]
         written = sum(burst.length for burst in capture.of_job(victim))
         total = sum(-(-length // 32) for _, length in uci.job_regions(victim).values())

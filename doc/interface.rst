@@ -777,10 +777,21 @@ OUT_ADDR, the first bit in the most significant bit of the first byte.
 Payload bursts never cross 4 KB, and a burst's first and last beats carry
 byte strobes for the bytes they hold. The data bits of a skipped CB are taken
 as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
-job is reported failed. Payload bursts issued before a payload error response
-(section 2.2) arrives complete normally. Each payload byte is written by
-exactly one beat, except the bytes of the bursts that a write error or an
-abort stops, which are not written.
+job is reported failed.
+
+After a payload write error response (section 2.2) the job's later payload
+bursts are stopped. A payload burst of the job whose AWVALID rises more than
+3 cycles after the error response is never issued, and bursts raised before
+that complete normally. As in section 6.5, the bound grows by one for every
+cycle the response waits behind an earlier write response and every cycle
+the burst's address waits behind another address on the AW channel. It also
+grows by one for every written-off job (section 3.1) that retires just ahead
+of the response, and by one for every cycle in which four bursts raised on
+AW have not yet had their WLAST taken. A payload burst that already waits
+for the AW channel is not withdrawn, so while W is slow it can rise long
+after the error response. Each payload byte is written by exactly one beat,
+except the bytes of the bursts that a write error or an abort stops, which
+are not written.
 
 After every payload, HARQ write-back and UCI write response of the job has
 returned, the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
@@ -821,8 +832,9 @@ Bit  Flag          Set when
 5    HARQ_WR_ERR   a write-back returned an error; the rest of that
                    CB was not written and the context is unreadable
 6    HARQ_LOST     a retransmission was combined as new data
-7    OUT_WR_ERR    a payload write returned an error; later payload
-                   bursts of the job were not issued
+7    OUT_WR_ERR    a payload write returned an error; the job's
+                   payload bursts past the bound of section 6.7
+                   were not issued
 8    ABORTED       the job was aborted
 9    NEW_DATA      the job was combined as new data
 10   UCI_WR_ERR    a UCI write returned an error; later UCI bursts

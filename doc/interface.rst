@@ -79,15 +79,16 @@ ID    Use
 4     UCI LLR writes
 ====  ==================================================
 
-At most 16 read bursts are outstanding. No burst crosses a 4 KB boundary and
-no burst is longer than 16 beats. The W channel carries the bursts in AW
-order, and each burst's data is complete in the block before its AW is
-raised, so WVALID rises at most one cycle after the later of the AW handshake
-and the previous burst's WLAST, and stays high to WLAST unless WREADY is low.
-For a UCI burst, WVALID can rise up to 13 cycles later when it follows UCI
-bursts that a write error or an abort stopped (section 6.9), because the rest
-of a stopped burst whose first line was already read is read out first, one
-line a cycle.
+At most 16 read bursts are outstanding, and at most four write bursts have
+their address raised on AW and their WLAST not yet taken. No burst crosses a
+4 KB boundary and no burst is longer than 16 beats. The W channel carries the
+bursts in AW order, and each burst's data is complete in the block before its
+AW is raised, so WVALID rises at most one cycle after the later of the AW
+handshake and the previous burst's WLAST, and stays high to WLAST unless
+WREADY is low. For a UCI burst, WVALID can rise up to 13 cycles later when it
+follows UCI bursts that a write error or an abort stopped (section 6.9),
+because the rest of a stopped burst whose first line was already read is read
+out first, one line a cycle.
 
 2.1 Reset
 ---------
@@ -780,18 +781,18 @@ as zero, so the payload always holds TBS / 8 bytes, and the TB CRC of such a
 job is reported failed.
 
 After a payload write error response (section 2.2) the job's later payload
-bursts are stopped. A payload burst of the job whose AWVALID rises more than
-3 cycles after the error response is never issued, and bursts raised before
-that complete normally. As in section 6.5, the bound grows by one for every
-cycle the response waits behind an earlier write response and every cycle
-the burst's address waits behind another address on the AW channel. It also
-grows by one for every written-off job (section 3.1) that retires just ahead
-of the response, and by one for every cycle in which four bursts raised on
-AW have not yet had their WLAST taken. A payload burst that already waits
-for the AW channel is not withdrawn, so while W is slow it can rise long
-after the error response. Each payload byte is written by exactly one beat,
-except the bytes of the bursts that a write error or an abort stops, which
-are not written.
+bursts are stopped. A payload burst of the job whose AWVALID rises more than 3
+cycles after the error response is never issued, and bursts raised before that
+complete normally. As in section 6.5, the bound grows by one for every cycle
+the response waits behind an earlier write response and every cycle the
+burst's address waits behind another address on the AW channel. It also grows
+by one for every written-off job (section 3.1) ahead of the failing job that
+has not retired when the error response is taken, and by one for every cycle
+in which four write bursts wait for their WLAST (section 2). A payload burst
+that already waits for the AW channel when the error response is taken is not
+withdrawn, and it rises once these waits end. Each payload byte is written by
+exactly one beat, except the bytes of the bursts that a write error or an
+abort stops, which are not written.
 
 After every payload, HARQ write-back and UCI write response of the job has
 returned, the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every
@@ -837,8 +838,9 @@ Bit  Flag          Set when
                    were not issued
 8    ABORTED       the job was aborted
 9    NEW_DATA      the job was combined as new data
-10   UCI_WR_ERR    a UCI write returned an error; later UCI bursts
-                   of the job were not issued
+10   UCI_WR_ERR    a UCI write returned an error; the job's UCI
+                   bursts past the bound of section 6.9 were not
+                   issued
 11   TP_SAT        a value saturated in the transform deprecoder
                    (section 6.10) in a symbol that is not padded
 ===  ============  ==================================================

@@ -226,13 +226,14 @@ at that time, for example a job that has not been fetched, is not affected,
 and neither is a job that has already retired, even while its slot is held
 for its packet. An aborted job still consumes its packet up to TLAST. Each unit
 samples the mark at its own CB boundaries and treats the job's later CBs as
-skipped: no HARQ prefetch or write-back burst and no payload burst is issued
-for them, and no UCI burst is issued for the job after the mark, bursts already issued complete, and when the mark stops any of
-the job's write-back the context is no longer readable (section 6.3). An
-aborted job whose every CB was written back leaves its context readable. The CB splitter samples the mark when the first
-LLRs of a CB pass it, so every LLR of one CB carries the same skip flag. The record carries ``ABORTED`` and the per-CB
-status of the CBs that were decoded before the mark took effect. From the
-first payload burst after the mark, no payload of the job is written.
+skipped, so no HARQ prefetch or write-back burst is issued for them. When the
+mark stops any of the job's write-back, the context is no longer readable
+(section 6.3), and an aborted job whose every CB was written back leaves its
+context readable. The CB splitter samples the mark when the first LLRs of a CB
+pass it, so every LLR of one CB carries the same skip flag. Payload bursts
+stop as given below and UCI bursts as given in section 6.9. The record carries
+``ABORTED`` and the per-CB status of the CBs that were decoded before the mark
+took effect.
 
 The mark is taken at the first edge at which the ABORT's BVALID is high. It
 reaches a job that took its slot before that edge and retires at or after it.
@@ -243,10 +244,19 @@ every cycle that the beat or the response waits in the block behind a
 response of another ID, and a retirement also waits a cycle behind a
 written-off job that retires just ahead of it. The CB that a unit holds when
 the mark is taken still has its prefetch reads and write-back bursts issued,
-because the abort does not cut a CB in progress, and no later CB of the job
-has any. The record's flags are taken when its write is queued, at the latest
-at the edge before its AWVALID rises. An ABORT whose mark is taken at or after
-that edge leaves ``ABORTED`` clear and has no other effect on the job.
+because the abort does not cut the HARQ traffic of a CB in progress, and no
+later CB of the job has any. The record's flags are taken when its write is
+queued, at the latest at the edge before its AWVALID rises. An ABORT whose
+mark is taken at or after that edge leaves ``ABORTED`` clear and has no other
+effect on the job.
+
+A payload burst of a marked job whose AWVALID rises more than 2 cycles after
+the mark is never issued, and bursts raised before that complete normally.
+The bound grows by one for every cycle the burst's address waits behind
+another address on the AW channel and every cycle in which four write bursts
+wait for their WLAST (section 2). A payload burst that already waits for the
+AW channel when the mark is taken is not withdrawn, and it rises once these
+waits end.
 
 4. Descriptor
 =============
@@ -792,7 +802,7 @@ in which four write bursts wait for their WLAST (section 2). A payload burst
 that already waits for the AW channel when the error response is taken is not
 withdrawn, and it rises once these waits end. Each payload byte is written by
 exactly one beat, except the bytes of the bursts that a write error or an
-abort stops, which are not written.
+abort (section 3.2) stops, which are not written.
 
 After every payload, HARQ write-back and UCI write response of the job has
 returned, the record is written to RECORD_ADDR as ceil((32 + C) / 32) beats with every

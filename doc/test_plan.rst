@@ -715,7 +715,7 @@ Payload starting 32 to 512 bytes below 4 KB        out_dma
 Write-back error with a queued retransmission      job_ctrl, rr, top_axi_errors,
                                                    top_recovery_multi_cb,
                                                    top_harq_errors_four_cb
-Abort in mid-job, later jobs bit-exact             rr, out_dma, top_abort,
+Abort in mid-job, later jobs bit-exact             rr, top_abort,
                                                    top_recovery_multi_cb,
                                                    top_abort_four_cb
 Reset in mid-traffic, access in the first cycle    top_regs, top_e2e_small, top_dec2_reset,

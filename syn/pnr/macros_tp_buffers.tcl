@@ -7,7 +7,9 @@
 # with their pins towards each other and the router ended with some 11,000
 # faults on M4 at their pins. Here every bank is one column, every macro has
 # its pins on the left towards a channel of open core, and the ports go on
-# the top edge (PNR_PIN_EXCLUDE_tp_buffers in config.mk).
+# the top edge (PNR_PIN_EXCLUDE_tp_buffers in config.mk). Each column sits
+# on the M5 and M3 track grids as set out below, which the router needs to
+# reach the pins without faults.
 
 set block [ord::get_db_block]
 set dbu   [$block getDbUnitsPerMicron]
@@ -60,7 +62,8 @@ if {$rows * ($height + $gap) > $core_uy - $core_ly} {
   error "macros_tp_buffers.tcl: $rows rows of macros do not fit the core height"
 }
 
-# Track grids of the pin layer (M4, horizontal) and the layer above it (M5)
+# Track grids of the pin layer (M4, horizontal) and the layers above and
+# below it (M5, M3)
 proc track_grid {layer axis} {
   set block [ord::get_db_block]
   set grid [$block findTrackGrid [[[ord::get_db] getTech] findLayer $layer]]
@@ -71,9 +74,15 @@ proc track_grid {layer axis} {
 }
 lassign [track_grid M4 y] pin_track_origin pin_track_step
 lassign [track_grid M5 x] via_track_origin via_track_step
+lassign [track_grid M3 x] m3_track_origin m3_track_step
 
 proc snap_down {value origin step offset} {
   return [expr {$origin + $offset + floor(($value - $origin - $offset) / $step + 1e-6) * $step}]
+}
+
+proc on_grid {value origin step offset} {
+  set phase [expr {fmod($value - $origin - $offset, $step)}]
+  return [expr {min(abs($phase), $step - abs($phase)) < 1e-6}]
 }
 
 # A macro's pins end 24 nm short of its power stripes. Where an M5 track
@@ -81,6 +90,12 @@ proc snap_down {value origin step offset} {
 # stripes, so every macro is shifted until the nearest M5 track runs 8 nm
 # outside its pin edge, as in the decoder datapath.
 set via_clearance 0.008
+
+# The nearest M3 track must also run 35 nm outside the pin edge, one of the
+# three places that the M5 condition leaves. Columns at either of the other
+# two (11 or 23 nm) ended with 160 to 290 router faults at their pins, those
+# at this one with 22 to 37.
+set m3_clearance 0.035
 
 # Halo of the common settings on every side, soft as the macro placer's
 set halo [lindex $::env(MACRO_PLACE_HALO) 0]
@@ -94,6 +109,13 @@ for {set buffer 0} {$buffer < $buffers} {incr buffer} {
     set column [expr {$buffer * $banks + $bank}]
     set left [expr {$core_lx + $channel + $column * ($width + $channel)}]
     set left [snap_down $left $via_track_origin $via_track_step $via_clearance]
+    set steps 0
+    while {![on_grid $left $m3_track_origin $m3_track_step $m3_clearance]} {
+      set left [expr {$left - $via_track_step}]
+      if {[incr steps] > 10} {
+        error "macros_tp_buffers.tcl: no column edge fits the M3 and M5 track grids"
+      }
+    }
     for {set row 0} {$row < $rows} {incr row} {
       set inst $macro($buffer,$bank,$row)
       set bottom [snap_down [expr {$core_ly + $row * ($height + $gap)}] \

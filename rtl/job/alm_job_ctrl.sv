@@ -77,58 +77,55 @@ module alm_job_ctrl
   logic                  abort_valid;
   logic [          15:0] abort_index;
   logic                  abort_all;
-  logic                  busy;
   logic                  halted;
   logic                  reading;
-  logic [           3:0] jobs;
+  logic [     SEQ_W-1:0] in_use;
   logic                  desc_error;
-  logic                  job_retired;
-  logic                  record_error;
 
   alm_regs u_regs (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .enable        (enable),
-      .resume        (resume),
-      .skip          (skip),
-      .ring_base     (ring_base),
-      .ring_size     (ring_size),
-      .ring_tail     (ring_tail),
-      .ring_head     (ring_head),
-      .head_load     (head_load),
-      .head_value    (head_value),
-      .head_locked   (head_locked),
-      .llr_clip      (llr_clip),
-      .ms_offset     (ms_offset),
-      .abort_valid   (abort_valid),
-      .abort_index   (abort_index),
-      .abort_all     (abort_all),
-      .busy          (busy),
-      .halted        (halted),
-      .jobs          (jobs),
-      .desc_error    (desc_error),
-      .job_retired   (job_retired),
-      .record_error  (record_error),
-      .irq           (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .enable           (enable),
+      .resume           (resume),
+      .skip             (skip),
+      .ring_base        (ring_base),
+      .ring_size        (ring_size),
+      .ring_tail        (ring_tail),
+      .ring_head        (ring_head),
+      .head_load        (head_load),
+      .head_value       (head_value),
+      .head_locked      (head_locked),
+      .llr_clip         (llr_clip),
+      .ms_offset        (ms_offset),
+      .abort_valid      (abort_valid),
+      .abort_index      (abort_index),
+      .abort_all        (abort_all),
+      .reading          (reading),
+      .halted           (halted),
+      .in_use           (in_use),
+      .desc_error       (desc_error),
+      .retire_valid     (retire.valid),
+      .retire_record_err(retire.record_err),
+      .irq              (irq)
   );
 
   // ---------------------------------------------------------------------------
@@ -176,18 +173,6 @@ module alm_job_ctrl
       .desc_llr_clip (desc_llr_clip),
       .desc_ms_offset(desc_ms_offset)
   );
-
-  // Retirement reaches the register file a cycle late, so the count and the
-  // interrupt status are off the output DMA's response path.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_retired  <= 1'b0;
-      record_error <= 1'b0;
-    end else begin
-      job_retired  <= retire.valid;
-      record_error <= retire.valid && retire.record_err;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Setup and HARQ contexts
@@ -287,11 +272,6 @@ module alm_job_ctrl
   // ---------------------------------------------------------------------------
   // Slot table and retirement
   // ---------------------------------------------------------------------------
-
-  job_tag_t in_use;
-
-  assign jobs = 4'(in_use);
-  assign busy = (in_use != '0) || reading;
 
   alm_job_slots u_job_slots (
       .clk           (clk),

@@ -46,12 +46,12 @@ module alm_regs
     output logic [           15:0] abort_index,
     output logic                   abort_all,
     // status and events
-    input  logic                   busy,
+    input  logic                   reading,
     input  logic                   halted,
-    input  logic [            3:0] jobs,
+    input  logic [      SEQ_W-1:0] in_use,
     input  logic                   desc_error,
-    input  logic                   job_retired,
-    input  logic                   record_error,
+    input  logic                   retire_valid,
+    input  logic                   retire_record_err,
     output logic                   irq
 );
 
@@ -154,6 +154,30 @@ module alm_regs
     if (s_axil_wvalid && s_axil_wready) begin
       w_data_held <= s_axil_wdata;
       w_strb_held <= s_axil_wstrb;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status and retirement
+  // ---------------------------------------------------------------------------
+
+  logic       busy;
+  logic [3:0] jobs;
+  logic       job_retired;
+  logic       record_error;
+
+  assign jobs = 4'(in_use);
+  assign busy = (in_use != '0) || reading;
+
+  // Retirement is taken a cycle late, so the count and the interrupt status
+  // are off the output DMA's response path.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_retired  <= 1'b0;
+      record_error <= 1'b0;
+    end else begin
+      job_retired  <= retire_valid;
+      record_error <= retire_valid && retire_record_err;
     end
   end
 

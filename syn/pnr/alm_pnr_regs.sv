@@ -46,12 +46,12 @@ module alm_pnr_regs
     output logic [           15:0] abort_index,
     output logic                   abort_all,
     // status and events
-    input  logic                   busy,
+    input  logic                   reading,
     input  logic                   halted,
-    input  logic [            3:0] jobs,
+    input  logic [      SEQ_W-1:0] in_use,
     input  logic                   desc_error,
-    input  logic                   job_retired,
-    input  logic                   record_error,
+    input  logic                   retire_valid,
+    input  logic                   retire_record_err,
     output logic                   irq
 );
 

@@ -22,7 +22,6 @@ module alm_tp_deprecode
 
   logic                                             tp_idle;
   logic                                             all_free;
-  logic                                             output_empty;
   logic                                             bypass_valid;
   sym_beat_t                                        bypass_data;
   logic                                             bypass_ready;
@@ -70,10 +69,6 @@ module alm_tp_deprecode
   logic            [  TP_BANK_W-1:0]                read_bank;
   logic            [  TP_ADDR_W-1:0]                read_addr;
   tp_point_t                                        read_data;
-
-  // A job without transform precoding passes only once every sample of the
-  // transform-precoded jobs ahead of it has left
-  assign tp_idle = all_free && output_empty;
 
   // ===========================================================================
   // Input side
@@ -207,7 +202,8 @@ module alm_tp_deprecode
       .read_bank     (read_bank),
       .read_addr     (read_addr),
       .read_data     (read_data),
-      .empty         (output_empty),
+      .all_free      (all_free),
+      .tp_idle       (tp_idle),
       .sym_out       (sym_out),
       .flag          (flag)
   );

@@ -32,7 +32,9 @@ module alm_tp_output
     output logic                [  TP_BANK_W-1:0] read_bank,
     output logic                [  TP_ADDR_W-1:0] read_addr,
     input  tp_point_t                             read_data,
-    output logic                                  empty,
+    // bypass gate
+    input  logic                                  all_free,
+    output logic                                  tp_idle,
            alm_stream_if.source                   sym_out,
            alm_flag_if.source                     flag
 );
@@ -446,6 +448,8 @@ module alm_tp_output
   logic unused_fifo_in_ready;
   assign unused_fifo_in_ready = fifo_in_ready;
 
-  assign empty                = !active && (in_flight == '0) && (fifo_count == '0);
+  // A job without transform precoding passes only once every sample of the
+  // transform-precoded jobs ahead of it has left
+  assign tp_idle = all_free && !active && (in_flight == '0) && (fifo_count == '0);
 
 endmodule

@@ -31,7 +31,8 @@ module alm_pnr_tp_output
     output logic                [  TP_BANK_W-1:0] read_bank,
     output logic                [  TP_ADDR_W-1:0] read_addr,
     input  tp_point_t                             read_data,
-    output logic                                  empty,
+    input  logic                                  all_free,
+    output logic                                  tp_idle,
     `ALM_PNR_STREAM_SOURCE_PORTS(sym_out, sym_beat_t),
     `ALM_PNR_FLAG_SOURCE_PORTS(flag)
 );

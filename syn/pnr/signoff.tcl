@@ -1,5 +1,5 @@
 # =============================================================================
-# signoff.tcl : routing and per-corner slack summary after the final report
+# signoff.tcl : routing, constraints and slack after the final report
 # =============================================================================
 
 # Sourced by the flow after its final report, with the parasitics of the
@@ -20,7 +20,26 @@ proc worst_slack {path_delay scene} {
   return [tcl::mathfunc::min {*}$slacks]
 }
 
+# The flow falls back to estimated wires where it has no extraction rules, so
+# the extraction that it wrote is read here, and a missing one stops the step.
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# Drivers without extracted wires
+sta::with_output_to_variable text { report_parasitic_annotation }
+puts $text
+set unannotated none
+if {[regexp {Found (\d+) unannotated drivers.*Found (\d+) partially unannotated} $text -> bare partial]} {
+  set unannotated [expr {$bare + $partial}]
+}
+puts $signoff "unannotated_drivers $unannotated"
+
+# Ports without a min or max delay, unclocked registers, untimed endpoints
+# and loops, one warning line for each kind found
+sta::with_output_to_variable text { check_setup -verbose }
+puts $text
+puts $signoff "constraint_warnings [regexp -all -line {^Warning:} $text]"
 
 # Worst setup and hold slack at each corner
 foreach scene $::env(CORNERS) {
@@ -46,5 +65,8 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $signoff "routed_nets $routed_nets"
 puts $signoff "unrouted_nets $unrouted_nets"
+
+# Every wire reaches every pin of its net
+puts $signoff "routed_design [design_is_routed -verbose]"
 
 close $signoff

@@ -8,7 +8,9 @@
 # too large for one layout. A unit may take its own P by PNR_P_<unit>.
 # PNR_JOBS builds run at once, each with PNR_CORES threads and its own folder,
 # and an empty PNR_GATE_P leaves out the gate-level run. The default list
-# starts with the largest builds, so that a parallel run ends sooner.
+# starts with the largest builds, so that a parallel run ends sooner. Builds
+# and the gate-level run go on past a failure, and pnr_report.py gives the
+# verdict from the statuses and reports that they leave.
 PNR_TOOLS_DIR   := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 PNR_UNITS       ?= ldpc_dp tp_engine job_slots out_dma crc_deseg tp_butterfly soft_demap uci_store \
                    harq_table harq_mgr cb_buffer ldpc_seq descrambler uci_out job_setup uci_segments \
@@ -26,7 +28,8 @@ pnr_p = $(or $(PNR_P_$(1)),$(PNR_P))
 
 PNR_CMD = \
   $(if $(PNR_UNITS),$(MAKE) --no-print-directory -C $(ROOT) -j $(PNR_JOBS) $(addprefix pnr-build-,$(PNR_UNITS));) \
-  $(if $(PNR_GATE_P),$(PNR_TOOLS_DIR)/gate_sim.sh $(ROOT) $(PNR_DIR)/gate_p$(PNR_GATE_P) $(PNR_GATE_P) $(PNR_CORES) || true;) \
+  $(if $(PNR_GATE_P),rm -f $(PNR_DIR)/gate_p$(PNR_GATE_P)/*.status; \
+    $(PNR_TOOLS_DIR)/gate_sim.sh $(ROOT) $(PNR_DIR)/gate_p$(PNR_GATE_P) $(PNR_GATE_P) $(PNR_CORES) || true;) \
   $(PNR_REPORT_CMD)
 
 PNR_REPORT_CMD = \
@@ -34,6 +37,9 @@ PNR_REPORT_CMD = \
     --units $(foreach u,$(PNR_UNITS),$(u):$(call pnr_p,$(u))) | tee $(PNR_DIR)/summary.txt
 
 # One build. A pattern rule never becomes the default goal of the Makefile.
+# The statuses of an earlier run are removed first, so that a script that
+# stops before its first step leaves the build failed, not as it was.
 pnr-build-%:
 	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/$*_p$(call pnr_p,$*)/*.status
 	@$(PNR_TOOLS_DIR)/pnr_unit.sh $(ROOT) $(PNR_DIR)/$*_p$(call pnr_p,$*) $* $(call pnr_p,$*) $(PNR_CORES) || true

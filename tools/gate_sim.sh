@@ -8,8 +8,8 @@
 # reset check, a short job in compressed soft-buffer storage and a
 # transform-precoded pi/2-BPSK job on the netlist from an all-X start. STEPS is any of synth and
 # test, both by default. Each step leaves a log and a
-# status file in BUILD_DIR, and each test its results.xml, which
-# pnr_report.py reads.
+# status file in BUILD_DIR, each test its results.xml and the list of the
+# cases it must hold, which pnr_report.py reads.
 
 set -uo pipefail
 
@@ -76,6 +76,7 @@ python_bin=$(command -v python3)
 for entry in "${tests[@]}"; do
   read -r folder module filter <<< "$entry"
   rm -rf "$folder" && mkdir -p "$folder"
+  tr '|' '\n' <<< "$filter" > "$folder.cases"
   (
     cd "$folder" || exit 2
     export COCOTB_TEST_MODULES=$module

@@ -7,9 +7,11 @@
 
 A build passes only if every figure is found and read: synthesis, layout and
 equivalence exited 0, eqcheck's verdict is EQUIVALENT, every signal net is
-routed, the router left no DRC violation, and setup and hold slack are not
-negative at either corner. A gate-level run passes if synthesis and every
-test exited 0 and each results.xml holds at least one test and no failure.
+routed and its wires reach all its pins, the router left no DRC violation,
+every driver with loads has extracted parasitics, the timing check of the
+constraints warns of nothing, and setup and hold slack are not negative at
+either corner. A gate-level run passes if synthesis and every test exited 0
+and each results.xml holds every case that the test lists and no failure.
 """
 
 import argparse
@@ -20,6 +22,9 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+SLACKS = [(kind, corner) for kind in ("setup_slack", "hold_slack") for corner in CORNERS]
+COUNTS = ["routed_nets", "unrouted_nets", "routed_design", "unannotated_drivers", "constraint_warnings"]
+NUMBER = re.compile(r"-?\d+(\.\d+)?")
 
 
 class Missing(Exception):
@@ -56,14 +61,14 @@ def signoff(path):
         if len(words) == 3 and words[0] in ("setup_slack", "hold_slack") and words[1] in CORNERS:
             if words[2] == "none":
                 raise Missing(f"no {words[0]} path at {words[1]}")
-            figures[(words[0], words[1])] = float(words[2])
-        elif len(words) == 2 and words[0] in ("routed_nets", "unrouted_nets") and words[1].isdigit():
+            if not NUMBER.fullmatch(words[2]):
+                raise Missing(f"unparsed line in {path.name}: {line!r}")
+            figures[(words[0], words[1])] = words[2]
+        elif len(words) == 2 and words[0] in COUNTS and words[1].isdigit():
             figures[words[0]] = int(words[1])
         else:
             raise Missing(f"unparsed line in {path.name}: {line!r}")
-    needed = [(kind, corner) for kind in ("setup_slack", "hold_slack") for corner in CORNERS]
-    needed += ["routed_nets", "unrouted_nets"]
-    absent = [str(key) for key in needed if key not in figures]
+    absent = [str(key) for key in SLACKS + COUNTS if key not in figures]
     if absent:
         raise Missing(f"{path.name} lacks {', '.join(absent)}")
     return figures
@@ -107,12 +112,19 @@ def unit_build(folder, unit, p):
     drc = drc_count(logs / "5_2_route.json")
     equal, verdict = equivalence(folder)
 
-    slacks = [figures[(kind, corner)] for kind in ("setup_slack", "hold_slack") for corner in CORNERS]
-    passed = equal and drc == 0 and figures["unrouted_nets"] == 0 and min(slacks) >= 0
+    # Slacks are read as printed, so that -0.00 counts as the miss it is
+    negative = any(figures[key].startswith("-") for key in SLACKS)
+    passed = (equal and drc == 0 and not negative and figures["unrouted_nets"] == 0
+              and figures["routed_design"] == 1 and figures["unannotated_drivers"] == 0
+              and figures["constraint_warnings"] == 0)
+    slack = {key: float(figures[key]) for key in SLACKS}
     text = (f"{cells:6d} cells {area:9.1f} um2  "
-            f"setup WC {figures[('setup_slack', 'WC')]:8.2f} BC {figures[('setup_slack', 'BC')]:8.2f}  "
-            f"hold WC {figures[('hold_slack', 'WC')]:7.2f} BC {figures[('hold_slack', 'BC')]:7.2f} ps  "
-            f"unrouted {figures['unrouted_nets']} of {figures['routed_nets'] + figures['unrouted_nets']}  "
+            f"setup WC {slack[('setup_slack', 'WC')]:8.2f} BC {slack[('setup_slack', 'BC')]:8.2f}  "
+            f"hold WC {slack[('hold_slack', 'WC')]:7.2f} BC {slack[('hold_slack', 'BC')]:7.2f} ps  "
+            f"unrouted {figures['unrouted_nets']} of {figures['routed_nets'] + figures['unrouted_nets']}"
+            f"{'' if figures['routed_design'] == 1 else ' with opens'}  "
+            f"unannotated {figures['unannotated_drivers']}  "
+            f"constraint warnings {figures['constraint_warnings']}  "
             f"DRC {drc}  equivalence {verdict}")
     return passed, text
 
@@ -127,13 +139,19 @@ def gate_run(folder, tests):
         results = folder / test / "results.xml"
         if not results.is_file():
             raise Missing(f"no {test}/results.xml")
+        listed = folder / f"{test}.cases"
+        if not listed.is_file():
+            raise Missing(f"no {test}.cases")
+        names = set(listed.read_text().split())
         cases = list(ElementTree.parse(results).getroot().iter("testcase"))
-        if not cases:
-            raise Missing(f"no test case in {test}/results.xml")
+        if not cases or not names:
+            raise Missing(f"no test case in {test}/results.xml or {test}.cases")
         bad = [case.get("name") for case in cases
                if any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))]
-        passed = passed and code == 0 and not bad
-        parts.append(f"{test} {len(cases) - len(bad)}/{len(cases)} passed (exit {code})")
+        absent = names - {case.get("name") for case in cases}
+        passed = passed and code == 0 and not bad and not absent
+        parts.append(f"{test} {len(cases) - len(bad)}/{len(cases)} passed (exit {code})"
+                     + (f", {len(absent)} listed cases not run" if absent else ""))
     return passed, "  ".join(parts)
 
 

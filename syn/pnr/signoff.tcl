@@ -2,8 +2,8 @@
 # signoff.tcl : routing, constraints and slack after the final report
 # =============================================================================
 
-# Sourced by the flow after its final report, with the parasitics of the
-# routed design loaded. Writes one line per figure to 6_signoff.rpt.
+# Sourced by the flow after its final report. Writes one line per figure to
+# 6_signoff.rpt.
 
 proc worst_slack {path_delay scene} {
   sta::with_output_to_variable text {
@@ -20,18 +20,39 @@ proc worst_slack {path_delay scene} {
   return [tcl::mathfunc::min {*}$slacks]
 }
 
+# Whether a driver has loads. An output that drives nothing, such as an
+# unused read bit of a macro, has no wire to extract.
+proc has_loads {name} {
+  set driver [get_pins -quiet $name]
+  if {[llength $driver] == 0} {
+    set driver [get_ports -quiet $name]
+  }
+  if {[llength $driver] == 0} {
+    return 1
+  }
+  set net [get_nets -quiet -of_objects $driver]
+  set loads [get_pins -quiet -of_objects $net -filter "direction == input"]
+  set outputs [get_ports -quiet -of_objects $net -filter "direction == output"]
+  return [expr {[llength $loads] + [llength $outputs] > 0}]
+}
+
 # The flow falls back to estimated wires where it has no extraction rules, so
 # the extraction that it wrote is read here, and a missing one stops the step.
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-# Drivers without extracted wires
-sta::with_output_to_variable text { report_parasitic_annotation }
+# Drivers with loads but without extracted wires
+sta::with_output_to_variable text { report_parasitic_annotation -report_unannotated }
 puts $text
 set unannotated none
-if {[regexp {Found (\d+) unannotated drivers.*Found (\d+) partially unannotated} $text -> bare partial]} {
-  set unannotated [expr {$bare + $partial}]
+if {[regexp {Found \d+ unannotated drivers.*Found \d+ partially unannotated} $text]} {
+  set unannotated 0
+  foreach line [split $text "\n"] {
+    if {[string match " *" $line] && [has_loads [string trim $line]]} {
+      incr unannotated
+    }
+  }
 }
 puts $signoff "unannotated_drivers $unannotated"
 

@@ -46,8 +46,8 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 # The die is sized for the pins where they need more edge than the cells need
 # area. Small units with wide ports need it: the AXI sharing blocks, the
-# descriptor fetch, job setup and a rate-recovery bank, which takes the flush
-# head of every row (3,171 port bits on a 45 um die by its cells).
+# descriptor fetch, job setup and the rate-recovery banks, which share the
+# flush head of every row (3,990 port bits for both banks at P = 64).
 # The deprecoder's symbol buffers stand in 15 columns of register files with
 # a routing channel left of each, which take a wider core than their area.
 PNR_MIN_CORE_tp_buffers    = 380

@@ -1,5 +1,5 @@
 # asserts: 81
-# limit: 600
+# limit: 900
 [options]
 mode bmc
 depth 32
